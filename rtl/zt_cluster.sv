@@ -1,0 +1,225 @@
+// Zaragoza-TLB cluster top level
+
+module zt_cluster
+  import zt_pkg::*;
+#(
+    parameter int unsigned CORES = CORES_DEFAULT,
+    parameter int unsigned DTLB_ENTRIES = DTLB_ENTRIES_DEFAULT,
+    parameter int unsigned WALK_CTX = WALK_CTX_DEFAULT,
+    parameter int unsigned SQ_DEPTH = SQ_DEPTH_DEFAULT
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic [CORES-1:0] core_rst_n,
+    input logic [CORES-1:0] core_ret_rst_n,
+
+    // data lookups
+    input  zt_lookup_req_t [CORES-1:0][DTLB_PORTS-1:0] lsu_dtlb_req,
+    output logic           [CORES-1:0][DTLB_PORTS-1:0] dtlb_lsu_ready,
+    output zt_lookup_rsp_t [CORES-1:0][DTLB_PORTS-1:0] dtlb_lsu_rsp,
+    output zt_miss_rsp_t   [CORES-1:0]                 dtlb_lsu_miss_rsp,
+
+    // instruction lookups
+    input  zt_lookup_req_t [CORES-1:0] ifu_itlb_req,
+    output logic           [CORES-1:0] itlb_ifu_ready,
+    output zt_lookup_rsp_t [CORES-1:0] itlb_ifu_rsp,
+    output zt_miss_rsp_t   [CORES-1:0] itlb_ifu_miss_rsp,
+
+    // translation context and fences
+    input  zt_ctx_t       [CORES-1:0] core_tlb_ctx,
+    input  zt_fence_req_t [CORES-1:0] core_fence_req,
+    output logic          [CORES-1:0] fence_core_ready,
+    output logic          [CORES-1:0] fence_core_done,
+
+    // walker reads, AXI4 and PMP/PMA
+    output logic        [CORES-1:0] ptw_mem_arvalid,
+    input  logic        [CORES-1:0] mem_ptw_arready,
+    output zt_axi_ar_t  [CORES-1:0] ptw_mem_ar,
+    input  logic        [CORES-1:0] mem_ptw_rvalid,
+    output logic        [CORES-1:0] ptw_mem_rready,
+    input  zt_axi_r_t   [CORES-1:0] mem_ptw_r,
+    output zt_pmp_req_t [CORES-1:0] ptw_pmp_req,
+    input  zt_pmp_rsp_t [CORES-1:0] pmp_ptw_rsp,
+
+    // power controller
+    input  zt_pwr_req_t [CORES-1:0] pctl_pwr_req,
+    output zt_pwr_rsp_t [CORES-1:0] pwr_pctl_rsp,
+
+    // registers
+    input  zt_apb_req_t apb_hub_req,
+    output zt_apb_rsp_t hub_apb_rsp
+);
+
+  // Parameter ranges
+  if (CORES < CORES_MIN || CORES > CORES_MAX) begin : g_bad_cores
+    $error("zt_cluster: CORES must be 1 to 8");
+  end
+  if (DTLB_ENTRIES < DTLB_ENTRIES_MIN || DTLB_ENTRIES > DTLB_ENTRIES_MAX) begin : g_bad_dtlb
+    $error("zt_cluster: DTLB_ENTRIES must be 16 to 64");
+  end
+  if (WALK_CTX < WALK_CTX_MIN || WALK_CTX > WALK_CTX_MAX) begin : g_bad_walk_ctx
+    $error("zt_cluster: WALK_CTX must be 2 to 8");
+  end
+  if (SQ_DEPTH < SQ_DEPTH_MIN || SQ_DEPTH > SQ_DEPTH_MAX) begin : g_bad_sq_depth
+    $error("zt_cluster: SQ_DEPTH must be 4 to 32");
+  end
+
+  logic aon_rst_n;
+
+  // slice to always-on, as driven by the slice and as registered here
+  zt_fence_req_t [CORES-1:0] slice_hub_bcast;
+  logic [CORES-1:0] slice_hub_ack;
+  logic [CORES-1:0] slice_pwr_idle;
+  zt_event_t [CORES-1:0] slice_perf_event;
+  zt_fence_req_t [CORES-1:0] slice_hub_bcast_q;
+  logic [CORES-1:0] slice_hub_ack_q;
+  logic [CORES-1:0] slice_pwr_idle_q;
+  zt_event_t [CORES-1:0] slice_perf_event_q;
+
+  // always-on to slice
+  logic [CORES-1:0] hub_slice_sync;
+  zt_fence_req_t [CORES-1:0] hub_slice_fence;
+
+  // per-core reset and power
+  logic [CORES-1:0] slice_rst_n;
+  logic [CORES-1:0] slice_ret_rst_n;
+  logic [CORES-1:0] slice_clamp;
+  logic [CORES-1:0] slice_ret_hold;
+  zt_core_state_e [CORES-1:0] pwr_hub_state;
+  logic [CORES-1:0] guard_hub_discard;
+  logic [CORES-1:0] hub_guard_discard_clear;
+
+  // walker port between slice and guard
+  logic [CORES-1:0] ptw_guard_arvalid;
+  logic [CORES-1:0] guard_ptw_arready;
+  zt_axi_ar_t [CORES-1:0] ptw_guard_ar;
+  logic [CORES-1:0] guard_ptw_rvalid;
+  logic [CORES-1:0] ptw_guard_rready;
+  zt_axi_r_t [CORES-1:0] guard_ptw_r;
+  zt_pmp_req_t [CORES-1:0] slice_pmp_req;
+
+  zt_rst_sync u_aon_rst_sync (
+      .clk        (clk),
+      .rst_n_async(rst_n),
+      .rst_n_sync (aon_rst_n)
+  );
+
+  for (genvar core = 0; core < CORES; core++) begin : g_core
+
+    zt_slice_rst u_slice_rst (
+        .clk            (clk),
+        .rst_n          (aon_rst_n),
+        .core_rst_n     (core_rst_n[core]),
+        .core_ret_rst_n (core_ret_rst_n[core]),
+        .slice_rst_n    (slice_rst_n[core]),
+        .slice_ret_rst_n(slice_ret_rst_n[core]),
+        .slice_clamp    (slice_clamp[core]),
+        .slice_ret_hold (slice_ret_hold[core])
+    );
+
+    zt_slice #(
+        .DTLB_ENTRIES(DTLB_ENTRIES),
+        .WALK_CTX    (WALK_CTX)
+    ) u_slice (
+        .clk              (clk),
+        .rst_n            (slice_rst_n[core]),
+        .ret_rst_n        (slice_ret_rst_n[core]),
+        .ret_hold         (slice_ret_hold[core]),
+        .lsu_dtlb_req     (lsu_dtlb_req[core]),
+        .dtlb_lsu_ready   (dtlb_lsu_ready[core]),
+        .dtlb_lsu_rsp     (dtlb_lsu_rsp[core]),
+        .dtlb_lsu_miss_rsp(dtlb_lsu_miss_rsp[core]),
+        .ifu_itlb_req     (ifu_itlb_req[core]),
+        .itlb_ifu_ready   (itlb_ifu_ready[core]),
+        .itlb_ifu_rsp     (itlb_ifu_rsp[core]),
+        .itlb_ifu_miss_rsp(itlb_ifu_miss_rsp[core]),
+        .core_tlb_ctx     (core_tlb_ctx[core]),
+        .core_fence_req   (core_fence_req[core]),
+        .fence_core_ready (fence_core_ready[core]),
+        .fence_core_done  (fence_core_done[core]),
+        .slice_hub_bcast  (slice_hub_bcast[core]),
+        .hub_slice_sync   (hub_slice_sync[core]),
+        .hub_slice_fence  (hub_slice_fence[core]),
+        .slice_hub_ack    (slice_hub_ack[core]),
+        .slice_pwr_idle   (slice_pwr_idle[core]),
+        .slice_perf_event (slice_perf_event[core]),
+        .ptw_mem_arvalid  (ptw_guard_arvalid[core]),
+        .mem_ptw_arready  (guard_ptw_arready[core]),
+        .ptw_mem_ar       (ptw_guard_ar[core]),
+        .mem_ptw_rvalid   (guard_ptw_rvalid[core]),
+        .ptw_mem_rready   (ptw_guard_rready[core]),
+        .mem_ptw_r        (guard_ptw_r[core]),
+        .ptw_pmp_req      (slice_pmp_req[core]),
+        .pmp_ptw_rsp      (pmp_ptw_rsp[core])
+    );
+
+    // Clamp and register slice outputs at the always-on edge
+    always_ff @(posedge clk or negedge aon_rst_n) begin
+      if (!aon_rst_n) begin
+        slice_hub_bcast_q[core] <= '0;
+        slice_hub_ack_q[core] <= 1'b0;
+        slice_pwr_idle_q[core] <= 1'b0;
+        slice_perf_event_q[core] <= '0;
+      end else begin
+        slice_hub_bcast_q[core] <= slice_clamp[core] ? '0 : slice_hub_bcast[core];
+        slice_hub_ack_q[core] <= slice_hub_ack[core] && !slice_clamp[core];
+        slice_pwr_idle_q[core] <= slice_pwr_idle[core] && !slice_clamp[core];
+        slice_perf_event_q[core] <= slice_clamp[core] ? '0 : slice_perf_event[core];
+      end
+    end
+
+    assign ptw_pmp_req[core] = slice_clamp[core] ? '0 : slice_pmp_req[core];
+
+    zt_axi_guard u_axi_guard (
+        .clk              (clk),
+        .rst_n            (aon_rst_n),
+        .slice_clamp      (slice_clamp[core]),
+        .ptw_guard_arvalid(ptw_guard_arvalid[core]),
+        .guard_ptw_arready(guard_ptw_arready[core]),
+        .ptw_guard_ar     (ptw_guard_ar[core]),
+        .guard_ptw_rvalid (guard_ptw_rvalid[core]),
+        .ptw_guard_rready (ptw_guard_rready[core]),
+        .guard_ptw_r      (guard_ptw_r[core]),
+        .guard_mem_arvalid(ptw_mem_arvalid[core]),
+        .mem_guard_arready(mem_ptw_arready[core]),
+        .guard_mem_ar     (ptw_mem_ar[core]),
+        .mem_guard_rvalid (mem_ptw_rvalid[core]),
+        .guard_mem_rready (ptw_mem_rready[core]),
+        .mem_guard_r      (mem_ptw_r[core]),
+        .guard_discard    (guard_hub_discard[core]),
+        .discard_clear    (hub_guard_discard_clear[core])
+    );
+
+    // Power agent not built yet: a slice in reset reads as off
+    assign pwr_hub_state[core] = slice_clamp[core] ? CS_ASLEEP_OFF : CS_AWAKE;
+
+    zt_pwr_deny u_pwr_deny (
+        .clk         (clk),
+        .rst_n       (aon_rst_n),
+        .pctl_pwr_req(pctl_pwr_req[core]),
+        .pwr_pctl_rsp(pwr_pctl_rsp[core])
+    );
+
+  end
+
+  zt_hub #(
+      .CORES       (CORES),
+      .SQ_DEPTH    (SQ_DEPTH),
+      .DTLB_ENTRIES(DTLB_ENTRIES),
+      .WALK_CTX    (WALK_CTX)
+  ) u_hub (
+      .clk                    (clk),
+      .rst_n                  (aon_rst_n),
+      .slice_hub_bcast        (slice_hub_bcast_q),
+      .hub_slice_sync         (hub_slice_sync),
+      .hub_slice_fence        (hub_slice_fence),
+      .slice_hub_ack          (slice_hub_ack_q),
+      .pwr_hub_state          (pwr_hub_state),
+      .slice_hub_idle         (slice_pwr_idle_q),
+      .guard_hub_discard      (guard_hub_discard),
+      .hub_guard_discard_clear(hub_guard_discard_clear),
+      .apb_hub_req            (apb_hub_req),
+      .hub_apb_rsp            (hub_apb_rsp)
+  );
+
+endmodule

@@ -1,0 +1,618 @@
+// Zaragoza-TLB shared definitions
+
+package zt_pkg;
+
+  // Address and identifier widths
+  localparam int unsigned VA_W = 64;
+  localparam int unsigned PA_W = 56;
+  localparam int unsigned GPA_W = 50;
+  localparam int unsigned PPN_W = 44;
+  localparam int unsigned VPN_W = 38;
+  localparam int unsigned OFFSET_W = 12;
+  localparam int unsigned ASID_W = 16;
+  localparam int unsigned VMID_W = 14;
+  localparam int unsigned PTE_W = 64;
+
+  // Structure sizes
+  localparam int unsigned DTLB_PORTS = 3;
+  localparam int unsigned DTLB_MQ_DEPTH = 8;
+  localparam int unsigned ITLB_ENTRIES = 32;
+  localparam int unsigned ITLB_MQ_DEPTH = 2;
+  localparam int unsigned MQ_TAG_W = 3;
+  localparam int unsigned L2_MSHRS = 16;
+  localparam int unsigned MSHR_W = 4;
+  localparam int unsigned L2_PREF_MSHRS = 6;
+  localparam int unsigned L2_SETS = 256;
+  localparam int unsigned L2_WAYS = 8;
+  localparam int unsigned L2_SP_SETS = 64;
+  localparam int unsigned L2_SP_WAYS = 4;
+  localparam int unsigned L2_WIDTH = 128;
+  localparam int unsigned L2_SP_WIDTH = 256;
+  localparam int unsigned AXI_ID_W = 3;
+  localparam int unsigned AXI_DATA_W = 64;
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned PERF_W = 48;
+
+  // Parameter defaults and ranges
+  localparam int unsigned CORES_DEFAULT = 4;
+  localparam int unsigned CORES_MIN = 1;
+  localparam int unsigned CORES_MAX = 8;
+  localparam int unsigned DTLB_ENTRIES_DEFAULT = 48;
+  localparam int unsigned DTLB_ENTRIES_MIN = 16;
+  localparam int unsigned DTLB_ENTRIES_MAX = 64;
+  localparam int unsigned WALK_CTX_DEFAULT = 8;
+  localparam int unsigned WALK_CTX_MIN = 2;
+  localparam int unsigned WALK_CTX_MAX = 8;
+  localparam int unsigned SQ_DEPTH_DEFAULT = 16;
+  localparam int unsigned SQ_DEPTH_MIN = 4;
+  localparam int unsigned SQ_DEPTH_MAX = 32;
+
+  typedef logic [VPN_W-1:0] zt_vpn_t;
+  typedef logic [PPN_W-1:0] zt_ppn_t;
+  typedef logic [ASID_W-1:0] zt_asid_t;
+  typedef logic [VMID_W-1:0] zt_vmid_t;
+  typedef logic [MQ_TAG_W-1:0] zt_mq_tag_t;
+  typedef logic [MSHR_W-1:0] zt_mshr_id_t;
+
+  // Translation modes (satp, vsatp and hgatp MODE encodings)
+  localparam logic [3:0] MODE_BARE = 4'd0;
+  localparam logic [3:0] MODE_SV39 = 4'd8;
+  localparam logic [3:0] MODE_SV48 = 4'd9;
+
+  typedef struct packed {
+    logic [3:0] mode;
+    zt_asid_t asid;
+    zt_ppn_t ppn;
+  } zt_satp_t;
+
+  typedef struct packed {
+    logic [3:0] mode;
+    logic [1:0] zero;
+    zt_vmid_t vmid;
+    zt_ppn_t ppn;
+  } zt_hgatp_t;
+
+  // Translation context as presented by the core
+  typedef struct packed {
+    zt_satp_t satp;
+    zt_satp_t vsatp;
+    zt_hgatp_t hgatp;
+    logic sum;
+    logic mxr;
+    logic vsum;
+    logic vmxr;
+    logic menv_pbmte;
+    logic henv_pbmte;
+  } zt_ctx_t;
+
+  typedef enum logic [1:0] {
+    ACC_LOAD = 2'd0,
+    ACC_STORE = 2'd1,
+    ACC_HLVX = 2'd2,
+    ACC_FETCH = 2'd3
+  } zt_access_e;
+
+  typedef enum logic [1:0] {
+    PRIV_U = 2'd0,
+    PRIV_S = 2'd1,
+    PRIV_RSVD = 2'd2,
+    PRIV_M = 2'd3
+  } zt_priv_e;
+
+  typedef enum logic [1:0] {
+    SIZE_4K = 2'd0,
+    SIZE_2M = 2'd1,
+    SIZE_1G = 2'd2,
+    SIZE_512G = 2'd3
+  } zt_size_e;
+
+  typedef enum logic [1:0] {
+    EXC_NONE = 2'd0,
+    EXC_PAGE = 2'd1,
+    EXC_GUEST_PAGE = 2'd2,
+    EXC_ACCESS = 2'd3
+  } zt_exc_e;
+
+  typedef enum logic [3:0] {
+    RSN_NONE = 4'd0,
+    RSN_INVALID = 4'd1,
+    RSN_RESERVED_ENC = 4'd2,
+    RSN_RESERVED_BITS = 4'd3,
+    RSN_NONLEAF_LAST = 4'd4,
+    RSN_PERMISSION = 4'd5,
+    RSN_A_CLEAR = 4'd6,
+    RSN_D_CLEAR = 4'd7,
+    RSN_MISALIGNED = 4'd8,
+    RSN_PBMT = 4'd9,
+    RSN_NONCANONICAL = 4'd10,
+    RSN_GPA_RANGE = 4'd11,
+    RSN_PMP = 4'd12,
+    RSN_BUS_ERROR = 4'd13
+  } zt_reason_e;
+
+  // Fault report; gpa is the PTE address for an implicit access, else the page base
+  typedef struct packed {
+    zt_exc_e exc;
+    zt_reason_e reason;
+    logic [GPA_W-1:0] gpa;
+    logic implicit;
+  } zt_fault_t;
+
+  typedef struct packed {
+    zt_exc_e exc;
+    zt_reason_e reason;
+  } zt_check_t;
+
+  // PTE permission bits in PTE order (D A G U X W R)
+  typedef struct packed {
+    logic d;
+    logic a;
+    logic g;
+    logic u;
+    logic x;
+    logic w;
+    logic r;
+  } zt_perm_t;
+
+  // Entry tag; vpn holds VA[49:12] (GPA[49:12] when the first stage is Bare)
+  typedef struct packed {
+    logic virt;
+    zt_vmid_t vmid;
+    zt_asid_t asid;
+    logic glob;
+    logic s1_bare;
+    logic g_bare;
+    zt_vpn_t vpn;
+    zt_size_e size;
+  } zt_etag_t;
+
+  // Final translation: host PPN of the page, both stages' permissions, effective PBMT
+  typedef struct packed {
+    zt_ppn_t ppn;
+    zt_size_e vs_size;
+    zt_perm_t perm_vs;
+    zt_perm_t perm_g;
+    logic [1:0] pbmt;
+  } zt_leaf_t;
+
+  typedef struct packed {
+    zt_etag_t tag;
+    zt_leaf_t leaf;
+  } zt_entry_t;
+
+  // Lookup port (DTLB and ITLB)
+  typedef struct packed {
+    logic valid;
+    logic [VA_W-1:0] va;
+    zt_access_e access;
+    logic virt;
+    zt_priv_e priv;
+  } zt_lookup_req_t;
+
+  typedef enum logic [1:0] {
+    RSP_HIT = 2'd0,
+    RSP_FAULT = 2'd1,
+    RSP_MISS = 2'd2,
+    RSP_RETRY = 2'd3
+  } zt_rsp_kind_e;
+
+  typedef struct packed {
+    logic valid;
+    zt_rsp_kind_e kind;
+    logic [PA_W-1:0] pa;
+    logic [1:0] pbmt;
+    zt_mq_tag_t tag;
+    zt_fault_t fault;
+  } zt_lookup_rsp_t;
+
+  // Miss response: the 4 KiB page of the miss, or a fault
+  typedef struct packed {
+    logic valid;
+    zt_mq_tag_t tag;
+    zt_ppn_t ppn;
+    logic [1:0] pbmt;
+    zt_fault_t fault;
+  } zt_miss_rsp_t;
+
+  // L1 miss to the L2
+  typedef struct packed {
+    logic valid;
+    zt_mq_tag_t tag;
+    zt_vpn_t vpn;
+    zt_access_e access;
+    zt_priv_e priv;
+    logic virt;
+    zt_ctx_t ctx;
+    logic hint;
+    logic nofill;
+  } zt_l2_req_t;
+
+  // L2 answer to an L1; waiters is a mask of miss-queue tags
+  typedef struct packed {
+    logic valid;
+    logic [DTLB_MQ_DEPTH-1:0] waiters;
+    zt_entry_t entry;
+    logic [GPA_W-1:0] gpa;
+    zt_fault_t fault;
+    logic nofill;
+  } zt_l2_rsp_t;
+
+  // Prefetch probe and training
+  typedef struct packed {
+    logic valid;
+    zt_vpn_t vpn;
+    logic virt;
+    zt_ctx_t ctx;
+  } zt_pref_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic demand_miss;
+    logic pref_hit;
+    zt_vpn_t vpn;
+    logic virt;
+    zt_vmid_t vmid;
+    zt_asid_t asid;
+    logic useful;
+    logic useless;
+  } zt_pref_train_t;
+
+  // Walks
+  typedef struct packed {
+    logic valid;
+    zt_mshr_id_t mshr;
+    zt_vpn_t vpn;
+    logic virt;
+    zt_ctx_t ctx;
+    logic prefetch;
+    logic nofill;
+  } zt_walk_req_t;
+
+  typedef struct packed {
+    logic valid;
+    zt_mshr_id_t mshr;
+  } zt_walk_promote_t;
+
+  typedef struct packed {
+    logic valid;
+    zt_mshr_id_t mshr;
+    zt_entry_t entry;
+    logic [GPA_W-1:0] gpa;
+    zt_fault_t fault;
+    logic nofill;
+  } zt_walk_rsp_t;
+
+  // Fences
+  typedef enum logic [1:0] {
+    FENCE_SFENCE_VMA = 2'd0,
+    FENCE_HFENCE_VVMA = 2'd1,
+    FENCE_HFENCE_GVMA = 2'd2,
+    FENCE_FLUSH_ALL = 2'd3
+  } zt_fence_kind_e;
+
+  // addr is a VA, or a GPA for HFENCE.GVMA; HFENCE.VVMA always filters by vmid
+  typedef struct packed {
+    zt_fence_kind_e kind;
+    logic has_addr;
+    logic [VA_W-1:0] addr;
+    logic has_asid;
+    zt_asid_t asid;
+    logic has_vmid;
+    zt_vmid_t vmid;
+    logic broadcast;
+    logic replay;
+  } zt_fence_t;
+
+  typedef struct packed {
+    logic valid;
+    zt_fence_t fence;
+  } zt_fence_req_t;
+
+  typedef struct packed {
+    logic start;
+    logic inval;
+    zt_fence_t fence;
+  } zt_l1_fence_t;
+
+  typedef enum logic [2:0] {
+    L2F_START = 3'd0,
+    L2F_PROBE = 3'd1,
+    L2F_SWEEP = 3'd2,
+    L2F_FLASH_ALL = 3'd3,
+    L2F_FLASH_VIRT = 3'd4,
+    L2F_DRAIN = 3'd5
+  } zt_l2_fence_op_e;
+
+  typedef struct packed {
+    logic valid;
+    zt_l2_fence_op_e op;
+    logic [7:0] index;
+    zt_fence_t fence;
+  } zt_l2_fence_req_t;
+
+  // AXI4 read channels
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [PA_W-1:0] addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic [2:0] prot;
+  } zt_axi_ar_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_DATA_W-1:0] data;
+    logic [1:0] resp;
+    logic last;
+  } zt_axi_r_t;
+
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+
+  // PMP/PMA check of walker reads
+  typedef struct packed {
+    logic valid;
+    logic [PA_W-1:0] addr;
+  } zt_pmp_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic allow;
+  } zt_pmp_rsp_t;
+
+  // Power handshake and core states
+  typedef enum logic [1:0] {
+    PWR_RUN = 2'd0,
+    PWR_RET = 2'd1,
+    PWR_OFF = 2'd2
+  } zt_pwr_state_e;
+
+  typedef struct packed {
+    logic req;
+    zt_pwr_state_e state;
+  } zt_pwr_req_t;
+
+  typedef struct packed {
+    logic accept;
+    logic deny;
+  } zt_pwr_rsp_t;
+
+  typedef enum logic [2:0] {
+    CS_AWAKE = 3'd0,
+    CS_DRAINING = 3'd1,
+    CS_ASLEEP_RET = 3'd2,
+    CS_ASLEEP_OFF = 3'd3,
+    CS_REPLAY = 3'd4
+  } zt_core_state_e;
+
+  // APB4
+  typedef struct packed {
+    logic psel;
+    logic penable;
+    logic pwrite;
+    logic [APB_ADDR_W-1:0] paddr;
+    logic [APB_DATA_W-1:0] pwdata;
+    logic [APB_DATA_W/8-1:0] pstrb;
+    logic [2:0] pprot;
+  } zt_apb_req_t;
+
+  typedef struct packed {
+    logic [APB_DATA_W-1:0] prdata;
+    logic pready;
+    logic pslverr;
+  } zt_apb_rsp_t;
+
+  // Counter event pulses from a slice
+  typedef struct packed {
+    logic l1d_miss;
+    logic l1i_miss;
+    logic l2_miss;
+    logic demand_walk;
+    logic prefetch_walk;
+    logic demand_read;
+    logic prefetch_read;
+    logic fence_done;
+    logic walk_killed;
+    logic [1:0] throttle;
+  } zt_event_t;
+
+  // Size of a page in 4 KiB pages, as a VPN mask of the bits above the page
+  function automatic zt_vpn_t zt_size_mask(input zt_size_e size);
+    unique case (size)
+      SIZE_4K: zt_size_mask = '1;
+      SIZE_2M: zt_size_mask = {{(VPN_W - 9) {1'b1}}, 9'd0};
+      SIZE_1G: zt_size_mask = {{(VPN_W - 18) {1'b1}}, 18'd0};
+      default: zt_size_mask = {{(VPN_W - 27) {1'b1}}, 27'd0};
+    endcase
+  endfunction
+
+  function automatic zt_vpn_t zt_va_vpn(input logic [VA_W-1:0] va);
+    zt_va_vpn = va[VPN_W+OFFSET_W-1:OFFSET_W];
+  endfunction
+
+  // Resolved translation regime of one access
+  typedef struct packed {
+    logic bare;
+    logic s1_bare;
+    logic g_bare;
+    logic [3:0] s1_mode;
+    logic [3:0] g_mode;
+  } zt_regime_t;
+
+  function automatic zt_regime_t zt_regime(input zt_ctx_t ctx, input logic virt,
+                                           input zt_priv_e priv);
+    zt_regime_t regime;
+    regime.s1_mode = virt ? ctx.vsatp.mode : ctx.satp.mode;
+    regime.g_mode = virt ? ctx.hgatp.mode : MODE_BARE;
+    regime.s1_bare = (regime.s1_mode == MODE_BARE) || (priv == PRIV_M);
+    regime.g_bare = (regime.g_mode == MODE_BARE) || (priv == PRIV_M);
+    regime.bare = regime.s1_bare && regime.g_bare;
+    return regime;
+  endfunction
+
+  // VA sign extension for Sv39 and Sv48
+  function automatic logic zt_va_canonical(input logic [VA_W-1:0] va, input logic [3:0] mode);
+    if (mode == MODE_SV39) return (&va[VA_W-1:38]) || !(|va[VA_W-1:38]);
+    if (mode == MODE_SV48) return (&va[VA_W-1:47]) || !(|va[VA_W-1:47]);
+    return 1'b1;
+  endfunction
+
+  // Guest-physical range for Sv39x4 and Sv48x4
+  function automatic logic zt_gpa_in_range(input logic [VA_W-1:0] gpa, input logic [3:0] mode);
+    if (mode == MODE_SV39) return !(|gpa[VA_W-1:41]);
+    if (mode == MODE_SV48) return !(|gpa[VA_W-1:50]);
+    return 1'b1;
+  endfunction
+
+  // PTE PBMT field: 3 is reserved, and a nonzero value needs PBMTE
+  function automatic logic zt_pbmt_ok(input logic [1:0] pbmt, input logic pbmte);
+    return (pbmt != 2'd3) && (pbmte || (pbmt == 2'd0));
+  endfunction
+
+  // Effective PBMT of a two-stage translation: a nonzero VS-stage value wins
+  function automatic logic [1:0] zt_pbmt_combine(input logic [1:0] vs_pbmt,
+                                                 input logic [1:0] g_pbmt);
+    return (vs_pbmt != 2'd0) ? vs_pbmt : g_pbmt;
+  endfunction
+
+  // Permission check of one access against a leaf, first stage before G stage.
+  // s1_bare and g_bare skip a stage. A clear is checked although fills need it set.
+  function automatic zt_check_t zt_perm_check(input zt_leaf_t leaf, input logic virt,
+                                              input logic s1_bare, input logic g_bare,
+                                              input zt_access_e access, input zt_priv_e priv,
+                                              input zt_ctx_t ctx);
+    zt_check_t result;
+    logic sum;
+    logic mxr;
+    logic allowed;
+    result.exc = EXC_NONE;
+    result.reason = RSN_NONE;
+
+    // check the first stage
+    if (!s1_bare) begin
+      sum = virt ? ctx.vsum : ctx.sum;
+      mxr = virt ? (ctx.vmxr || ctx.mxr) : ctx.mxr;
+      unique case (access)
+        ACC_FETCH: allowed = leaf.perm_vs.x;
+        ACC_HLVX: allowed = leaf.perm_vs.x;
+        ACC_STORE: allowed = leaf.perm_vs.w;
+        default: allowed = leaf.perm_vs.r || (mxr && leaf.perm_vs.x);
+      endcase
+      if (priv == PRIV_U && !leaf.perm_vs.u) allowed = 1'b0;
+      if (priv == PRIV_S && leaf.perm_vs.u && (access == ACC_FETCH || !sum)) allowed = 1'b0;
+      if (!allowed) begin
+        result.exc = EXC_PAGE;
+        result.reason = RSN_PERMISSION;
+        return result;
+      end
+      if (!leaf.perm_vs.a) begin
+        result.exc = EXC_PAGE;
+        result.reason = RSN_A_CLEAR;
+        return result;
+      end
+      if (access == ACC_STORE && !leaf.perm_vs.d) begin
+        result.exc = EXC_PAGE;
+        result.reason = RSN_D_CLEAR;
+        return result;
+      end
+    end
+
+    // check the G stage, where every access counts as a user access
+    if (virt && !g_bare) begin
+      unique case (access)
+        ACC_FETCH: allowed = leaf.perm_g.x;
+        ACC_HLVX: allowed = leaf.perm_g.x;
+        ACC_STORE: allowed = leaf.perm_g.w;
+        default: allowed = leaf.perm_g.r || (ctx.mxr && leaf.perm_g.x);
+      endcase
+      if (!leaf.perm_g.u) allowed = 1'b0;
+      if (!allowed) begin
+        result.exc = EXC_GUEST_PAGE;
+        result.reason = RSN_PERMISSION;
+        return result;
+      end
+      if (!leaf.perm_g.a) begin
+        result.exc = EXC_GUEST_PAGE;
+        result.reason = RSN_A_CLEAR;
+        return result;
+      end
+      if (access == ACC_STORE && !leaf.perm_g.d) begin
+        result.exc = EXC_GUEST_PAGE;
+        result.reason = RSN_D_CLEAR;
+        return result;
+      end
+    end
+    return result;
+  endfunction
+
+  // A hit that fails only in a way a fresh walk can report with its GPA, or with
+  // D now set, is sent down the miss path instead of faulting
+  function automatic logic zt_check_rewalk(input zt_check_t check);
+    return (check.exc == EXC_GUEST_PAGE) || (check.reason == RSN_D_CLEAR);
+  endfunction
+
+  // RISC-V exception cause of a fault
+  function automatic logic [4:0] zt_cause(input zt_exc_e exc, input zt_access_e access);
+    unique case (exc)
+      EXC_PAGE: return (access == ACC_FETCH) ? 5'd12 : (access == ACC_STORE) ? 5'd15 : 5'd13;
+      EXC_GUEST_PAGE: return (access == ACC_FETCH) ? 5'd20 : (access == ACC_STORE) ? 5'd23 : 5'd21;
+      EXC_ACCESS: return (access == ACC_FETCH) ? 5'd1 : (access == ACC_STORE) ? 5'd7 : 5'd5;
+      default: return 5'd0;
+    endcase
+  endfunction
+
+  // Fence coverage of a held entry; addresses match at the first-stage leaf size
+  function automatic logic zt_fence_hits_entry(input zt_fence_t fence, input zt_etag_t tag,
+                                               input zt_size_e vs_size);
+    logic asid_ok;
+    logic addr_ok;
+    zt_vpn_t mask;
+    mask = zt_size_mask(vs_size);
+    asid_ok = !fence.has_asid || tag.glob || (tag.asid == fence.asid);
+    addr_ok = !fence.has_addr || ((tag.vpn & mask) == (zt_va_vpn(fence.addr) & mask));
+    unique case (fence.kind)
+      FENCE_SFENCE_VMA: return !tag.virt && asid_ok && addr_ok;
+      FENCE_HFENCE_VVMA: return tag.virt && (tag.vmid == fence.vmid) && asid_ok && addr_ok;
+      FENCE_HFENCE_GVMA: return tag.virt && (!fence.has_vmid || (tag.vmid == fence.vmid));
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Fence coverage of a walk or miss by its context; addresses are not compared
+  function automatic logic zt_fence_hits_ctx(input zt_fence_t fence, input logic virt,
+                                             input zt_vmid_t vmid, input zt_asid_t asid);
+    logic asid_ok;
+    asid_ok = !fence.has_asid || (asid == fence.asid);
+    unique case (fence.kind)
+      FENCE_SFENCE_VMA: return !virt && asid_ok;
+      FENCE_HFENCE_VVMA: return virt && (vmid == fence.vmid) && asid_ok;
+      FENCE_HFENCE_GVMA: return virt && (!fence.has_vmid || (vmid == fence.vmid));
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Context identifiers of a request
+  function automatic zt_asid_t zt_ctx_asid(input zt_ctx_t ctx, input logic virt);
+    return virt ? ctx.vsatp.asid : ctx.satp.asid;
+  endfunction
+
+  function automatic zt_vmid_t zt_ctx_vmid(input zt_ctx_t ctx, input logic virt);
+    return virt ? ctx.hgatp.vmid : '0;
+  endfunction
+
+  // Lookup match of a held entry against the current context
+  function automatic logic zt_entry_match(input zt_etag_t tag, input zt_vpn_t vpn,
+                                          input logic virt, input zt_vmid_t vmid,
+                                          input zt_asid_t asid, input zt_regime_t regime);
+    zt_vpn_t mask;
+    mask = zt_size_mask(tag.size);
+    return (tag.virt == virt) && (!virt || (tag.vmid == vmid)) &&
+        (tag.s1_bare == regime.s1_bare) && (tag.g_bare == (regime.g_bare || !virt)) &&
+        (tag.glob || (tag.asid == asid)) && ((tag.vpn & mask) == (vpn & mask));
+  endfunction
+
+endpackage
