@@ -1,0 +1,1066 @@
+// L2 TLB unit testbench
+
+module tb_l2tlb
+  import zt_pkg::*;
+#(
+    parameter int unsigned WATCHDOG = 200000
+);
+
+  localparam int unsigned CTXS = 4;
+  localparam int unsigned WALK_CTX = 8;
+
+  logic clk;
+  logic rst_n;
+
+  zt_l2_req_t dtlb_l2_req;
+  logic l2_dtlb_ready;
+  zt_l2_rsp_t l2_dtlb_rsp;
+  zt_l2_req_t itlb_l2_req;
+  logic l2_itlb_ready;
+  zt_l2_rsp_t l2_itlb_rsp;
+  zt_pref_req_t pref_l2_req;
+  logic l2_pref_ready;
+  zt_pref_train_t l2_pref_train;
+  zt_walk_req_t l2_ptw_req;
+  logic ptw_l2_ready;
+  logic ptw_l2_pref_ready;
+  zt_walk_promote_t l2_ptw_promote;
+  zt_walk_rsp_t ptw_l2_rsp;
+  zt_l2_fence_req_t fence_l2_req;
+  logic l2_fence_ready;
+  logic l2_idle;
+  logic l2_event_miss;
+
+  zt_l2tlb dut (.*);
+
+  // Clock, cycle count and watchdog
+  int unsigned cycle;
+  int unsigned errors;
+  string test_name;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "FAIL %s: watchdog at cycle %0d", test_name, cycle);
+    end
+  end
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("%s (cycle %0d)", msg, cycle);
+  endtask
+
+  // Translation contexts
+  zt_ctx_t ctx_table[CTXS];
+  logic ctx_virt[CTXS];
+
+  function automatic void build_contexts();
+    for (int i = 0; i < CTXS; i++) begin
+      zt_ctx_t ctx;
+      ctx = '0;
+      ctx.satp.mode = MODE_SV39;
+      ctx.satp.asid = ASID_W'(i + 1);
+      ctx.satp.ppn = PPN_W'(32'h1000 + i);
+      ctx.vsatp.mode = MODE_SV39;
+      ctx.vsatp.asid = ASID_W'(i + 5);
+      ctx.vsatp.ppn = PPN_W'(32'h2000 + i);
+      ctx.hgatp.mode = MODE_SV39;
+      ctx.hgatp.vmid = VMID_W'(i + 3);
+      ctx.hgatp.ppn = PPN_W'(32'h3000 + i);
+      ctx_table[i] = ctx;
+      ctx_virt[i] = (i >= 2);
+    end
+  endfunction
+
+  // Page table model: size by address region, PPN from a hash and a per-page version
+  int unsigned version[longint unsigned];
+  bit d_clear[longint unsigned];
+  bit g_readonly[longint unsigned];
+  bit vs_readonly[longint unsigned];
+  bit force_4k[longint unsigned];
+  bit walk_fault[longint unsigned];
+
+  function automatic zt_size_e page_size(input zt_vpn_t vpn);
+    if (force_4k.exists(longint'(vpn))) return SIZE_4K;
+    if (vpn[37:30] == 8'h01) return SIZE_2M;
+    if (vpn[37:30] == 8'h02) return SIZE_1G;
+    if (vpn[37:30] == 8'h03) return SIZE_512G;
+    return SIZE_4K;
+  endfunction
+
+  function automatic longint unsigned page_key(input int ctx_id, input zt_vpn_t vpn);
+    zt_vpn_t mask;
+    mask = zt_size_mask(page_size(vpn));
+    return {ctx_id[7:0], 2'(page_size(vpn)), 54'(vpn & mask)};
+  endfunction
+
+  function automatic zt_entry_t page_entry(input int ctx_id, input zt_vpn_t vpn);
+    zt_entry_t entry;
+    zt_size_e size;
+    zt_vpn_t mask;
+    longint unsigned key;
+    int unsigned ver;
+    size = page_size(vpn);
+    mask = zt_size_mask(size);
+    key = page_key(ctx_id, vpn);
+    ver = version.exists(key) ? version[key] : 0;
+    entry = '0;
+    entry.tag.virt = ctx_virt[ctx_id];
+    entry.tag.vmid = ctx_virt[ctx_id] ? ctx_table[ctx_id].hgatp.vmid : '0;
+    entry.tag.asid = zt_ctx_asid(ctx_table[ctx_id], ctx_virt[ctx_id]);
+    entry.tag.s1_bare = 1'b0;
+    entry.tag.g_bare = !ctx_virt[ctx_id];
+    entry.tag.vpn = vpn;
+    entry.tag.size = size;
+    entry.leaf.ppn = PPN_W'((64'(vpn & mask) * 64'd7 + 64'(ctx_id) * 64'h10_0000 + 64'(ver) * 64'h100_0000 +
+                             64'h8_0000) & ~64'(~mask));
+    entry.leaf.vs_size = size;
+    entry.leaf.perm_vs = '{
+        d: !d_clear.exists(key),
+        a: 1'b1,
+        g: 1'b0,
+        u: 1'b0,
+        x: 1'b1,
+        w: !vs_readonly.exists(key),
+        r: 1'b1
+    };
+    entry.leaf.perm_g = ctx_virt[ctx_id] ?
+    '{d: 1'b1, a: 1'b1, g: 1'b0, u: 1'b1, x: 1'b1, w: !g_readonly.exists(key), r: 1'b1}
+    : '0;
+    return entry;
+  endfunction
+
+  function automatic int ctx_of(input zt_ctx_t ctx, input logic virt);
+    for (int i = 0; i < CTXS; i++) begin
+      if (ctx_table[i] == ctx && ctx_virt[i] == virt) return i;
+    end
+    return -1;
+  endfunction
+
+  // L1 requesters
+  typedef struct {
+    int ctx_id;
+    zt_vpn_t vpn;
+    zt_access_e access;
+    logic nofill;
+    int unsigned accept;
+  } req_info_t;
+
+  typedef struct {
+    int port;
+    int tag;
+    req_info_t info;
+  } req_item_t;
+
+  req_item_t req_queue[2][$];
+  bit busy[2][DTLB_MQ_DEPTH];
+  req_info_t outstanding[2][DTLB_MQ_DEPTH];
+  int unsigned last_latency[2][DTLB_MQ_DEPTH];
+  zt_l2_rsp_t last_rsp[2][DTLB_MQ_DEPTH];
+  int unsigned answers;
+  int unsigned hits_at_four;
+  int unsigned accepts;
+  int unsigned stalls;
+  bit drive_in_reset;
+
+  // Expected-version window per page for responses: any version in [min, current]
+  int unsigned min_version[longint unsigned];
+
+  function automatic zt_l2_req_t make_req(input req_item_t item);
+    zt_l2_req_t req;
+    req = '0;
+    req.valid = 1'b1;
+    req.tag = zt_mq_tag_t'(item.tag);
+    req.vpn = item.info.vpn;
+    req.access = item.info.access;
+    req.priv = PRIV_S;
+    req.virt = ctx_virt[item.info.ctx_id];
+    req.ctx = ctx_table[item.info.ctx_id];
+    req.nofill = item.info.nofill;
+    return req;
+  endfunction
+
+  task automatic send(input int port, input int tag, input int ctx_id, input zt_vpn_t vpn,
+                      input zt_access_e access = ACC_LOAD, input logic nofill = 1'b0);
+    req_item_t item;
+    while (busy[port][tag]) @(posedge clk);
+    busy[port][tag] = 1'b1;
+    item.port = port;
+    item.tag = tag;
+    item.info.ctx_id = ctx_id;
+    item.info.vpn = vpn;
+    item.info.access = access;
+    item.info.nofill = nofill;
+    item.info.accept = 0;
+    outstanding[port][tag] = item.info;
+    req_queue[port].push_back(item);
+  endtask
+
+  // Drive the request ports and take the handshakes
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dtlb_l2_req.valid && l2_dtlb_ready) begin
+        outstanding[0][dtlb_l2_req.tag].accept = cycle;
+        accepts++;
+        void'(req_queue[0].pop_front());
+      end
+      if (dtlb_l2_req.valid && !l2_dtlb_ready) stalls++;
+      if (itlb_l2_req.valid && l2_itlb_ready) begin
+        outstanding[1][itlb_l2_req.tag].accept = cycle;
+        void'(req_queue[1].pop_front());
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    dtlb_l2_req <= ((rst_n || drive_in_reset) && req_queue[0].size() != 0) ? make_req(
+        req_queue[0][0]
+    ) : '0;
+    itlb_l2_req <= ((rst_n || drive_in_reset) && req_queue[1].size() != 0) ? make_req(
+        req_queue[1][0]
+    ) : '0;
+  end
+
+  // Check every answer against the page table model
+  task automatic check_rsp(input int port, input zt_l2_rsp_t rsp);
+    for (int tag = 0; tag < DTLB_MQ_DEPTH; tag++) begin
+      if (rsp.waiters[tag]) begin
+        req_info_t info;
+        zt_entry_t expect_entry;
+        zt_regime_t regime;
+        longint unsigned key;
+        if (!busy[port][tag] || outstanding[port][tag].accept == 0) begin
+          fail($sformatf("%s: answer for idle tag %0d on port %0d", test_name, tag, port));
+          continue;
+        end
+        info = outstanding[port][tag];
+        key = page_key(info.ctx_id, info.vpn);
+        expect_entry = page_entry(info.ctx_id, info.vpn);
+        regime = zt_regime(ctx_table[info.ctx_id], ctx_virt[info.ctx_id], PRIV_S);
+        if (rsp.fault.exc != EXC_NONE) begin
+          if (!walk_fault.exists(key)) begin
+            fail($sformatf("%s: unexpected fault for vpn %h", test_name, info.vpn));
+          end
+        end else if (!zt_entry_match(
+                rsp.entry.tag,
+                info.vpn,
+                ctx_virt[info.ctx_id],
+                zt_ctx_vmid(
+                    ctx_table[info.ctx_id], ctx_virt[info.ctx_id]
+                ),
+                zt_ctx_asid(
+                    ctx_table[info.ctx_id], ctx_virt[info.ctx_id]
+                ),
+                regime
+            )) begin
+          fail($sformatf("%s: answer tag does not match vpn %h", test_name, info.vpn));
+        end else if (rsp.entry.tag.size != expect_entry.tag.size) begin
+          fail($sformatf(
+               "%s: vpn %h size %0d, expected %0d",
+               test_name,
+               info.vpn,
+               rsp.entry.tag.size,
+               expect_entry.tag.size
+               ));
+        end else begin
+          bit ok;
+          int unsigned low;
+          int unsigned high;
+          high = version.exists(key) ? version[key] : 0;
+          low  = min_version.exists(key) ? min_version[key] : high;
+          ok   = 1'b0;
+          for (int unsigned ver = low; ver <= high; ver++) begin
+            int unsigned saved;
+            saved = high;
+            version[key] = ver;
+            if (rsp.entry.leaf.ppn == page_entry(info.ctx_id, info.vpn).leaf.ppn) ok = 1'b1;
+            version[key] = saved;
+          end
+          if (!ok) begin
+            fail($sformatf(
+                 "%s: vpn %h ppn %h, expected %h",
+                 test_name,
+                 info.vpn,
+                 rsp.entry.leaf.ppn,
+                 expect_entry.leaf.ppn
+                 ));
+          end
+        end
+        last_latency[port][tag] = cycle - info.accept;
+        last_rsp[port][tag] = rsp;
+        if (cycle - info.accept == 4) hits_at_four++;
+        answers++;
+        busy[port][tag] = 1'b0;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n && (l2_dtlb_ready || l2_itlb_ready || l2_pref_ready || l2_fence_ready)) begin
+      fail("a port took a transfer in reset");
+    end
+    if (rst_n) begin
+      if (l2_dtlb_rsp.valid) check_rsp(0, l2_dtlb_rsp);
+      if (l2_itlb_rsp.valid) check_rsp(1, l2_itlb_rsp);
+    end
+  end
+
+  // Walker model: answers after a random delay, in any order
+  typedef struct {
+    zt_walk_req_t req;
+    int unsigned due;
+    bit killed;
+  } walk_t;
+
+  walk_t walks[$];
+  int unsigned walk_count;
+  int unsigned pref_walk_count;
+  int unsigned promotes;
+  int unsigned walk_min_delay = 5;
+  int unsigned walk_max_delay = 40;
+  bit walk_hold;
+  bit walk_reverse;
+  bit kill_prefetch;
+  bit walk_throttle;
+  int unsigned walks_per_page[longint unsigned];
+  zt_walk_req_t walk_log[$];
+
+  always @(negedge clk) begin
+    bit stall;
+    stall = walk_throttle && ($urandom % 3 == 0);
+    ptw_l2_ready <= rst_n && !stall && (walks.size() < WALK_CTX);
+    ptw_l2_pref_ready <= rst_n && !stall && (walks.size() + 3 <= WALK_CTX);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ptw_l2_rsp <= '0;
+      walks.delete();
+    end else begin
+      zt_walk_rsp_t rsp;
+      rsp = '0;
+
+      // accept a walk
+      if (l2_ptw_req.valid && (l2_ptw_req.prefetch ? ptw_l2_pref_ready : ptw_l2_ready)) begin
+        walk_t walk;
+        int ctx_id;
+        walk.req = l2_ptw_req;
+        walk.due = cycle + walk_min_delay + ($urandom % (walk_max_delay - walk_min_delay + 1));
+        walk.killed = kill_prefetch && l2_ptw_req.prefetch;
+        walks.push_back(walk);
+        walk_log.push_back(l2_ptw_req);
+        walk_count++;
+        if (l2_ptw_req.prefetch) pref_walk_count++;
+        ctx_id = ctx_of(l2_ptw_req.ctx, l2_ptw_req.virt);
+        if (ctx_id < 0) fail("walk request with an unknown context");
+        else walks_per_page[page_key(ctx_id, l2_ptw_req.vpn)]++;
+      end
+      if (l2_ptw_promote.valid) begin
+        promotes++;
+        foreach (walks[i]) begin
+          if (walks[i].req.mshr == l2_ptw_promote.mshr) walks[i].req.prefetch = 1'b0;
+        end
+      end
+
+      // answer one due walk
+      if (!walk_hold && walks.size() != 0) begin
+        int pick;
+        pick = -1;
+        for (int step = 0; step < walks.size(); step++) begin
+          int i;
+          i = walk_reverse ? walks.size() - 1 - step : step;
+          if (walks[i].due <= cycle && (pick < 0 || ($urandom % 3 == 0))) pick = i;
+        end
+        if (pick >= 0) begin
+          zt_walk_req_t req;
+          int ctx_id;
+          longint unsigned key;
+          bit killed;
+          req = walks[pick].req;
+          killed = walks[pick].killed;
+          walks.delete(pick);
+          ctx_id = ctx_of(req.ctx, req.virt);
+          key = page_key(ctx_id, req.vpn);
+          rsp.valid = 1'b1;
+          rsp.mshr = req.mshr;
+          rsp.nofill = req.nofill;
+          if (killed) begin
+            rsp.nofill = 1'b1;
+            rsp.fault.exc = EXC_ACCESS;
+            rsp.fault.reason = RSN_NONE;
+          end else if (walk_fault.exists(key)) begin
+            rsp.fault.exc = EXC_PAGE;
+            rsp.fault.reason = RSN_INVALID;
+          end else begin
+            rsp.entry = page_entry(ctx_id, req.vpn);
+            rsp.gpa   = ctx_virt[ctx_id] ? GPA_W'({rsp.entry.leaf.ppn[25:0], 12'd0}) : '0;
+          end
+        end
+      end
+      ptw_l2_rsp <= rsp;
+    end
+  end
+
+  // Prefetch port and training monitor
+  int unsigned pref_accepts;
+  int unsigned train_useful;
+  int unsigned train_miss;
+  int unsigned train_useless;
+  int unsigned event_misses;
+  zt_pref_req_t pref_queue[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (pref_l2_req.valid && l2_pref_ready) begin
+        pref_accepts++;
+        void'(pref_queue.pop_front());
+      end
+      if (l2_pref_train.valid && l2_pref_train.useful) train_useful++;
+      if (l2_pref_train.valid && l2_pref_train.demand_miss) train_miss++;
+      if (l2_pref_train.valid && l2_pref_train.useless) train_useless++;
+      if (l2_event_miss) event_misses++;
+    end
+  end
+
+  always @(negedge clk) begin
+    pref_l2_req <= ((rst_n || drive_in_reset) && pref_queue.size() != 0) ? pref_queue[0] : '0;
+  end
+
+  task automatic prefetch(input int ctx_id, input zt_vpn_t vpn);
+    zt_pref_req_t req;
+    req = '0;
+    req.valid = 1'b1;
+    req.vpn = vpn;
+    req.virt = ctx_virt[ctx_id];
+    req.ctx = ctx_table[ctx_id];
+    pref_queue.push_back(req);
+  endtask
+
+  // Fence port
+  int unsigned fence_done_cycle;
+
+  task automatic fence_op(input zt_l2_fence_op_e op, input zt_fence_t fence,
+                          input logic [7:0] index = '0);
+    @(negedge clk);
+    fence_l2_req.valid = 1'b1;
+    fence_l2_req.op = op;
+    fence_l2_req.index = index;
+    fence_l2_req.fence = fence;
+    do @(posedge clk); while (!l2_fence_ready);
+    fence_done_cycle = cycle;
+    @(negedge clk);
+    fence_l2_req = '0;
+  endtask
+
+  function automatic zt_fence_t sfence(input logic has_addr, input zt_vpn_t vpn,
+                                       input logic has_asid, input zt_asid_t asid);
+    zt_fence_t fence;
+    fence = '0;
+    fence.kind = FENCE_SFENCE_VMA;
+    fence.has_addr = has_addr;
+    fence.addr = {14'd0, vpn, 12'd0};
+    fence.has_asid = has_asid;
+    fence.asid = asid;
+    return fence;
+  endfunction
+
+  task automatic sweep(input zt_fence_t fence);
+    for (int set = 0; set < L2_SETS; set++) fence_op(L2F_SWEEP, fence, 8'(set));
+  endtask
+
+  // Helpers
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_quiet();
+    int unsigned guard;
+    guard = 0;
+    do begin
+      @(posedge clk);
+      guard++;
+      if (guard > 5000) begin
+        fail("traffic did not finish");
+        break;
+      end
+    end while (req_queue[0].size() != 0 || req_queue[1].size() != 0 || walks.size() != 0 ||
+               pref_queue.size() != 0 || busy_any() || !l2_idle);
+    wait_cycles(4);
+  endtask
+
+  function automatic bit busy_any();
+    for (int port = 0; port < 2; port++) begin
+      for (int tag = 0; tag < DTLB_MQ_DEPTH; tag++) if (busy[port][tag]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Touch a page and wait for its fill
+  task automatic touch(input int ctx_id, input zt_vpn_t vpn);
+    send(0, 0, ctx_id, vpn);
+    wait_quiet();
+  endtask
+
+  function automatic zt_vpn_t vpn_of(input int set, input int upper);
+    return zt_vpn_t'({upper[19:0], set[7:0]});
+  endfunction
+
+  // Expect one lookup to hit: answered at t+4 with no walk
+  task automatic expect_hit(input int ctx_id, input zt_vpn_t vpn,
+                            input zt_access_e access = ACC_LOAD);
+    int unsigned walks_before;
+    walks_before = walk_count;
+    send(0, 1, ctx_id, vpn, access);
+    wait_quiet();
+    if (walk_count != walks_before)
+      fail($sformatf("%s: vpn %h walked, expected a hit", test_name, vpn));
+    if (last_latency[0][1] != 4) begin
+      fail($sformatf(
+           "%s: vpn %h answered after %0d cycles, expected 4", test_name, vpn, last_latency[0][1]));
+    end
+  endtask
+
+  task automatic expect_walk(input int ctx_id, input zt_vpn_t vpn,
+                             input zt_access_e access = ACC_LOAD);
+    int unsigned walks_before;
+    walks_before = walk_count;
+    send(0, 1, ctx_id, vpn, access);
+    wait_quiet();
+    if (walk_count != walks_before + 1) begin
+      fail($sformatf(
+           "%s: vpn %h made %0d walks, expected 1", test_name, vpn, walk_count - walks_before));
+    end
+  endtask
+
+  // Tests
+  task automatic test_hit_latency();
+    int unsigned walks_before;
+    int unsigned fours;
+    $display("hit_latency: fill 16 pages");
+    for (int i = 0; i < 16; i++) touch(i % 2, vpn_of(i * 3, 5 + i));
+    walks_before = walk_count;
+    fours = hits_at_four;
+    stalls = 0;
+    $display("hit_latency: 64 back-to-back lookups");
+    for (int i = 0; i < 64; i++) begin
+      int page;
+      page = i % 16;
+      send(0, i % DTLB_MQ_DEPTH, page % 2, vpn_of(page * 3, 5 + page),
+           (i % 3 == 0) ? ACC_STORE : ACC_LOAD);
+    end
+    wait_quiet();
+    if (walk_count != walks_before) fail("hit_latency: lookups walked");
+    if (hits_at_four - fours != 64)
+      fail($sformatf("hit_latency: %0d of 64 answered at t+4", hits_at_four - fours));
+    if (stalls != 0) fail($sformatf("hit_latency: lookups waited %0d cycles for ready", stalls));
+  endtask
+
+  task automatic test_hit_under_miss();
+    int unsigned fours;
+    $display("hit_under_miss: fill 4 pages, hold a miss, hit meanwhile");
+    for (int i = 0; i < 4; i++) touch(0, vpn_of(10 + i, 1));
+    walk_hold = 1'b1;
+    send(0, 7, 0, vpn_of(50, 9));
+    send(1, 0, 1, vpn_of(51, 9));
+    wait_cycles(10);
+    fours = hits_at_four;
+    for (int i = 0; i < 4; i++) send(0, i, 0, vpn_of(10 + i, 1));
+    wait_cycles(20);
+    if (hits_at_four - fours != 4) fail("hit_under_miss: hits did not pass the miss");
+    if (!busy[0][7] || !busy[1][0]) fail("hit_under_miss: held miss answered early");
+    if (l2_idle) fail("hit_under_miss: idle with misses outstanding");
+    walk_hold = 1'b0;
+    wait_quiet();
+  endtask
+
+  task automatic test_merge();
+    int unsigned walks_before;
+    int unsigned misses_before;
+    $display("merge: load and store to one page, plus an ITLB miss");
+    walks_before   = walk_count;
+    misses_before  = event_misses;
+    walk_min_delay = 30;
+    send(0, 2, 1, vpn_of(77, 3), ACC_LOAD);
+    send(0, 3, 1, vpn_of(77, 3), ACC_STORE);
+    send(0, 4, 1, vpn_of(77, 3), ACC_LOAD);
+    send(1, 1, 1, vpn_of(77, 3), ACC_FETCH);
+    wait_quiet();
+    walk_min_delay = 5;
+    if (walk_count != walks_before + 1)
+      fail($sformatf("merge: %0d walks for one page", walk_count - walks_before));
+    if (event_misses != misses_before + 1)
+      fail($sformatf("merge: %0d miss events", event_misses - misses_before));
+    if (last_rsp[0][2].waiters != 8'b0001_1100) begin
+      fail($sformatf(
+           "merge: waiters %b, expected one answer for tags 2 to 4", last_rsp[0][2].waiters));
+    end
+    expect_hit(1, vpn_of(77, 3), ACC_STORE);
+  endtask
+
+  task automatic test_out_of_order();
+    $display("out_of_order: 8 DTLB and 2 ITLB misses answered in reverse");
+    walk_hold = 1'b1;
+    for (int i = 0; i < 8; i++) send(0, i, i % 4, vpn_of(100 + i, 20));
+    for (int i = 0; i < 2; i++) send(1, i, 0, vpn_of(120 + i, 20));
+    wait_cycles(30);
+    walk_reverse = 1'b1;
+    walk_hold = 1'b0;
+    wait_quiet();
+    walk_reverse = 1'b0;
+    for (int i = 0; i < 8; i++) expect_hit(i % 4, vpn_of(100 + i, 20));
+  endtask
+
+  task automatic test_superpage();
+    zt_vpn_t base_2m;
+    zt_vpn_t base_1g;
+    zt_vpn_t inner;
+    $display("superpage: 2 MiB and 1 GiB hits, 4 KiB priority");
+    base_2m = zt_vpn_t'({8'h01, 30'h0000_1200});
+    base_1g = zt_vpn_t'({8'h02, 30'h0004_0000});
+    touch(0, base_2m + 5);
+    expect_hit(0, base_2m + 300);
+    expect_hit(0, base_2m + 1);
+    touch(2, base_1g + 17);
+    expect_hit(2, base_1g + 200000);
+    // a 4 KiB page inside a held 2 MiB range wins once filled
+    inner = zt_vpn_t'({8'h01, 30'h0000_1400}) + 9;
+    force_4k[longint'(inner)] = 1'b1;
+    touch(1, inner);
+    touch(1, zt_vpn_t'({8'h01, 30'h0000_1400}) + 3);
+    send(0, 5, 1, inner);
+    wait_quiet();
+    if (last_rsp[0][5].entry.tag.size != SIZE_4K || last_latency[0][5] != 4) begin
+      fail("superpage: 4 KiB entry did not win over the 2 MiB entry");
+    end
+    // two 4 KiB misses inside one new 2 MiB page walk twice and leave one copy
+    walk_min_delay = 20;
+    send(0, 2, 0, zt_vpn_t'({8'h01, 30'h0000_1600}) + 7);
+    send(0, 3, 0, zt_vpn_t'({8'h01, 30'h0000_1600}) + 8);
+    wait_quiet();
+    walk_min_delay = 5;
+    expect_hit(0, zt_vpn_t'({8'h01, 30'h0000_1600}) + 100);
+    if (dut.u_array.valid_sp_q[11][0] + dut.u_array.valid_sp_q[11][1] +
+        dut.u_array.valid_sp_q[11][2] != 2'd1) begin
+      fail("superpage: 2 MiB page held more than once");
+    end
+    // 512 GiB leaves are answered but never held
+    touch(0, zt_vpn_t'({8'h03, 30'h0}) + 4);
+    expect_walk(0, zt_vpn_t'({8'h03, 30'h0}) + 4);
+  endtask
+
+  task automatic test_overwrite();
+    longint unsigned key;
+    zt_vpn_t vpn;
+    $display("overwrite: D-clear store walks again and the fill replaces the way");
+    vpn = vpn_of(33, 40);
+    key = page_key(0, vpn);
+    d_clear[key] = 1'b1;
+    // fill the set with seven other pages so the set is nearly full
+    for (int i = 0; i < 7; i++) touch(0, vpn_of(33, 41 + i));
+    touch(0, vpn);
+    expect_hit(0, vpn, ACC_LOAD);
+    d_clear.delete(key);
+    version[key] = 1;
+    min_version[key] = 1;
+    expect_walk(0, vpn, ACC_STORE);
+    expect_hit(0, vpn, ACC_STORE);
+    for (int i = 0; i < 7; i++) expect_hit(0, vpn_of(33, 41 + i));
+  endtask
+
+  task automatic test_gfail();
+    longint unsigned key;
+    zt_vpn_t vpn;
+    $display("gfail: G-stage read-only page, load hits, store walks again");
+    vpn = vpn_of(90, 60);
+    key = page_key(2, vpn);
+    g_readonly[key] = 1'b1;
+    touch(2, vpn);
+    expect_hit(2, vpn, ACC_LOAD);
+    expect_walk(2, vpn, ACC_STORE);
+    if (last_rsp[0][1].entry.leaf.perm_g.w) fail("gfail: store answer lost the G-stage permission");
+    // a VS-stage failure still hits and leaves the fault to the L1
+    vpn = vpn_of(91, 60);
+    vs_readonly[page_key(2, vpn)] = 1'b1;
+    touch(2, vpn);
+    expect_hit(2, vpn, ACC_STORE);
+    expect_hit(2, vpn, ACC_LOAD);
+  endtask
+
+  task automatic test_prefetch();
+    int unsigned walks_before;
+    int unsigned promotes_before;
+    int unsigned useless_before;
+    $display("prefetch: cap of six, promotion, drop of faults, training");
+    walk_hold = 1'b1;
+    walks_before = walk_count;
+    for (int i = 0; i < 10; i++) prefetch(0, vpn_of(140 + i, 70));
+    wait_cycles(60);
+    if (pref_walk_count > 6 || dut.pref_count > 6) fail("prefetch: more than six prefetch MSHRs");
+    if (pref_accepts != 6)
+      fail($sformatf("prefetch: %0d probes accepted, expected 6", pref_accepts));
+    // demand merges into a prefetch MSHR and promotes it
+    promotes_before = promotes;
+    send(0, 0, 0, vpn_of(141, 70));
+    wait_cycles(20);
+    if (promotes != promotes_before + 1) fail("prefetch: no promotion");
+    // demand misses still find MSHRs with six prefetches held
+    for (int i = 1; i < 8; i++) send(0, i, 1, vpn_of(160 + i, 70));
+    for (int i = 0; i < 2; i++) send(1, i, 1, vpn_of(170 + i, 70));
+    wait_cycles(40);
+    walk_hold = 1'b0;
+    wait_quiet();
+    if (walk_count - walks_before != 6 + 4 + 7 + 2) begin
+      fail($sformatf("prefetch: %0d walks, expected %0d", walk_count - walks_before, 19));
+    end
+    // a prefetched page hits for demand and trains as useful
+    expect_hit(0, vpn_of(143, 70));
+    if (train_useful == 0) fail("prefetch: no useful training on a prefetched hit");
+    // probes of held pages and faulting prefetches make no answer
+    walks_before = walk_count;
+    prefetch(0, vpn_of(143, 70));
+    walk_fault[page_key(0, vpn_of(180, 70))] = 1'b1;
+    prefetch(0, vpn_of(180, 70));
+    wait_quiet();
+    if (walk_count != walks_before + 1) fail("prefetch: probe of a held page walked");
+    expect_walk(0, vpn_of(181, 70));
+    walk_fault.delete(page_key(0, vpn_of(180, 70)));
+    // a killed prefetch walk frees its MSHR, or restarts once promoted
+    kill_prefetch  = 1'b1;
+    walk_min_delay = 30;
+    prefetch(0, vpn_of(190, 70));
+    prefetch(0, vpn_of(191, 70));
+    wait_cycles(10);
+    send(0, 2, 0, vpn_of(191, 70));
+    wait_cycles(60);
+    kill_prefetch = 1'b0;
+    wait_quiet();
+    walk_min_delay = 5;
+    if (busy[0][2]) fail("prefetch: promoted killed walk never answered");
+    expect_walk(0, vpn_of(190, 70));
+    // dropping an unused prefetched entry trains as useless
+    prefetch(0, vpn_of(195, 70));
+    wait_quiet();
+    useless_before = train_useless;
+    fence_op(L2F_FLASH_ALL, sfence(0, '0, 0, '0));
+    wait_cycles(4);
+    if (train_useless != useless_before + 1) fail("prefetch: no useless training on a flash");
+  endtask
+
+  task automatic test_fence_probe();
+    $display("fence_probe: address probe clears one page");
+    for (int i = 0; i < 4; i++) touch(0, vpn_of(200 + i, 80));
+    touch(0, zt_vpn_t'({8'h01, 30'h0000_5000}));
+    touch(1, vpn_of(200, 81));
+    fence_op(L2F_START, sfence(1, vpn_of(201, 80), 1, ASID_W'(1)));
+    fence_op(L2F_PROBE, sfence(1, vpn_of(201, 80), 1, ASID_W'(1)));
+    fence_op(L2F_PROBE, sfence(1, zt_vpn_t'({8'h01, 30'h0000_5000}) + 77, 1, ASID_W'(1)));
+    fence_op(L2F_DRAIN, sfence(1, vpn_of(201, 80), 1, ASID_W'(1)));
+    expect_walk(0, vpn_of(201, 80));
+    expect_walk(0, zt_vpn_t'({8'h01, 30'h0000_5000}) + 3);
+    expect_hit(0, vpn_of(200, 80));
+    expect_hit(0, vpn_of(202, 80));
+    expect_hit(1, vpn_of(200, 81));
+  endtask
+
+  task automatic test_fence_sweep();
+    int unsigned start_cycle;
+    int unsigned demand_before;
+    $display("fence_sweep: ASID sweep shares L0 with demand");
+    for (int i = 0; i < 6; i++) touch(0, vpn_of(i * 40 + 2, 90));
+    for (int i = 0; i < 6; i++) touch(1, vpn_of(i * 40 + 2, 91));
+    touch(0, zt_vpn_t'({8'h01, 30'h0000_7000}));
+    fence_op(L2F_START, sfence(0, '0, 1, ASID_W'(1)));
+    demand_before = accepts;
+    start_cycle   = cycle;
+    fork
+      sweep(sfence(0, '0, 1, ASID_W'(1)));
+      begin
+        for (int i = 0; i < 200; i++) send(0, i % 8, 1, vpn_of((i % 6) * 40 + 2, 91));
+      end
+    join
+    fence_op(L2F_DRAIN, sfence(0, '0, 1, ASID_W'(1)));
+    $display("fence_sweep: 256 steps and 200 lookups in %0d cycles", cycle - start_cycle);
+    if (cycle - start_cycle > 1100) fail("fence_sweep: sweep starved");
+    wait_quiet();
+    for (int i = 0; i < 6; i++) expect_walk(0, vpn_of(i * 40 + 2, 90));
+    for (int i = 0; i < 6; i++) expect_hit(1, vpn_of(i * 40 + 2, 91));
+    expect_walk(0, zt_vpn_t'({8'h01, 30'h0000_7000}) + 1);
+  endtask
+
+  task automatic test_fence_flash();
+    zt_fence_t fence;
+    $display("fence_flash: flash of V=1 entries, then of every entry");
+    for (int i = 0; i < 4; i++) touch(i, vpn_of(220 + i, 100));
+    fence = '0;
+    fence.kind = FENCE_HFENCE_GVMA;
+    fence_op(L2F_START, fence);
+    fence_op(L2F_FLASH_VIRT, fence);
+    fence_op(L2F_DRAIN, fence);
+    expect_hit(0, vpn_of(220, 100));
+    expect_hit(1, vpn_of(221, 100));
+    expect_walk(2, vpn_of(222, 100));
+    expect_walk(3, vpn_of(223, 100));
+    fence.kind = FENCE_FLUSH_ALL;
+    fence_op(L2F_START, fence);
+    fence_op(L2F_FLASH_ALL, fence);
+    fence_op(L2F_DRAIN, fence);
+    for (int i = 0; i < 4; i++) expect_walk(i, vpn_of(220 + i, 100));
+  endtask
+
+  task automatic test_drain();
+    int unsigned flash_cycle;
+    zt_fence_t   fence;
+    $display(
+        "drain: a lookup that read valid bits before a flash is answered before the drain ends");
+    touch(0, vpn_of(230, 110));
+    fence = '0;
+    fence.kind = FENCE_FLUSH_ALL;
+    for (int offset = 0; offset < 5; offset++) begin
+      touch(0, vpn_of(230, 110));
+      fork
+        send(0, 6, 0, vpn_of(230, 110));
+        begin
+          wait_cycles(offset);
+          fence_op(L2F_FLASH_ALL, fence);
+        end
+      join
+      flash_cycle = fence_done_cycle;
+      fence_op(L2F_DRAIN, fence);
+      $display("drain: lookup accepted at %0d, flash at %0d, drain done at %0d",
+               outstanding[0][6].accept, flash_cycle, fence_done_cycle);
+      if (busy[0][6] && outstanding[0][6].accept != 0 && outstanding[0][6].accept <= flash_cycle) begin
+        fail($sformatf(
+             "drain: lookup accepted at %0d before flash at %0d still open at drain end %0d",
+             outstanding[0][6].accept,
+             flash_cycle,
+             fence_done_cycle
+             ));
+      end
+      wait_quiet();
+    end
+    // walk answers issued before the drain are delivered first
+    walk_min_delay = 20;
+    send(0, 3, 1, vpn_of(231, 110));
+    wait_cycles(8);
+    fence_op(L2F_START, sfence(0, '0, 1, ASID_W'(1)));
+    while (walks.size() != 0) @(posedge clk);
+    fence_op(L2F_DRAIN, sfence(0, '0, 1, ASID_W'(1)));
+    if (busy[0][3]) fail("drain: walk answer still open at drain end");
+    walk_min_delay = 5;
+    wait_quiet();
+  endtask
+
+  task automatic test_start_nofill();
+    $display("start_nofill: covered MSHRs answer nofill and fill nothing");
+    walk_hold = 1'b1;
+    send(0, 0, 0, vpn_of(240, 120));
+    send(0, 1, 1, vpn_of(241, 120));
+    wait_cycles(10);
+    fence_op(L2F_START, sfence(0, '0, 1, ASID_W'(1)));
+    // a merge after the start takes a fresh MSHR
+    send(0, 2, 0, vpn_of(240, 120));
+    wait_cycles(10);
+    walk_hold = 1'b0;
+    wait_quiet();
+    if (!last_rsp[0][0].nofill) fail("start_nofill: covered answer without nofill");
+    if (last_rsp[0][1].nofill) fail("start_nofill: uncovered answer marked nofill");
+    if (last_rsp[0][2].nofill) fail("start_nofill: request after the start answered nofill");
+    if (walks_per_page[page_key(0, vpn_of(240, 120))] != 2)
+      fail("start_nofill: no fresh walk after start");
+    expect_hit(0, vpn_of(240, 120));
+    expect_hit(1, vpn_of(241, 120));
+    // a queued fill covered by a start is dropped
+    walk_hold = 1'b1;
+    send(0, 3, 0, vpn_of(242, 120));
+    wait_cycles(10);
+    walk_hold = 1'b0;
+    while (walks.size() != 0) @(posedge clk);
+    fence_op(L2F_START, sfence(0, '0, 1, ASID_W'(1)));
+    wait_quiet();
+    if (!last_rsp[0][3].nofill) fail("start_nofill: queued fill kept after start");
+    expect_walk(0, vpn_of(242, 120));
+    // a miss still in the pipeline at the start takes a nofill MSHR
+    for (int offset = 0; offset < 5; offset++) begin
+      zt_vpn_t vpn;
+      vpn = vpn_of(244 + offset, 120);
+      fork
+        send(0, 5, 0, vpn);
+        begin
+          wait_cycles(offset);
+          fence_op(L2F_START, sfence(0, '0, 1, ASID_W'(1)));
+        end
+      join
+      wait_quiet();
+      $display("start_nofill: miss accepted at %0d, start at %0d, nofill %0d",
+               outstanding[0][5].accept, fence_done_cycle, last_rsp[0][5].nofill);
+      if (fence_done_cycle >= outstanding[0][5].accept && !last_rsp[0][5].nofill) begin
+        fail("start_nofill: miss in flight at the start answered without nofill");
+      end
+      if (fence_done_cycle < outstanding[0][5].accept && last_rsp[0][5].nofill) begin
+        fail("start_nofill: miss after the start answered nofill");
+      end
+      if (fence_done_cycle >= outstanding[0][5].accept) expect_walk(0, vpn);
+    end
+    // an L1 request marked nofill is answered but fills nothing
+    send(0, 4, 0, vpn_of(243, 120), ACC_LOAD, 1'b1);
+    wait_quiet();
+    if (!last_rsp[0][4].nofill) fail("start_nofill: nofill request answered as a fill");
+    expect_walk(0, vpn_of(243, 120));
+  endtask
+
+  task automatic test_random();
+    int unsigned target;
+    int unsigned sent;
+    target = 4000;
+    sent = 0;
+    walk_throttle = 1'b1;
+    $display("random: %0d lookups with prefetches and fences", target);
+    while (sent < target) begin
+      int port;
+      int tag;
+      int ctx_id;
+      zt_vpn_t vpn;
+      int pick;
+      int choice;
+      port = ($urandom % 5 == 0) ? 1 : 0;
+      tag = $urandom % ((port != 0) ? ITLB_MQ_DEPTH : DTLB_MQ_DEPTH);
+      ctx_id = $urandom % CTXS;
+      pick = $urandom % 100;
+      if (pick < 5) vpn = zt_vpn_t'({8'h01, 30'h0000_2000}) + zt_vpn_t'(32'($urandom) % 2048);
+      else if (pick < 7) vpn = zt_vpn_t'({8'h02, 30'h0}) + zt_vpn_t'(32'($urandom) % 300000);
+      else vpn = vpn_of($urandom % 16, $urandom % 12);
+      if ($urandom % 50 == 0) begin
+        longint unsigned key;
+        key = page_key(ctx_id, vpn);
+        if (!min_version.exists(key)) min_version[key] = version.exists(key) ? version[key] : 0;
+        version[key] = (version.exists(key) ? version[key] : 0) + 1;
+        if ($urandom % 2 == 0) d_clear[key] = 1'b1;
+        else d_clear.delete(key);
+      end
+      if ($urandom % 200 == 0) walk_hold = !walk_hold;
+      if ($urandom % 300 == 0) kill_prefetch = !kill_prefetch;
+      if (!busy[port][tag]) begin
+        send(port, tag, ctx_id, vpn, zt_access_e'($urandom % 4), 1'($urandom % 20 == 0));
+        sent++;
+        if (sent % 1000 == 0)
+          $display("random: %0d sent, %0d answers, %0d walks", sent, answers, walk_count);
+      end else begin
+        @(posedge clk);
+      end
+      if ($urandom % 10 == 0 && pref_queue.size() < 4) begin
+        prefetch($urandom % CTXS, vpn_of($urandom % 16, $urandom % 12));
+      end
+      if ($urandom % 400 == 0) begin
+        zt_fence_t fence;
+        fence  = sfence(1'b0, '0, 1'b1, ASID_W'(1 + $urandom % 2));
+        choice = $urandom % 3;
+        fence_op(L2F_START, fence);
+        unique case (choice)
+          0: fence_op(L2F_FLASH_ALL, fence);
+          1: fence_op(L2F_PROBE, sfence(1'b1, vpn, 1'b1, fence.asid));
+          default: for (int set = 0; set < 16; set++) fence_op(L2F_SWEEP, fence, 8'(set));
+        endcase
+        fence_op(L2F_DRAIN, fence);
+      end
+      if ($urandom % 700 == 0) begin
+        zt_fence_t fence;
+        fence = '0;
+        fence.kind = FENCE_HFENCE_GVMA;
+        fence_op(L2F_START, fence);
+        fence_op(L2F_FLASH_VIRT, fence);
+        fence_op(L2F_DRAIN, fence);
+      end
+    end
+    walk_hold = 1'b0;
+    kill_prefetch = 1'b0;
+    wait_quiet();
+    $display("random: %0d answers, %0d walks, %0d prefetch walks", answers, walk_count,
+             pref_walk_count);
+  endtask
+
+  task automatic test_reset();
+    zt_fence_t   fence;
+    int unsigned walks_before;
+    $display("reset: reset in mid-traffic, then a miss in the first cycle after it");
+    for (int i = 0; i < 6; i++) touch(0, vpn_of(20 + i, 130));
+    walk_min_delay = 20;
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 8; i++) send(0, i, i % CTXS, vpn_of(30 + i, 130 + round));
+      send(1, 0, 1, vpn_of(40, 130 + round));
+      prefetch(0, vpn_of(41, 130 + round));
+      wait_cycles(6 + round * 5);
+      $display("reset: round %0d, reset with %0d walks out", round, walks.size());
+      @(negedge clk);
+      rst_n = 1'b0;
+      drive_in_reset = 1'b1;
+      fence = '0;
+      fence.kind = FENCE_FLUSH_ALL;
+      fence_l2_req.valid = 1'b1;
+      fence_l2_req.op = L2F_START;
+      fence_l2_req.fence = fence;
+      wait_cycles(3);
+      for (int port = 0; port < 2; port++) begin
+        for (int tag = 0; tag < DTLB_MQ_DEPTH; tag++) busy[port][tag] = 1'b0;
+      end
+      req_queue[0].delete();
+      req_queue[1].delete();
+      pref_queue.delete();
+      send(0, 0, 0, vpn_of(20, 130));
+      wait_cycles(2);
+      @(negedge clk);
+      fence_l2_req = '0;
+      walks_before = walk_count;
+      rst_n = 1'b1;
+      drive_in_reset = 1'b0;
+      wait_quiet();
+      if (walk_count != walks_before + 1) fail("reset: first miss after reset did not walk");
+      $display("reset: first miss after reset accepted at %0d", outstanding[0][0].accept);
+    end
+    walk_min_delay = 5;
+    expect_hit(0, vpn_of(20, 130));
+  endtask
+
+  // Run the test named by +test=
+  initial begin
+    errors = 0;
+    cycle = 0;
+    fence_l2_req = '0;
+    build_contexts();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "hit_latency";
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    $display("%s: start", test_name);
+    case (test_name)
+      "hit_latency": test_hit_latency();
+      "hit_under_miss": test_hit_under_miss();
+      "merge": test_merge();
+      "out_of_order": test_out_of_order();
+      "superpage": test_superpage();
+      "overwrite": test_overwrite();
+      "gfail": test_gfail();
+      "prefetch": test_prefetch();
+      "fence_probe": test_fence_probe();
+      "fence_sweep": test_fence_sweep();
+      "fence_flash": test_fence_flash();
+      "drain": test_drain();
+      "start_nofill": test_start_nofill();
+      "random": test_random();
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    wait_quiet();
+    if (busy_any()) fail("requests left unanswered");
+    if (errors == 0) $display("PASS %s: %0d answers, %0d walks", test_name, answers, walk_count);
+    else $display("FAIL %s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,202 @@
+// L2 TLB assertions
+
+// The checker reads a few fields of each channel struct
+/* verilator lint_off UNUSEDSIGNAL */
+module zt_l2tlb_checker
+  import zt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                       read_l2,
+    input zt_entry_t [   L2_WAYS-1:0] entry_l2,
+    input logic      [   L2_WAYS-1:0] valid_l2,
+    input zt_entry_t [L2_SP_WAYS-1:0] entry_sp_l2,
+    input logic      [L2_SP_WAYS-1:0] valid_sp_l2,
+
+    input logic                                             lookup_l3,
+    input logic                                             alloc_l3,
+    input logic [          L2_MSHRS-1:0]                    mshr_valid,
+    input logic [          L2_MSHRS-1:0]                    mshr_answered,
+    input logic [          L2_MSHRS-1:0]                    mshr_accepted,
+    input logic [          L2_MSHRS-1:0][DTLB_MQ_DEPTH-1:0] mshr_wait_dtlb,
+    input logic [          L2_MSHRS-1:0][ITLB_MQ_DEPTH-1:0] mshr_wait_itlb,
+    input logic [$clog2(L2_MSHRS+1)-1:0]                    pref_count,
+
+    input zt_walk_req_t     l2_ptw_req,
+    input logic             ptw_l2_ready,
+    input logic             ptw_l2_pref_ready,
+    input zt_walk_rsp_t     ptw_l2_rsp,
+    input zt_walk_promote_t l2_ptw_promote,
+    input zt_l2_rsp_t       l2_dtlb_rsp,
+    input zt_l2_rsp_t       l2_itlb_rsp,
+    input zt_l2_req_t       dtlb_l2_req,
+    input logic             l2_dtlb_ready,
+    input zt_l2_req_t       itlb_l2_req,
+    input logic             l2_itlb_ready,
+    input zt_l2_fence_req_t fence_l2_req,
+    input logic             l2_fence_ready
+);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic walk_xfer;
+  logic checks_off;
+  logic duplicate_l2;
+  logic [DTLB_MQ_DEPTH-1:0] dtlb_twice;
+  logic [ITLB_MQ_DEPTH-1:0] itlb_twice;
+
+  // Hold the checks off until a reset has been seen, because the start state is random
+  /* verilator lint_off PROCASSINIT */
+  bit reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign checks_off = !rst_n || !reset_seen;
+
+  assign walk_xfer  = l2_ptw_req.valid && (l2_ptw_req.prefetch ? ptw_l2_pref_ready : ptw_l2_ready);
+
+  // Two valid ways of one set holding the same page under the same tag
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic same_page(input zt_entry_t a, input zt_entry_t b);
+    zt_vpn_t mask;
+    mask = zt_size_mask(a.tag.size);
+    return (a.tag.size == b.tag.size) && (a.tag.virt == b.tag.virt) &&
+        (!a.tag.virt || (a.tag.vmid == b.tag.vmid)) && (a.tag.asid == b.tag.asid) &&
+        (a.tag.glob == b.tag.glob) && (a.tag.s1_bare == b.tag.s1_bare) &&
+        (a.tag.g_bare == b.tag.g_bare) && ((a.tag.vpn & mask) == (b.tag.vpn & mask));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    duplicate_l2 = 1'b0;
+    for (int a = 0; a < L2_WAYS; a++) begin
+      for (int b = a + 1; b < L2_WAYS; b++) begin
+        if (valid_l2[a] && valid_l2[b] && same_page(entry_l2[a], entry_l2[b])) duplicate_l2 = 1'b1;
+      end
+    end
+    for (int a = 0; a < L2_SP_WAYS - 1; a++) begin
+      for (int b = a + 1; b < L2_SP_WAYS - 1; b++) begin
+        if (valid_sp_l2[a] && valid_sp_l2[b] && same_page(entry_sp_l2[a], entry_sp_l2[b])) begin
+          duplicate_l2 = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count the open MSHRs that every L1 tag waits on
+  always_comb begin
+    dtlb_twice = '0;
+    itlb_twice = '0;
+    for (int tag = 0; tag < DTLB_MQ_DEPTH; tag++) begin
+      int count;
+      count = 0;
+      for (int i = 0; i < L2_MSHRS; i++) begin
+        if (mshr_valid[i] && !mshr_answered[i] && mshr_wait_dtlb[i][tag]) count++;
+      end
+      dtlb_twice[tag] = (count > 1);
+    end
+    for (int tag = 0; tag < ITLB_MQ_DEPTH; tag++) begin
+      int count;
+      count = 0;
+      for (int i = 0; i < L2_MSHRS; i++) begin
+        if (mshr_valid[i] && !mshr_answered[i] && mshr_wait_itlb[i][tag]) count++;
+      end
+      itlb_twice[tag] = (count > 1);
+    end
+  end
+
+  // Page held once per set
+  a_no_duplicate :
+  assert property (@(posedge clk) disable iff (checks_off) read_l2 |-> !duplicate_l2)
+  else $error("zt_l2tlb: a page is held twice in one set");
+
+  // Every L1 miss finds or merges into an MSHR
+  a_mshr_for_miss :
+  assert property (@(posedge clk) disable iff (checks_off) lookup_l3 && alloc_l3 |-> !(&mshr_valid))
+  else $error("zt_l2tlb: L1 miss found no free MSHR");
+
+  a_pref_cap :
+  assert property (@(posedge clk) disable iff (checks_off) 32'(pref_count) <= L2_PREF_MSHRS)
+  else $error("zt_l2tlb: prefetches hold more than %0d MSHRs", L2_PREF_MSHRS);
+
+  a_tag_once :
+  assert property (@(posedge clk) disable iff (checks_off) dtlb_twice == '0 && itlb_twice == '0)
+  else $error("zt_l2tlb: an L1 tag waits on two MSHRs");
+
+  // Walk handshake
+  a_walk_hold :
+  assert property (@(posedge clk) disable iff (checks_off)
+      l2_ptw_req.valid && !walk_xfer |=> l2_ptw_req.valid && $stable(
+      l2_ptw_req.mshr
+  ))
+  else $error("zt_l2tlb: walk request withdrawn");
+
+  a_walk_rsp_known :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ptw_l2_rsp.valid |-> mshr_valid[ptw_l2_rsp.mshr] && mshr_accepted[ptw_l2_rsp.mshr])
+  else $error("zt_l2tlb: walk response for MSHR %0d without a walk", ptw_l2_rsp.mshr);
+
+  a_promote_known :
+  assert property (@(posedge clk) disable iff (checks_off)
+      l2_ptw_promote.valid |-> mshr_valid[l2_ptw_promote.mshr] && mshr_accepted[l2_ptw_promote.mshr])
+  else $error("zt_l2tlb: promotion of MSHR %0d without a walk", l2_ptw_promote.mshr);
+
+  // Responses name at least one waiter
+  a_dtlb_rsp_waiters :
+  assert property (@(posedge clk) disable iff (checks_off) l2_dtlb_rsp.valid |-> l2_dtlb_rsp.waiters != '0)
+  else $error("zt_l2tlb: DTLB response without waiters");
+
+  a_itlb_rsp_waiters :
+  assert property (@(posedge clk) disable iff (checks_off)
+      l2_itlb_rsp.valid |-> (l2_itlb_rsp.waiters != '0) &&
+      (l2_itlb_rsp.waiters[DTLB_MQ_DEPTH-1:ITLB_MQ_DEPTH] == '0))
+  else $error("zt_l2tlb: bad ITLB response waiters");
+
+  // Ready only toward a valid request
+  a_ready_dtlb :
+  assert property (@(posedge clk) disable iff (checks_off) l2_dtlb_ready |-> dtlb_l2_req.valid)
+  else $error("zt_l2tlb: DTLB ready without request");
+
+  a_ready_itlb :
+  assert property (@(posedge clk) disable iff (checks_off) l2_itlb_ready |-> itlb_l2_req.valid)
+  else $error("zt_l2tlb: ITLB ready without request");
+
+  a_fence_ready :
+  assert property (@(posedge clk) disable iff (checks_off) l2_fence_ready |-> fence_l2_req.valid)
+  else $error("zt_l2tlb: fence ready without request");
+
+endmodule
+
+bind zt_l2tlb zt_l2tlb_checker u_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .read_l2          (op_l2.valid),
+    .entry_l2         (entry_l2),
+    .valid_l2         (valid_l2),
+    .entry_sp_l2      (entry_sp_l2),
+    .valid_sp_l2      (valid_sp_l2),
+    .lookup_l3        (op_l3.valid && op_l3.kind == OP_LOOKUP),
+    .alloc_l3         (alloc_l3),
+    .mshr_valid       (mshr_valid),
+    .mshr_answered    (mshr_answered),
+    .mshr_accepted    (u_mshr.accepted_q),
+    .mshr_wait_dtlb   (mshr_wait_dtlb),
+    .mshr_wait_itlb   (mshr_wait_itlb),
+    .pref_count       (pref_count),
+    .l2_ptw_req       (l2_ptw_req),
+    .ptw_l2_ready     (ptw_l2_ready),
+    .ptw_l2_pref_ready(ptw_l2_pref_ready),
+    .ptw_l2_rsp       (ptw_l2_rsp),
+    .l2_ptw_promote   (l2_ptw_promote),
+    .l2_dtlb_rsp      (l2_dtlb_rsp),
+    .l2_itlb_rsp      (l2_itlb_rsp),
+    .dtlb_l2_req      (dtlb_l2_req),
+    .l2_dtlb_ready    (l2_dtlb_ready),
+    .itlb_l2_req      (itlb_l2_req),
+    .l2_itlb_ready    (l2_itlb_ready),
+    .fence_l2_req     (fence_l2_req),
+    .l2_fence_ready   (l2_fence_ready)
+);

@@ -1,0 +1,408 @@
+// L2 TLB miss status holding registers
+
+module zt_l2tlb_mshr
+  import zt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // key lookup at L2
+    input  logic                   virt_l2,
+    input  zt_vpn_t                vpn_l2,
+    input  zt_ctx_t                ctx_l2,
+    input  logic                   s1_bare_l2,
+    input  logic                   g_bare_l2,
+    output logic    [L2_MSHRS-1:0] match_l2,
+
+    // allocate or merge at L3
+    input logic                            alloc_l3,
+    input logic                            alloc_virt_l3,
+    input zt_vpn_t                         alloc_vpn_l3,
+    input zt_ctx_t                         alloc_ctx_l3,
+    input logic                            alloc_s1_bare_l3,
+    input logic                            alloc_g_bare_l3,
+    input logic                            alloc_pref_l3,
+    input logic                            alloc_nofill_l3,
+    input logic                            merge_l3,
+    input zt_mshr_id_t                     merge_id_l3,
+    input logic        [DTLB_MQ_DEPTH-1:0] wait_dtlb_l3,
+    input logic        [ITLB_MQ_DEPTH-1:0] wait_itlb_l3,
+
+    // answers and retirement
+    input logic        answer_l3,
+    input zt_mshr_id_t answer_id_l3,
+    input logic        retire_l3,
+    input logic        written_l0,
+    input zt_mshr_id_t written_id_l0,
+
+    // fence start
+    input logic      fence_start,
+    input zt_fence_t fence,
+
+    // fill queue
+    output logic        fill_pending,
+    output zt_mshr_id_t fill_id,
+    input  logic        fill_pop,
+
+    // state seen by the pipeline
+    output logic         [          L2_MSHRS-1:0]                    mshr_valid,
+    output logic         [          L2_MSHRS-1:0]                    mshr_open,
+    output logic         [          L2_MSHRS-1:0]                    mshr_answered,
+    output logic         [          L2_MSHRS-1:0]                    mshr_pref,
+    output logic         [          L2_MSHRS-1:0]                    mshr_nofill,
+    output logic         [          L2_MSHRS-1:0]                    mshr_unanswered,
+    output logic         [          L2_MSHRS-1:0]                    mshr_stored,
+    output logic         [          L2_MSHRS-1:0][DTLB_MQ_DEPTH-1:0] mshr_wait_dtlb,
+    output logic         [          L2_MSHRS-1:0][ITLB_MQ_DEPTH-1:0] mshr_wait_itlb,
+    output logic         [          L2_MSHRS-1:0]                    mshr_virt,
+    output zt_vpn_t      [          L2_MSHRS-1:0]                    mshr_vpn,
+    output zt_ctx_t      [          L2_MSHRS-1:0]                    mshr_ctx,
+    output logic         [          L2_MSHRS-1:0]                    mshr_s1_bare,
+    output logic         [          L2_MSHRS-1:0]                    mshr_g_bare,
+    output zt_walk_rsp_t [          L2_MSHRS-1:0]                    mshr_result,
+    output logic         [$clog2(L2_MSHRS+1)-1:0]                    free_count,
+    output logic         [$clog2(L2_MSHRS+1)-1:0]                    pref_count,
+
+    // walker
+    output zt_walk_req_t     l2_ptw_req,
+    input  logic             ptw_l2_ready,
+    input  logic             ptw_l2_pref_ready,
+    output zt_walk_promote_t l2_ptw_promote,
+    input  zt_walk_rsp_t     ptw_l2_rsp
+);
+
+  localparam int unsigned COUNT_W = $clog2(L2_MSHRS + 1);
+  localparam int unsigned FIFO_PTR_W = MSHR_W + 1;
+  localparam logic [1:0] RETIRE_DELAY = 2'd3;
+
+  // Per-entry control state
+  logic [L2_MSHRS-1:0] valid_q;
+  logic [L2_MSHRS-1:0] nomerge_q;
+  logic [L2_MSHRS-1:0] nofill_q;
+  logic [L2_MSHRS-1:0] pref_q;
+  logic [L2_MSHRS-1:0] sent_q;
+  logic [L2_MSHRS-1:0] accepted_q;
+  logic [L2_MSHRS-1:0] result_q;
+  logic [L2_MSHRS-1:0] answered_q;
+  logic [L2_MSHRS-1:0] retiring_q;
+  logic [L2_MSHRS-1:0][1:0] retire_count_q;
+  logic [L2_MSHRS-1:0][DTLB_MQ_DEPTH-1:0] wait_dtlb_q;
+  logic [L2_MSHRS-1:0][ITLB_MQ_DEPTH-1:0] wait_itlb_q;
+
+  // Per-entry key and result
+  logic [L2_MSHRS-1:0] virt_q;
+  zt_vpn_t [L2_MSHRS-1:0] vpn_q;
+  zt_ctx_t [L2_MSHRS-1:0] ctx_q;
+  logic [L2_MSHRS-1:0] s1_bare_q;
+  logic [L2_MSHRS-1:0] g_bare_q;
+  zt_walk_rsp_t [L2_MSHRS-1:0] result_data_q;
+
+  // Fill queue of MSHR indexes
+  zt_mshr_id_t [L2_MSHRS-1:0] fifo_q;
+  logic [FIFO_PTR_W-1:0] fifo_wr_q;
+  logic [FIFO_PTR_W-1:0] fifo_rd_q;
+
+  // Allocation
+  zt_mshr_id_t free_id;
+
+  // Walk request
+  zt_mshr_id_t rr_q;
+  logic walk_xfer;
+  logic walk_load;
+  logic walk_found;
+  zt_mshr_id_t walk_id;
+  logic [L2_MSHRS-1:0] covered;
+  logic [L2_MSHRS-1:0] need_walk;
+  logic [L2_MSHRS-1:0] walk_demand;
+  logic [L2_MSHRS-1:0] walk_pref;
+
+  // Walk response decode
+  logic rsp_marker;
+  logic rsp_is_pref;
+  logic rsp_store;
+  logic rsp_drop;
+  logic rsp_restart;
+  logic [L2_MSHRS-1:0] promote_now;
+
+  // Compare keys
+  // SUM and MXR are left out because a walk does not depend on them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic key_equal(input logic virt_a, input zt_vpn_t vpn_a, input zt_ctx_t ctx_a,
+                                     input logic s1_a, input logic g_a, input logic virt_b,
+                                     input zt_vpn_t vpn_b, input zt_ctx_t ctx_b, input logic s1_b,
+                                     input logic g_b);
+    logic same;
+    same = (virt_a == virt_b) && (vpn_a == vpn_b) && (s1_a == s1_b) && (g_a == g_b) &&
+        (ctx_a.menv_pbmte == ctx_b.menv_pbmte);
+    if (virt_a) begin
+      same &= (ctx_a.vsatp == ctx_b.vsatp) && (ctx_a.hgatp == ctx_b.hgatp) &&
+          (ctx_a.henv_pbmte == ctx_b.henv_pbmte);
+    end else begin
+      same &= (ctx_a.satp == ctx_b.satp);
+    end
+    return same;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Match the L2 key
+  // An allocation made at L3 in this cycle is not in the flops yet, so it is compared directly.
+  always_comb begin
+    for (int i = 0; i < L2_MSHRS; i++) begin
+      match_l2[i] = valid_q[i] && key_equal(
+        virt_q[i],
+        vpn_q[i],
+        ctx_q[i],
+        s1_bare_q[i],
+        g_bare_q[i],
+        virt_l2,
+        vpn_l2,
+        ctx_l2,
+        s1_bare_l2,
+        g_bare_l2
+      );
+    end
+    if (alloc_l3 && key_equal(
+            alloc_virt_l3,
+            alloc_vpn_l3,
+            alloc_ctx_l3,
+            alloc_s1_bare_l3,
+            alloc_g_bare_l3,
+            virt_l2,
+            vpn_l2,
+            ctx_l2,
+            s1_bare_l2,
+            g_bare_l2
+        )) begin
+      match_l2[free_id] = 1'b1;
+    end
+  end
+
+  // Find a free entry and count occupancy
+  always_comb begin
+    free_id = '0;
+    free_count = '0;
+    pref_count = '0;
+    for (int i = L2_MSHRS - 1; i >= 0; i--) begin
+      if (!valid_q[i]) free_id = zt_mshr_id_t'(i);
+    end
+    for (int i = 0; i < L2_MSHRS; i++) begin
+      free_count += COUNT_W'(!valid_q[i]);
+      pref_count += COUNT_W'(valid_q[i] && pref_q[i]);
+    end
+  end
+
+  // Decode the walk response
+  always_comb begin
+    promote_now = '0;
+    if (merge_l3) promote_now[merge_id_l3] = pref_q[merge_id_l3];
+    rsp_marker = ptw_l2_rsp.nofill && (ptw_l2_rsp.fault.exc == EXC_ACCESS) &&
+        (ptw_l2_rsp.fault.reason == RSN_NONE);
+    rsp_is_pref = pref_q[ptw_l2_rsp.mshr] && !promote_now[ptw_l2_rsp.mshr];
+    rsp_restart = ptw_l2_rsp.valid && rsp_marker && !rsp_is_pref;
+    rsp_drop = ptw_l2_rsp.valid && rsp_is_pref &&
+        (rsp_marker || ptw_l2_rsp.nofill || (ptw_l2_rsp.fault.exc != EXC_NONE));
+    rsp_store = ptw_l2_rsp.valid && !rsp_restart && !rsp_drop;
+  end
+
+  // Pick the next walk, demand before prefetch, round-robin within each
+  // The round-robin pointer masks the lower entries instead of rotating the vector, which
+  // keeps the pointer off the long select path.
+  always_comb begin
+    logic [L2_MSHRS-1:0] upper;
+    logic [L2_MSHRS-1:0] pick;
+    need_walk   = valid_q & ~sent_q & ~result_q & ~retiring_q;
+    walk_demand = need_walk & ~pref_q;
+    walk_pref   = need_walk & pref_q;
+    walk_xfer   = l2_ptw_req.valid && (l2_ptw_req.prefetch ? ptw_l2_pref_ready : ptw_l2_ready);
+    for (int i = 0; i < L2_MSHRS; i++) upper[i] = (zt_mshr_id_t'(i) >= rr_q);
+    if (walk_demand != '0) pick = walk_demand;
+    else if (ptw_l2_pref_ready && !walk_xfer) pick = walk_pref;
+    else pick = '0;
+    if ((pick & upper) != '0) pick &= upper;
+    walk_found = (pick != '0);
+    walk_id = '0;
+    for (int i = L2_MSHRS - 1; i >= 0; i--) begin
+      if (pick[i]) walk_id = zt_mshr_id_t'(i);
+    end
+    walk_load = walk_found && (!l2_ptw_req.valid || walk_xfer);
+  end
+
+  // Find the entries a fence start covers
+  always_comb begin
+    for (int i = 0; i < L2_MSHRS; i++) begin
+      covered[i] = fence_start && zt_fence_hits_ctx(
+          fence, virt_q[i], zt_ctx_vmid(ctx_q[i], virt_q[i]), zt_ctx_asid(ctx_q[i], virt_q[i]));
+    end
+  end
+
+  // Update the entries
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      nomerge_q <= '0;
+      nofill_q <= '0;
+      pref_q <= '0;
+      sent_q <= '0;
+      accepted_q <= '0;
+      result_q <= '0;
+      answered_q <= '0;
+      retiring_q <= '0;
+      retire_count_q <= '0;
+      wait_dtlb_q <= '0;
+      wait_itlb_q <= '0;
+    end else begin
+      // count down retirement
+      for (int i = 0; i < L2_MSHRS; i++) begin
+        if (retiring_q[i]) begin
+          retire_count_q[i] <= retire_count_q[i] - 2'd1;
+          if (retire_count_q[i] == 2'd1) begin
+            valid_q[i] <= 1'b0;
+            retiring_q[i] <= 1'b0;
+          end
+        end
+      end
+
+      // mark entries covered by a fence start
+      nomerge_q <= nomerge_q | covered;
+      nofill_q  <= nofill_q | covered;
+
+      // record a merge and promote a prefetch
+      if (merge_l3) begin
+        wait_dtlb_q[merge_id_l3] <= wait_dtlb_q[merge_id_l3] | wait_dtlb_l3;
+        wait_itlb_q[merge_id_l3] <= wait_itlb_q[merge_id_l3] | wait_itlb_l3;
+        pref_q[merge_id_l3] <= 1'b0;
+      end
+
+      // allocate
+      if (alloc_l3) begin
+        valid_q[free_id] <= 1'b1;
+        nomerge_q[free_id] <= alloc_nofill_l3;
+        nofill_q[free_id] <= alloc_nofill_l3;
+        pref_q[free_id] <= alloc_pref_l3;
+        sent_q[free_id] <= 1'b0;
+        accepted_q[free_id] <= 1'b0;
+        result_q[free_id] <= 1'b0;
+        answered_q[free_id] <= 1'b0;
+        retiring_q[free_id] <= 1'b0;
+        wait_dtlb_q[free_id] <= wait_dtlb_l3;
+        wait_itlb_q[free_id] <= wait_itlb_l3;
+      end
+
+      // send and accept walks
+      if (walk_load) sent_q[walk_id] <= 1'b1;
+      if (walk_xfer) accepted_q[l2_ptw_req.mshr] <= 1'b1;
+
+      // take the walk response
+      if (rsp_restart) begin
+        sent_q[ptw_l2_rsp.mshr] <= 1'b0;
+        accepted_q[ptw_l2_rsp.mshr] <= 1'b0;
+      end
+      if (rsp_drop) valid_q[ptw_l2_rsp.mshr] <= 1'b0;
+      if (rsp_store) result_q[ptw_l2_rsp.mshr] <= 1'b1;
+
+      // answer, then retire
+      // An entry stays three more cycles, so that every lookup that read the set before the
+      // fill was written still finds the result at L3 instead of walking again.
+      if (answer_l3) answered_q[answer_id_l3] <= 1'b1;
+      if (retire_l3) begin
+        retiring_q[answer_id_l3] <= 1'b1;
+        retire_count_q[answer_id_l3] <= RETIRE_DELAY;
+      end
+      if (written_l0) begin
+        retiring_q[written_id_l0] <= 1'b1;
+        retire_count_q[written_id_l0] <= RETIRE_DELAY;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_l3) begin
+      virt_q[free_id] <= alloc_virt_l3;
+      vpn_q[free_id] <= alloc_vpn_l3;
+      ctx_q[free_id] <= alloc_ctx_l3;
+      s1_bare_q[free_id] <= alloc_s1_bare_l3;
+      g_bare_q[free_id] <= alloc_g_bare_l3;
+    end
+    if (rsp_store) result_data_q[ptw_l2_rsp.mshr] <= ptw_l2_rsp;
+    if (rsp_store) fifo_q[fifo_wr_q[MSHR_W-1:0]] <= ptw_l2_rsp.mshr;
+  end
+
+  // Fill queue pointers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_wr_q <= '0;
+      fifo_rd_q <= '0;
+    end else begin
+      if (rsp_store) fifo_wr_q <= fifo_wr_q + FIFO_PTR_W'(1);
+      if (fill_pop) fifo_rd_q <= fifo_rd_q + FIFO_PTR_W'(1);
+    end
+  end
+
+  assign fill_pending = (fifo_wr_q != fifo_rd_q);
+  assign fill_id = fifo_q[fifo_rd_q[MSHR_W-1:0]];
+
+  // Walk request and promotion toward the walker
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l2_ptw_req <= '0;
+      l2_ptw_promote <= '0;
+      rr_q <= '0;
+    end else begin
+      l2_ptw_promote <= '0;
+      if (walk_load) begin
+        l2_ptw_req.valid <= 1'b1;
+        l2_ptw_req.mshr <= walk_id;
+        l2_ptw_req.vpn <= vpn_q[walk_id];
+        l2_ptw_req.virt <= virt_q[walk_id];
+        l2_ptw_req.ctx <= ctx_q[walk_id];
+        l2_ptw_req.prefetch <= pref_q[walk_id] && !promote_now[walk_id];
+        l2_ptw_req.nofill <= nofill_q[walk_id] || covered[walk_id];
+        rr_q <= walk_id + zt_mshr_id_t'(1);
+      end else if (walk_xfer) begin
+        l2_ptw_req.valid <= 1'b0;
+      end else if (l2_ptw_req.valid) begin
+        // update a waiting request
+        if (promote_now[l2_ptw_req.mshr]) l2_ptw_req.prefetch <= 1'b0;
+        if (fence_start && zt_fence_hits_ctx(
+                fence,
+                l2_ptw_req.virt,
+                zt_ctx_vmid(
+                    l2_ptw_req.ctx, l2_ptw_req.virt
+                ),
+                zt_ctx_asid(
+                    l2_ptw_req.ctx, l2_ptw_req.virt)
+            )) begin
+          l2_ptw_req.nofill <= 1'b1;
+        end
+      end
+      // promote a walk still running
+      if (merge_l3 && promote_now[merge_id_l3] &&
+          !(ptw_l2_rsp.valid && ptw_l2_rsp.mshr == merge_id_l3) &&
+          (accepted_q[merge_id_l3] || (walk_xfer && l2_ptw_req.mshr == merge_id_l3))) begin
+        l2_ptw_promote.valid <= 1'b1;
+        l2_ptw_promote.mshr  <= merge_id_l3;
+      end
+    end
+  end
+
+  // State seen by the pipeline
+  always_comb begin
+    mshr_valid = valid_q;
+    mshr_open = valid_q & ~nomerge_q;
+    mshr_answered = answered_q;
+    mshr_pref = pref_q;
+    mshr_nofill = nofill_q;
+    mshr_unanswered = valid_q & result_q & ~answered_q;
+    mshr_stored = '0;
+    if (rsp_store) mshr_stored[ptw_l2_rsp.mshr] = 1'b1;
+    mshr_wait_dtlb = wait_dtlb_q;
+    mshr_wait_itlb = wait_itlb_q;
+    mshr_virt = virt_q;
+    mshr_vpn = vpn_q;
+    mshr_ctx = ctx_q;
+    mshr_s1_bare = s1_bare_q;
+    mshr_g_bare = g_bare_q;
+    mshr_result = result_data_q;
+  end
+
+endmodule
