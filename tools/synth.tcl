@@ -1,0 +1,46 @@
+# Full-size synthesis of zt_cluster
+
+lassign $argv out_dir file_list sdc_file threads
+set libraries [lrange $argv 4 end]
+
+# Read the file list, skipping comments and blank lines
+proc read_file_list {path} {
+  set files {}
+  set handle [open $path r]
+  foreach line [split [read $handle] "\n"] {
+    set text [string trim [regsub {//.*$} $line ""]]
+    if {$text ne ""} {
+      lappend files $text
+    }
+  }
+  close $handle
+  return $files
+}
+
+# Standard cells first, because the first library sets the units
+foreach library $libraries {
+  read_liberty $library
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+read_rtl -top zt_cluster {*}[read_file_list $file_list]
+set_design_rules -same_polarity -no_loops
+set_thread_count $threads
+read_sdc $sdc_file
+
+puts "synth: building zt_cluster on $threads threads"
+synthesize
+
+puts "synth: reports"
+report_design_area
+report_cell_usage
+report_memories
+report_wns
+report_tns
+report_worst_slack -max
+report_checks -path_count 20 -format end
+report_checks -path_count 5
+report_check_types -violators
+
+write_netlist $out_dir/zt_cluster.v
+puts "synth: netlist written to $out_dir/zt_cluster.v"

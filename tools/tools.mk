@@ -1,0 +1,36 @@
+# Tool commands for elaboration and synthesis
+
+SYNTH_THREADS ?= $(JOBS)
+ASAP7 ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIBS := $(addprefix $(ASAP7)/lib/NLDM/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  fakeram_256x128.lib \
+  fakeram7_64x256.lib)
+MACRO_MODELS := rtl/macros/fakeram_256x128.sv rtl/macros/fakeram7_64x256.sv
+MACROS := $(basename $(notdir $(MACRO_MODELS)))
+
+# Fail at once when a tool is missing
+need = { command -v $(1) >/dev/null || { echo "$(1) is not installed"; false; }; }
+
+# Fail on the exit status and also on any LINT finding in the log
+elab-%:
+	$(call check,elab-$*,$(call need,gatesyn) && mkdir -p $(BUILD)/elab && { \
+	  gatesyn lint --top zt_cluster --rules chip --no-latches \
+	    $(addprefix --blackbox ,$(MACROS)) $(addprefix -G,$(PARAMS_$*)) \
+	    -f $(CLUSTER_F) $(MACRO_MODELS) > $(BUILD)/elab/$*.log 2>&1; status=$$?; \
+	  cat $(BUILD)/elab/$*.log; \
+	  test $$status -eq 0 && ! grep -q '\[LINT-' $(BUILD)/elab/$*.log; })
+
+# Synthesis at the slow corner with the macros' Liberty last, because the first sets the units
+synth-cluster:
+	@$(call need,gatesyn)
+	@test -d $(ASAP7) || { echo "ASAP7 platform not found at $(ASAP7)"; exit 1; }
+	mkdir -p $(BUILD)/synth
+	set -o pipefail; TMPDIR=/tmp gatesyn tools/synth.tcl $(BUILD)/synth $(CLUSTER_F) syn/zt_cluster.sdc \
+	  $(SYNTH_THREADS) $(ASAP7_LIBS) 2>&1 | tee $(BUILD)/synth/synth.log
+	@! grep -q 'SDC-002' $(BUILD)/synth/synth.log || \
+	  { echo "synth: a constraint was not applied (SDC-002), so the timing report is not valid"; exit 1; }
