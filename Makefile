@@ -1,0 +1,73 @@
+# Zaragoza-TLB build and check targets
+
+SHELL := /bin/bash
+
+BUILD ?= build
+CLUSTER_F ?= rtl/zt_cluster.f
+SIM_F ?= rtl/zt_sim.f
+TESTS ?=
+JOBS ?= $(shell nproc)
+CHECKS := $(BUILD)/checks
+
+# Parameter sets of the shipped builds
+PARAM_SETS := default small large
+PARAMS_default :=
+PARAMS_small := CORES=1 DTLB_ENTRIES=16 WALK_CTX=2 SQ_DEPTH=4
+PARAMS_large := CORES=8 DTLB_ENTRIES=64 WALK_CTX=8 SQ_DEPTH=32
+
+# Run a command as a named check and record its result for the CI summary
+define check
+	@mkdir -p $(CHECKS)
+	@rm -f $(CHECKS)/$(1)
+	@echo "== $(1): start"
+	@if $(2); then echo pass > $(CHECKS)/$(1); echo "== $(1): pass"; \
+	else echo fail > $(CHECKS)/$(1); echo "== $(1): FAILED"; exit 1; fi
+endef
+
+.PHONY: all ci ci-checks lint test elab mutants model synth clean
+
+all: ci
+
+ci: lint test elab
+
+# Names of the checks that lint and elab record
+ci-checks:
+	@echo $(foreach set,$(PARAM_SETS),lint-verilator-$(set) lint-slang-$(set) elab-$(set))
+
+# Lint each shipped build with both linters
+lint: $(foreach set,$(PARAM_SETS),lint-verilator-$(set) lint-slang-$(set))
+
+lint-verilator-%:
+	$(call check,lint-verilator-$*,verilator --lint-only -Wall --top-module zt_cluster \
+	  $(addprefix -G,$(PARAMS_$*)) rtl/lint/verilator.vlt -f $(SIM_F))
+
+lint-slang-%:
+	$(call check,lint-slang-$*,slang --quiet --top zt_cluster -Werror \
+	  $(addprefix -G ,$(PARAMS_$*)) -f rtl/lint/slang.args -f $(SIM_F))
+
+# Run every test listed under dv/, or those matching TESTS
+test:
+	python3 scripts/run_tests.py --jobs $(JOBS) --out $(BUILD)/tests --tests "$(TESTS)"
+
+# Read the whole design with the rules on latches, loops and drivers
+elab: $(foreach set,$(PARAM_SETS),elab-$(set))
+
+# Apply each planted fault of dv/mutants/mutants.tsv to a copy and run its test
+mutants:
+	python3 scripts/mutants.py run --jobs $(JOBS)
+
+# Synthesize the full-size design and report timing (outside CI)
+synth: synth-cluster
+
+include tools/tools.mk
+
+# Protocol models, run outside CI
+ifneq ($(wildcard model/model.mk),)
+include model/model.mk
+else
+model:
+	@echo "model: model/model.mk is missing"; exit 1
+endif
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,26 @@
+// Lint waivers
+
+`verilator_config
+
+// Package constants and shared functions serve every unit, and no single build reads all of
+// them. The functions take whole structs and read only the fields that their rule needs.
+lint_off -rule UNUSEDPARAM -file "*rtl/zt_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_pkg.sv"
+
+// A function that takes a whole struct reads only the fields that it checks
+lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "Bits of function variable are not used*"
+
+// Checkers bind to the full port list of their unit and read only the ports that they check
+lint_off -rule UNUSEDSIGNAL -file "*rtl/assert/*"
+
+// Reset synchronizers and the slice reset sequencer drive resets from flops that are themselves
+// reset asynchronously, by design: assertion is asynchronous and release is synchronous.
+lint_off -rule SYNCASYNCNET -file "*rtl/lib/zt_rst_sync.sv"
+lint_off -rule SYNCASYNCNET -file "*rtl/zt_slice_rst.sv"
+lint_off -rule SYNCASYNCNET -file "*rtl/zt_cluster.sv"
+
+// Inputs of units that are not built yet (prefetcher, counters, power agent)
+lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_slice.sv" -match "*'l2_pref_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_slice.sv" -match "*'l2_pref_train'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_cluster.sv" -match "*'slice_perf_event_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_pwr_deny.sv" -match "*'pctl_pwr_req'*"

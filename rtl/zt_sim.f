@@ -1,0 +1,16 @@
+// Zaragoza-TLB simulation file list
+
+-f rtl/zt_cluster.f
+
+// macro models
+rtl/macros/fakeram_256x128.sv
+rtl/macros/fakeram7_64x256.sv
+
+// checkers
+rtl/assert/zt_dtlb_checker.sv
+rtl/assert/zt_itlb_checker.sv
+rtl/assert/zt_l2tlb_checker.sv
+rtl/assert/zt_ptw_checker.sv
+rtl/assert/zt_fence_checker.sv
+rtl/assert/zt_axi_guard_checker.sv
+rtl/assert/zt_hub_checker.sv

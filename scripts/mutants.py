@@ -1,0 +1,455 @@
+#!/usr/bin/env python3
+"""Planted-fault runs"""
+
+import argparse
+import concurrent.futures
+import hashlib
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
+COLUMNS = ["id", "file", "line", "old", "new", "test", "status"]
+UNITS = ["dtlb", "itlb", "l1", "l2tlb", "wcache", "ptw", "axi_guard", "fence", "hub", "pwr",
+         "pref", "perf"]
+NOT_UNITS = {"zt_pkg.sv", "zt_slice.sv", "zt_cluster.sv", "zt_slice_rst.sv", "zt_pwr_deny.sv"}
+MAX_WAIVERS = 2
+
+HEADER = """\
+# Deliberate test bugs (mutants). Each row plants one fault in one RTL line. scripts/mutants.py
+# applies it to a copy of rtl/ under build/mutants/ and runs the named test, which must fail.
+# The product RTL never carries these faults. Draws only append rows. A row leaves only when it
+# does not build or its line is gone. Status is drawn, killed or survived (the last recorded run),
+# or waived: followed by the reason (at most two rows).
+# Only rows of the units listed on the enabled line run in make mutants.
+# enabled:
+"""
+
+SKIP_LINE = re.compile(
+    r"^\s*(//|module\b|endmodule\b|import\b|package\b|input\b|output\b|inout\b|typedef\b|"
+    r"`|\$|assert\b|assume\b|cover\b|function\b|endfunction\b|parameter\b|localparam\b|"
+    r"\)|\(|#\()")
+DECLARATION = re.compile(r"^\s*(logic|wire|reg|bit|int|integer|genvar|\w+_t|\w+_e)\b[^=]*;")
+RESET_TEST = re.compile(r"\bif\s*\(\s*!\s*\w*rst_n\w*\s*\)")
+CONTROL_HINT = re.compile(r"\bif\b|\?|==|!=|&&|\|\||(?<![<=!])<(?![<=])|(?<![>=\-])>(?![>=])|"
+                          r"\bstate\w*\s*=")
+
+# Fixed operator list; each entry is a name and a function giving the mutated code or None
+def replace_nth(code, pattern, replacement, choice):
+    matches = list(re.finditer(pattern, code))
+    if not matches:
+        return None
+    match = matches[choice % len(matches)]
+    text = replacement(match) if callable(replacement) else replacement
+    return code[:match.start()] + text + code[match.end():]
+
+
+def op_eq_to_ne(code, choice):
+    return replace_nth(code, r"(?<![=!<>])==(?!=)", "!=", choice)
+
+
+def op_ne_to_eq(code, choice):
+    return replace_nth(code, r"!=(?!=)", "==", choice)
+
+
+def op_and_to_or(code, choice):
+    return replace_nth(code, r"&&", "||", choice)
+
+
+def op_or_to_and(code, choice):
+    return replace_nth(code, r"\|\|", "&&", choice)
+
+
+def op_lt_to_le(code, choice):
+    return replace_nth(code, r"(?<![<=!])<(?![<=\-])", "<=", choice)
+
+
+def op_gt_to_ge(code, choice):
+    return replace_nth(code, r"(?<![>=\-])>(?![>=])", ">=", choice)
+
+
+def op_constant_plus_one(code, choice):
+    def bump(match):
+        if match.group(4) is not None:
+            return str(int(match.group(4)) + 1)
+        width, base, digits = int(match.group(1)), match.group(2).lower(), match.group(3)
+        radix = {"d": 10, "h": 16, "b": 2}[base]
+        value = (int(digits.replace("_", ""), radix) + 1) % (1 << width)
+        text = {"d": str(value), "h": format(value, "x"), "b": format(value, "b")}[base]
+        return f"{match.group(1)}'{match.group(2)}{text}"
+    sized = r"(?<![\w'$])(\d+)'([dDhHbB])([0-9a-fA-F_]+)\b"
+    plain = r"(?<![\w'$])(\d+)\b(?!')"
+    return replace_nth(code, sized + "|" + plain, bump, choice)
+
+
+def op_bit_invert(code, choice):
+    flipped = replace_nth(code, r"1'b[01]",
+                          lambda match: "1'b1" if match.group(0) == "1'b0" else "1'b0", choice)
+    if flipped:
+        return flipped
+    match = re.search(r"\bif\s*\(", code)
+    if not match:
+        return None
+    depth, index = 1, match.end()
+    while index < len(code) and depth:
+        depth += {"(": 1, ")": -1}.get(code[index], 0)
+        index += 1
+    if depth:
+        return None
+    condition = code[match.end():index - 1]
+    return code[:match.end()] + f"!({condition})" + code[index - 1:]
+
+
+def op_drop_term(code, choice):
+    term = r"!?~?[\w\.\[\]:']+"
+    return replace_nth(code, r"\s*(?:&&|\|\|)\s*" + term, "", choice)
+
+
+def op_swap_mux(code, choice):
+    match = re.search(r"\?\s*([^?:;]+?)\s*:(?!:)\s*([^?:;]+?)\s*;", code)
+    if not match or code.count("?") != 1:
+        return None
+    return code[:match.start()] + f"? {match.group(2)} : {match.group(1)};" + code[match.end():]
+
+
+def op_plus_to_minus(code, choice):
+    return replace_nth(code, r"(?<=\s)\+(?=\s)", "-", choice)
+
+
+OPERATORS = [
+    ("eq_to_ne", op_eq_to_ne),
+    ("ne_to_eq", op_ne_to_eq),
+    ("and_to_or", op_and_to_or),
+    ("or_to_and", op_or_to_and),
+    ("lt_to_le", op_lt_to_le),
+    ("gt_to_ge", op_gt_to_ge),
+    ("constant_plus_one", op_constant_plus_one),
+    ("bit_invert", op_bit_invert),
+    ("drop_term", op_drop_term),
+    ("swap_mux", op_swap_mux),
+    ("plus_to_minus", op_plus_to_minus),
+]
+
+
+def unit_of(path):
+    stem = Path(path).stem
+    name = stem[3:] if stem.startswith("zt_") else stem
+    for unit in sorted(UNITS, key=len, reverse=True):
+        if name == unit or name.startswith(unit + "_"):
+            return unit
+    return name
+
+
+def split_comment(line):
+    index = line.find("//")
+    return (line, "") if index < 0 else (line[:index], line[index:])
+
+
+def unit_files():
+    return sorted(path for path in (REPO / "rtl").glob("zt_*.sv")
+                  if path.name not in NOT_UNITS and unit_of(path) in UNITS)
+
+
+# Table reading and writing
+def read_table():
+    header, rows = [], []
+    if not TABLE.exists():
+        return HEADER.splitlines(keepends=True), rows
+    for line in TABLE.read_text().splitlines(keepends=True):
+        if line.startswith("#"):
+            header.append(line)
+            continue
+        fields = line.rstrip("\n").split("\t")
+        if fields == COLUMNS or not line.strip():
+            continue
+        if len(fields) != len(COLUMNS):
+            sys.exit(f"mutants: malformed row in {TABLE.relative_to(REPO)}: {line.strip()}")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return header, rows
+
+
+def write_table(header, rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with open(TABLE, "w") as handle:
+        handle.writelines(header)
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
+
+
+def enabled_units(header):
+    for line in header:
+        match = re.match(r"#\s*enabled:(.*)", line)
+        if match:
+            return match.group(1).split()
+    return []
+
+
+# Drawing
+def candidates():
+    control, anywhere = [], []
+    for path in unit_files():
+        relative = str(path.relative_to(REPO))
+        depth = 0
+        in_block = False
+        for number, line in enumerate(path.read_text().splitlines(), 1):
+            code, _ = split_comment(line)
+            if re.match(r"\s*always_(ff|comb)\b", code):
+                in_block, depth = True, 0
+            statement = in_block or re.match(r"\s*assign\b", code)
+            if in_block:
+                depth += len(re.findall(r"\bbegin\b|\bcase[zx]?\b", code))
+                depth -= len(re.findall(r"\bend\b|\bendcase\b", code))
+            if (not code.strip() or "\t" in line or SKIP_LINE.match(code)
+                    or DECLARATION.match(code) or RESET_TEST.search(code)):
+                pass
+            elif any(operator(code, 0) is not None for _, operator in OPERATORS):
+                item = f"{relative}:{number}"
+                anywhere.append(item)
+                if statement and CONTROL_HINT.search(code):
+                    control.append(item)
+            if in_block and depth <= 0 and not re.match(r"\s*always_(ff|comb)\b.*\bbegin\b",
+                                                        code):
+                in_block = False
+    return control, anywhere
+
+
+def random_source(seed, folder):
+    path = folder / f"random-{seed}.bin"
+    with open(path, "wb") as handle:
+        for counter in range(32768):
+            handle.write(hashlib.sha256(f"{seed}:{counter}".encode()).digest())
+    return path
+
+
+def shuf_pick(items, count, source, folder):
+    if count <= 0 or not items:
+        return []
+    listing = folder / "candidates.txt"
+    listing.write_text("\n".join(items) + "\n")
+    done = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}", str(listing)],
+                          capture_output=True, text=True, check=True)
+    return done.stdout.split()
+
+
+def pick_operator(seed, item, code):
+    digest = int(hashlib.sha256(f"{seed}:{item}".encode()).hexdigest(), 16)
+    applicable = [(name, operator) for name, operator in OPERATORS
+                  if operator(code, 0) is not None and operator(code, 0) != code]
+    if not applicable:
+        return None, None
+    name, operator = applicable[digest % len(applicable)]
+    return name, operator(code, digest // len(applicable))
+
+
+def default_test(unit):
+    owner = "dtlb" if unit == "l1" else unit
+    listing = REPO / "dv" / "unit" / owner / "tests.list"
+    if listing.exists():
+        for line in listing.read_text().splitlines():
+            fields = line.split("#", 1)[0].split()
+            if len(fields) == 6 and fields[5] == "pass":
+                return fields[0]
+    return "-"
+
+
+def draw(args):
+    header, rows = read_table()
+    taken = {(row["file"], row["old"]) for row in rows}
+    control, anywhere = candidates()
+    work = REPO / "build" / "mutants" / "draw"
+    work.mkdir(parents=True, exist_ok=True)
+
+    def fresh(items):
+        kept = []
+        for item in items:
+            file, number = item.rsplit(":", 1)
+            text = (REPO / file).read_text().splitlines()[int(number) - 1].strip()
+            if (file, text) not in taken:
+                kept.append(item)
+        return kept
+
+    control = fresh(control)
+    half = (args.count + 1) // 2
+    chosen = shuf_pick(control, half, random_source(f"{args.seed}:control", work), work)
+    rest = [item for item in fresh(anywhere) if item not in chosen]
+    chosen += shuf_pick(rest, args.count - len(chosen),
+                        random_source(f"{args.seed}:anywhere", work), work)
+    print(f"mutants: {len(control)} control lines and {len(anywhere)} lines in all; "
+          f"drawing {args.count} with seed {args.seed}")
+
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    for item in chosen:
+        file, number = item.rsplit(":", 1)
+        line = (REPO / file).read_text().splitlines()[int(number) - 1]
+        code, comment = split_comment(line)
+        name, mutated = pick_operator(args.seed, item, code)
+        if mutated is None:
+            continue
+        row = {"id": f"M{next_id:03d}", "file": file, "line": number, "old": line.strip(),
+               "new": (mutated + comment).strip(), "test": default_test(unit_of(file)),
+               "status": "drawn"}
+        rows.append(row)
+        next_id += 1
+        print(f"  {row['id']} {file}:{number} {name}: {row['old']}  ->  {row['new']}")
+    write_table(header, rows)
+    print(f"mutants: {len(rows)} rows in {TABLE.relative_to(REPO)}")
+
+
+# Running
+def apply(row, rtl_copy):
+    path = rtl_copy.parent / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    wanted = int(row["line"]) - 1
+    places = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if not places:
+        return None
+    index = min(places, key=lambda place: abs(place - wanted))
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return index + 1
+
+
+def run_one(test, rtl, out, limit, jobs):
+    command = [sys.executable, str(REPO / "scripts" / "run_tests.py"), "--exact", "--tests", test,
+               "--rtl", str(rtl), "--out", str(out), "--jobs", str(jobs),
+               "--test-timeout", str(limit)]
+    subprocess.run(command, cwd=REPO, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    results = out / "results.tsv"
+    if not results.exists():
+        return "error", "the runner left no results"
+    for line in results.read_text().splitlines():
+        fields = line.split("\t")
+        if fields[0] == test:
+            return fields[2], fields[4] if len(fields) > 4 else ""
+    return "error", f"test {test} not found"
+
+
+def run_row(row, limit, jobs):
+    work = REPO / "build" / "mutants" / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    rtl_copy = work / "rtl"
+    shutil.copytree(REPO / "rtl", rtl_copy)
+    if apply(row, rtl_copy) is None:
+        return row, "gone", "the line is no longer in the file"
+    result, reason = run_one(row["test"], rtl_copy, work / "out", limit, jobs)
+    outcome = {"fail": "killed", "pass": "survived", "build": "nobuild",
+               "timeout": "timeout"}.get(result, "error")
+    return row, outcome, reason
+
+
+def run(args):
+    header, rows = read_table()
+    enabled = enabled_units(header)
+    waivers = [row for row in rows if row["status"].startswith("waived")]
+    chosen = [row for row in rows if unit_of(row["file"]) in enabled]
+    if args.ids:
+        chosen = [row for row in rows if row["id"] in args.ids.split(",")]
+    print(f"mutants: {len(rows)} rows, enabled units: {' '.join(enabled) or 'none'}, "
+          f"{len(chosen)} to run")
+    errors = 0
+    if len(waivers) > MAX_WAIVERS:
+        print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+        errors += 1
+
+    # Every named test must pass on the unchanged RTL first
+    tests = sorted({row["test"] for row in chosen})
+    baseline = {}
+    named = [test for test in tests if test != "-"]
+    if "-" in tests:
+        baseline["-"] = ("error", "no test named")
+    share = max(1, args.jobs // max(1, min(len(named), args.jobs)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {test: pool.submit(run_one, test, REPO / "rtl",
+                                     REPO / "build" / "mutants" / "baseline" / test,
+                                     args.test_timeout, share) for test in named}
+        for test in named:
+            baseline[test] = futures[test].result()
+            print(f"baseline {test}: {baseline[test][0]} {baseline[test][1]}")
+
+    counts = {}
+    ready = [row for row in chosen if baseline[row["test"]][0] == "pass"]
+    for row in chosen:
+        if row not in ready:
+            print(f"{row['id']} error: test {row['test']} does not pass on the unchanged RTL")
+            counts["error"] = counts.get("error", 0) + 1
+    share = max(1, args.jobs // max(1, min(len(ready), args.jobs)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_row, row, args.test_timeout, share) for row in ready]
+        for future in concurrent.futures.as_completed(futures):
+            row, outcome, reason = future.result()
+            waived = row["status"].startswith("waived")
+            if outcome == "survived" and waived:
+                outcome = "survived (waived)"
+            counts[outcome] = counts.get(outcome, 0) + 1
+            print(f"{row['id']} {outcome}: {row['file']}:{row['line']} {row['test']}"
+                  + (f" ({reason})" if reason and outcome != "killed" else ""))
+            if args.record and not waived and outcome in ("killed", "survived"):
+                row["status"] = outcome
+    if args.record:
+        write_table(header, rows)
+
+    bad = sum(count for outcome, count in counts.items()
+              if outcome not in ("killed", "survived (waived)"))
+    summary = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
+    print(f"mutants: {summary or 'nothing run'}")
+    if counts.get("nobuild") or counts.get("gone"):
+        print("mutants: rows that do not build or whose line is gone leave the table "
+              "(scripts/mutants.py prune)")
+    return 1 if bad or errors else 0
+
+
+def prune(args):
+    header, rows = read_table()
+    kept = []
+    for row in rows:
+        work = REPO / "build" / "mutants" / row["id"]
+        rtl_copy = work / "rtl"
+        if work.exists():
+            shutil.rmtree(work)
+        shutil.copytree(REPO / "rtl", rtl_copy)
+        if apply(row, rtl_copy) is None:
+            print(f"{row['id']} removed: line gone")
+            continue
+        command = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                   "--top-module", "zt_cluster", "-f", "rtl/zt_sim.f"]
+        done = subprocess.run(command, cwd=work, capture_output=True)
+        if done.returncode != 0:
+            print(f"{row['id']} removed: does not build")
+            continue
+        kept.append(row)
+    write_table(header, kept)
+    print(f"mutants: {len(kept)} of {len(rows)} rows kept")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Draw and run planted faults")
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw", help="append rows drawn from the unit RTL")
+    draw_parser.add_argument("count", type=int)
+    draw_parser.add_argument("--seed", default="1")
+    run_parser = commands.add_parser("run", help="run the rows of the enabled units")
+    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--ids", default="", help="comma-separated row ids, enabled or not")
+    run_parser.add_argument("--test-timeout", type=int, default=600)
+    run_parser.add_argument("--record", action="store_true",
+                            help="write killed or survived into the status column")
+    commands.add_parser("prune", help="remove rows that do not build or whose line is gone")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    if args.command == "run":
+        return run(args)
+    return prune(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,384 @@
+#!/usr/bin/env python3
+"""Test runner"""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import hashlib
+import os
+import re
+import signal
+import subprocess
+import sys
+import threading
+import time
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+
+VERILATOR_FLAGS = [
+    "--binary",
+    "--timing",
+    "--assert",
+    "-Wno-fatal",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+]
+
+SHARED_PACKAGES = [
+    ("zt_ref_pkg", "dv/model/zt_ref_pkg.sv"),
+    ("zt_tb_pkg", "dv/tb/zt_tb_pkg.sv"),
+]
+
+ERROR_LINE = re.compile(r"%(Error|Fatal)\b|Assertion failed")
+
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+class Test:
+    def __init__(self, name, dir, top, params, plusargs, status, origin):
+        self.name = name
+        self.dir = dir
+        self.top = top
+        self.params = params
+        self.plusargs = plusargs
+        self.status = status
+        self.origin = origin
+        self.result = None
+        self.reason = ""
+        self.seconds = 0.0
+        self.log = None
+
+    @property
+    def seed(self):
+        for arg in self.plusargs:
+            match = re.fullmatch(r"\+seed=(\d+)", arg)
+            if match:
+                return int(match.group(1))
+        return 1
+
+
+class Build:
+    def __init__(self, dir, top, params):
+        self.dir = dir
+        self.top = top
+        self.params = params
+        self.ok = False
+        self.reason = ""
+        self.seconds = 0.0
+        self.tests = []
+
+    @property
+    def key(self):
+        text = self.dir.strip("/").replace("/", "_") + "." + self.top
+        if self.params:
+            digest = hashlib.sha1(",".join(self.params).encode()).hexdigest()[:8]
+            text += "." + digest
+        return text
+
+
+def run_limited(command, handle, limit):
+    # Kill the whole process group at the limit, so that no compiler is left running
+    process = subprocess.Popen(command, cwd=REPO, stdout=handle, stderr=subprocess.STDOUT,
+                               start_new_session=True)
+    try:
+        return process.wait(timeout=limit)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        raise
+
+
+def split_field(field):
+    return [] if field == "-" else [item for item in field.split(",") if item]
+
+
+def read_lists(search_roots, errors):
+    tests = []
+    for root in search_roots:
+        for path in sorted(Path(root).rglob("tests.list")):
+            origin = os.path.relpath(path, REPO)
+            for number, line in enumerate(path.read_text().splitlines(), 1):
+                text = line.split("#", 1)[0].strip()
+                if not text:
+                    continue
+                fields = text.split()
+                where = f"{origin}:{number}"
+                if len(fields) != 6:
+                    errors.append(f"{where}: expected 6 fields, found {len(fields)}")
+                    continue
+                name, dir, top, params, plusargs, status = fields
+                if status not in ("pass", "known"):
+                    errors.append(f"{where}: status must be pass or known, not {status}")
+                    continue
+                param_list = split_field(params)
+                bad = [item for item in param_list if not re.fullmatch(r"\w+=\S+", item)]
+                if bad:
+                    errors.append(f"{where}: malformed parameter {bad[0]}")
+                    continue
+                plusarg_list = split_field(plusargs)
+                bad = [item for item in plusarg_list if not item.startswith("+")]
+                if bad:
+                    errors.append(f"{where}: plusarg {bad[0]} does not start with +")
+                    continue
+                if not (REPO / dir).is_dir():
+                    errors.append(f"{where}: test directory {dir} does not exist")
+                    continue
+                tests.append(Test(name, dir.rstrip("/"), top, param_list, plusarg_list,
+                                  status, where))
+    seen = {}
+    for test in tests:
+        if test.name in seen:
+            errors.append(f"{test.origin}: test name {test.name} also used at {seen[test.name]}")
+        seen[test.name] = test.origin
+    return tests
+
+
+def select(tests, patterns, exact):
+    if not patterns:
+        return tests
+    chosen = []
+    for test in tests:
+        for pattern in patterns:
+            if exact:
+                hit = test.name == pattern
+            elif any(char in pattern for char in "*?["):
+                hit = fnmatch.fnmatchcase(test.name, pattern)
+            else:
+                hit = pattern in test.name
+            if hit:
+                chosen.append(test)
+                break
+    return chosen
+
+
+def read_file_list(path):
+    files = []
+    for line in path.read_text().splitlines():
+        text = re.split(r"#|//", line, maxsplit=1)[0].strip()
+        if text:
+            files.append(text)
+    return files
+
+
+def mentions(paths, word):
+    pattern = re.compile(r"\b" + word + r"\b")
+    for path in paths:
+        full = REPO / path
+        if full.suffix in (".sv", ".svh", ".v") and full.is_file():
+            if pattern.search(full.read_text(errors="replace")):
+                return True
+    return False
+
+
+def test_sources(dir, top):
+    folder = REPO / dir
+    listed = [path for path in (folder / f"{top}.f", folder / "files.f") if path.is_file()]
+    if listed:
+        # Drop RTL entries, because the runner names the RTL itself
+        own = [item for item in read_file_list(listed[0])
+               if not item.startswith(("-", "+", "rtl/"))]
+    else:
+        names = sorted(path.name for path in folder.glob("*.sv"))
+        packages = [name for name in names if name.endswith("_pkg.sv")]
+        others = [name for name in names if not name.endswith("_pkg.sv")]
+        extra = sorted(path.name for path in folder.glob("*.c")) + \
+            sorted(path.name for path in folder.glob("*.cpp"))
+        own = [f"{dir}/{name}" for name in packages + others + extra]
+
+    # Pull in the shared model and testbench packages when any source names them
+    needed = []
+    changed = True
+    while changed:
+        changed = False
+        for package, path in SHARED_PACKAGES:
+            if path not in own and path not in needed and mentions(own + needed, package):
+                needed.append(path)
+                changed = True
+    ordered = [path for _, path in SHARED_PACKAGES if path in needed]
+    return ordered + own
+
+
+def build_command(build, rtl, obj_dir, jobs):
+    rtl_rel = os.path.relpath(rtl, REPO)
+    command = ["verilator"] + VERILATOR_FLAGS + ["-j", str(jobs)]
+    command += ["--top-module", build.top, "-Mdir", str(obj_dir), "-o", "sim"]
+    command += [f"-G{item}" for item in build.params]
+    for include in (build.dir, "dv/model", "dv/tb"):
+        if (REPO / include).is_dir():
+            command.append(f"+incdir+{include}")
+    command.append(f"{rtl_rel}/zt_pkg.sv")
+    for folder in ("", "/lib", "/macros"):
+        command += ["-y", f"{rtl_rel}{folder}"]
+    command += sorted(os.path.relpath(path, REPO) for path in Path(rtl, "assert").glob("*.sv"))
+    command += test_sources(build.dir, build.top)
+    return command
+
+
+def run_build(build, rtl, out, jobs, limit):
+    obj_dir = out / "obj" / build.key
+    obj_dir.mkdir(parents=True, exist_ok=True)
+    log = obj_dir / "build.log"
+    start = time.monotonic()
+    try:
+        command = build_command(build, rtl, obj_dir, jobs)
+        with open(log, "w") as handle:
+            handle.write(" ".join(command) + "\n")
+            handle.flush()
+            status = run_limited(command, handle, limit)
+        build.ok = status == 0 and (obj_dir / "sim").is_file()
+        if not build.ok:
+            build.reason = f"build error, see {os.path.relpath(log, REPO)}"
+    except subprocess.TimeoutExpired:
+        build.reason = f"build took over {limit} s"
+    except OSError as error:
+        build.reason = f"build could not start: {error}"
+    build.seconds = time.monotonic() - start
+    state = "ok" if build.ok else "FAILED"
+    say(f"build {build.dir} {build.top} {','.join(build.params) or '-'}: {state} "
+        f"({build.seconds:.0f} s)")
+    return build
+
+
+def run_test(test, build, out, limit):
+    run_dir = out / "run" / test.name
+    run_dir.mkdir(parents=True, exist_ok=True)
+    test.log = run_dir / "run.log"
+    if not build.ok:
+        test.result = "build"
+        test.reason = build.reason
+        return test
+    command = [str(out / "obj" / build.key / "sim"), "+verilator+rand+reset+2",
+               f"+verilator+seed+{test.seed}"] + test.plusargs
+    start = time.monotonic()
+    try:
+        with open(test.log, "w") as handle:
+            handle.write(" ".join(command) + "\n")
+            handle.flush()
+            status = run_limited(command, handle, limit)
+        test.seconds = time.monotonic() - start
+        lines = test.log.read_text(errors="replace").splitlines()[1:]
+        errors = [line for line in lines if ERROR_LINE.search(line)]
+        passed = any(line.startswith("PASS") for line in lines)
+        if status != 0:
+            test.result = "fail"
+            test.reason = f"exit {status}" + (f": {errors[0].strip()}" if errors else "")
+        elif errors:
+            test.result = "fail"
+            test.reason = errors[0].strip()
+        elif not passed:
+            test.result = "fail"
+            test.reason = "no PASS line"
+        else:
+            test.result = "pass"
+    except subprocess.TimeoutExpired:
+        test.seconds = time.monotonic() - start
+        test.result = "timeout"
+        test.reason = f"over {limit} s of wall-clock time"
+    except OSError as error:
+        test.result = "fail"
+        test.reason = f"could not start: {error}"
+    return test
+
+
+def report(test, counter, total):
+    ok = test.result == "pass"
+    if test.status == "pass":
+        label = "PASS" if ok else "FAIL"
+    else:
+        label = "KNOWN-NOW-PASSING" if ok else "KNOWN-FAIL"
+    line = f"[{counter:3d}/{total}] {label:17s} {test.name} (seed {test.seed}, {test.seconds:.1f} s)"
+    if not ok:
+        line += f": {test.reason} [{os.path.relpath(test.log, REPO)}]"
+    say(line)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Build and run the tests listed under dv/")
+    parser.add_argument("--tests", default="", help="name patterns, comma or space separated")
+    parser.add_argument("--exact", action="store_true", help="patterns are whole test names")
+    parser.add_argument("--rtl", default=str(REPO / "rtl"), help="RTL folder to compile")
+    parser.add_argument("--out", default=str(REPO / "build" / "tests"), help="output folder")
+    parser.add_argument("--search", action="append", help="folder searched for tests.list")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--test-timeout", type=int,
+                        default=int(os.environ.get("TEST_TIMEOUT", "300")))
+    parser.add_argument("--build-timeout", type=int,
+                        default=int(os.environ.get("BUILD_TIMEOUT", "1800")))
+    args = parser.parse_args()
+
+    start = time.monotonic()
+    out = Path(args.out).resolve()
+    rtl = Path(args.rtl).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    summary = out / "summary.txt"
+    summary.unlink(missing_ok=True)
+    roots = [Path(root).resolve() for root in (args.search or [str(REPO / "dv")])]
+
+    # Read every list and pick the tests
+    errors = []
+    tests = read_lists(roots, errors)
+    for error in errors:
+        say(f"tests.list error: {error}")
+    patterns = [item for item in re.split(r"[,\s]+", args.tests) if item]
+    tests = select(tests, patterns, args.exact)
+    if not tests:
+        say("no tests found" + (f" matching {args.tests}" if patterns else ""))
+
+    # Group tests by build
+    builds = {}
+    for test in tests:
+        key = (test.dir, test.top, tuple(test.params))
+        if key not in builds:
+            builds[key] = Build(test.dir, test.top, list(test.params))
+        builds[key].tests.append(test)
+    say(f"{len(tests)} tests in {len(builds)} builds, {args.jobs} jobs")
+
+    # Build in parallel, then run each build's tests as soon as it is ready
+    # Give each build at least two compile jobs, because a few large files set its length
+    jobs_per_build = min(args.jobs, max(2, args.jobs // max(1, len(builds))))
+    counter = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as build_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as test_pool:
+        # Start the cluster testbench builds first, because they take longest
+        order = sorted(builds.values(), key=lambda build: not build.dir.startswith("dv/tb"))
+        waiting = {build_pool.submit(run_build, build, rtl, out, jobs_per_build,
+                                     args.build_timeout) for build in order}
+        while waiting:
+            done, waiting = concurrent.futures.wait(
+                waiting, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                value = future.result()
+                if isinstance(value, Build):
+                    for test in value.tests:
+                        waiting.add(test_pool.submit(run_test, test, value, out,
+                                                     args.test_timeout))
+                else:
+                    counter += 1
+                    report(value, counter, len(tests))
+
+    # Write the results for other scripts
+    with open(out / "results.tsv", "w") as handle:
+        for test in tests:
+            handle.write("\t".join([test.name, test.status, test.result or "none",
+                                    f"{test.seconds:.1f}", test.reason]) + "\n")
+
+    required = [test for test in tests if test.status == "pass"]
+    known = [test for test in tests if test.status == "known"]
+    passed = sum(test.result == "pass" for test in required)
+    failed = len(required) - passed + len(errors) + (0 if tests else 1)
+    say(f"known issues: {sum(test.result != 'pass' for test in known)} still failing, "
+        f"{sum(test.result == 'pass' for test in known)} now passing")
+    say(f"wall-clock time {time.monotonic() - start:.0f} s")
+    summary.write_text(f"{passed} {failed}\n")
+    say(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,32 @@
+# Layout settings for zt_cluster on ASAP7
+
+export ZT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = zt_cluster
+export DESIGN_NICKNAME = zt_cluster
+
+# Synthesized netlist and constraints
+export VERILOG_FILES = $(addprefix $(ZT_ROOT)/,$(shell sed -e 's#//.*##' $(ZT_ROOT)/rtl/zt_cluster.f))
+export SYNTH_NETLIST_FILES = $(ZT_ROOT)/build/synth/zt_cluster.v
+export SDC_FILE = $(ZT_ROOT)/syn/zt_cluster.sdc
+
+# Macros of the L2 TLB arrays
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+
+# Slow and fast corners, macros included
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
+
+# The fakeram macros have no GDS
+export GDS_ALLOW_EMPTY = fake.*

@@ -1,0 +1,35 @@
+# Zaragoza-TLB timing constraints (ASAP7, times in ps)
+
+set clock_period 3125.0
+set lookup_input_max [expr {0.15 * $clock_period}]
+set port_input_max [expr {0.30 * $clock_period}]
+set port_output_max [expr {0.30 * $clock_period}]
+set port_input_min 20.0
+set port_output_min -20.0
+
+# Clock
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty -setup 50.0 [get_clocks clk]
+set_clock_uncertainty -hold 20.0 [get_clocks clk]
+
+set data_inputs [all_inputs -no_clocks]
+set lookup_inputs [get_ports {lsu_dtlb_req* ifu_itlb_req* core_tlb_ctx*}]
+set async_inputs [get_ports {rst_n core_rst_n* core_ret_rst_n* pctl_pwr_req*}]
+
+# Port environment
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
+
+# Inputs from flops of the core, the L2 cache, the PMP and the APB bridge
+set_input_delay -max $port_input_max -clock clk $data_inputs
+set_input_delay -min $port_input_min -clock clk $data_inputs
+
+# The lookup ports launch from the LSU and IFU flops, which leaves most of the cycle to the CAM
+set_input_delay -max $lookup_input_max -clock clk $lookup_inputs
+
+# Outputs are driven from flops
+set_output_delay -max $port_output_max -clock clk [all_outputs]
+set_output_delay -min $port_output_min -clock clk [all_outputs]
+
+# Resets and the power request are asynchronous and pass through synchronizers at the input
+set_false_path -from $async_inputs
