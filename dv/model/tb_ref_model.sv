@@ -1,0 +1,425 @@
+// Reference model self-test
+
+module tb_ref_model;
+  import zt_pkg::*;
+  import zt_ref_pkg::*;
+
+  zt_mem_image mem;
+  zt_ref_model model;
+  zt_ctx_t ctx;
+  logic [PPN_W-1:0] root_ppn[string];
+  logic [3:0] root_mode[string];
+  logic [15:0] root_id[string];
+  bit root_gstage[string];
+  logic [63:0] named_value[string];
+
+  string file_name;
+  string line_text;
+  int line_number;
+  int checks;
+  int errors;
+  int cross_checks;
+
+  // Split a line into words, dropping a trailing comment
+  function automatic void split_words(input string text, output string words[$]);
+    string word;
+    words.delete();
+    word = "";
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] == "#") break;
+      if (text[i] == " " || text[i] == "\t" || text[i] == "\n" || text[i] == "\r") begin
+        if (word.len() > 0) words.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(text[i])};
+      end
+    end
+    if (word.len() > 0) words.push_back(word);
+  endfunction
+
+  function automatic void split_fields(input string text, output string fields[$]);
+    string field;
+    fields.delete();
+    field = "";
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] == ":") begin
+        fields.push_back(field);
+        field = "";
+      end else begin
+        field = {field, string'(text[i])};
+      end
+    end
+    fields.push_back(field);
+  endfunction
+
+  function void fail(string message);
+    errors++;
+    $display("ERROR %s:%0d: %s", file_name, line_number, message);
+    $display("      %s", line_text);
+  endfunction
+
+  function automatic logic [63:0] parse_hex(input string text);
+    string digits;
+    logic [63:0] value;
+    digits = "";
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] != "_") digits = {digits, string'(text[i])};
+    end
+    if (digits.len() > 2 && digits.substr(0, 1) == "0x")
+      digits = digits.substr(2, digits.len() - 1);
+    if ($sscanf(digits, "%h", value) != 1) fail($sformatf("bad number %s", text));
+    return value;
+  endfunction
+
+  function automatic void need_root(input string name);
+    if (!root_ppn.exists(name)) fail($sformatf("unknown root %s", name));
+  endfunction
+
+  // A number, $NAME or $NAME+OFFSET for a value kept by let, or ptea:ROOT:VA:LEVEL
+  // for the address of one PTE
+  function automatic logic [63:0] parse_value(input string text);
+    string fields[$];
+    if (text.len() > 1 && text[0] == "$") begin
+      int plus;
+      string name;
+      plus = text.len();
+      for (int i = 1; i < text.len(); i++) if (text[i] == "+") plus = i;
+      name = text.substr(1, plus - 1);
+      if (!named_value.exists(name)) begin
+        fail($sformatf("unknown value %s", name));
+        return '0;
+      end
+      if (plus == text.len()) return named_value[name];
+      return named_value[name] + parse_hex(text.substr(plus + 1, text.len() - 1));
+    end
+    if (text.len() > 5 && text.substr(0, 4) == "ptea:") begin
+      split_fields(text.substr(5, text.len() - 1), fields);
+      if (fields.size() != 3) begin
+        fail($sformatf("bad PTE address %s", text));
+        return '0;
+      end
+      need_root(fields[0]);
+      return 64'(mem.pte_addr(root_ppn[fields[0]], root_mode[fields[0]], parse_value(fields[1]),
+                              int'(parse_hex(fields[2]))));
+    end
+    return parse_hex(text);
+  endfunction
+
+  function automatic logic [3:0] parse_mode(input string text);
+    if (text == "sv39") return MODE_SV39;
+    if (text == "sv48") return MODE_SV48;
+    if (text != "bare") fail($sformatf("bad mode %s", text));
+    return MODE_BARE;
+  endfunction
+
+  function automatic zt_size_e parse_size(input string text);
+    if (text == "4K") return SIZE_4K;
+    if (text == "2M") return SIZE_2M;
+    if (text == "1G") return SIZE_1G;
+    if (text != "512G") fail($sformatf("bad size %s", text));
+    return SIZE_512G;
+  endfunction
+
+  // Flags as letters of D A G U X W R V, or - for none
+  function automatic logic [7:0] parse_flags(input string text);
+    logic [7:0] flags;
+    flags = '0;
+    for (int i = 0; i < text.len(); i++) begin
+      case (text[i])
+        "V": flags[BIT_V] = 1'b1;
+        "R": flags[BIT_R] = 1'b1;
+        "W": flags[BIT_W] = 1'b1;
+        "X": flags[BIT_X] = 1'b1;
+        "U": flags[BIT_U] = 1'b1;
+        "G": flags[BIT_G] = 1'b1;
+        "A": flags[BIT_A] = 1'b1;
+        "D": flags[BIT_D] = 1'b1;
+        "-": ;
+        default: fail($sformatf("bad flag %s", text));
+      endcase
+    end
+    return flags;
+  endfunction
+
+  function automatic zt_priv_e parse_priv(input string text);
+    if (text == "U") return PRIV_U;
+    if (text == "M") return PRIV_M;
+    if (text != "S") fail($sformatf("bad privilege %s", text));
+    return PRIV_S;
+  endfunction
+
+  function automatic zt_access_e parse_access(input string text);
+    if (text == "L") return ACC_LOAD;
+    if (text == "S") return ACC_STORE;
+    if (text == "H") return ACC_HLVX;
+    if (text != "X") fail($sformatf("bad access %s", text));
+    return ACC_FETCH;
+  endfunction
+
+  function automatic zt_exc_e parse_exc(input string text);
+    if (text == "page") return EXC_PAGE;
+    if (text == "guest") return EXC_GUEST_PAGE;
+    if (text != "access") fail($sformatf("bad exception %s", text));
+    return EXC_ACCESS;
+  endfunction
+
+  function automatic zt_reason_e parse_reason(input string text);
+    case (text)
+      "invalid": return RSN_INVALID;
+      "resenc": return RSN_RESERVED_ENC;
+      "resbits": return RSN_RESERVED_BITS;
+      "nonleaf": return RSN_NONLEAF_LAST;
+      "perm": return RSN_PERMISSION;
+      "aclear": return RSN_A_CLEAR;
+      "dclear": return RSN_D_CLEAR;
+      "misaligned": return RSN_MISALIGNED;
+      "pbmt": return RSN_PBMT;
+      "noncanon": return RSN_NONCANONICAL;
+      "gparange": return RSN_GPA_RANGE;
+      "pmp": return RSN_PMP;
+      "buserr": return RSN_BUS_ERROR;
+      default: fail($sformatf("bad reason %s", text));
+    endcase
+    return RSN_NONE;
+  endfunction
+
+  // Set one context field from KEY=VALUE
+  function automatic void set_ctx(input string text);
+    int split;
+    string key;
+    string value;
+    split = -1;
+    for (int i = 0; i < text.len(); i++) if (text[i] == "=") split = i;
+    if (split < 1) begin
+      fail($sformatf("bad context field %s", text));
+      return;
+    end
+    key = text.substr(0, split - 1);
+    value = text.substr(split + 1, text.len() - 1);
+    if (key == "satp" || key == "vsatp" || key == "hgatp") begin
+      zt_satp_t satp;
+      zt_hgatp_t hgatp;
+      satp = '0;
+      hgatp = '0;
+      if (value != "bare") begin
+        need_root(value);
+        satp = {root_mode[value], root_id[value], root_ppn[value]};
+        hgatp = {root_mode[value], 2'b00, root_id[value][VMID_W-1:0], root_ppn[value]};
+      end
+      if (key == "satp") ctx.satp = satp;
+      else if (key == "vsatp") ctx.vsatp = satp;
+      else ctx.hgatp = hgatp;
+      return;
+    end
+    case (key)
+      "sum": ctx.sum = (value == "1");
+      "mxr": ctx.mxr = (value == "1");
+      "vsum": ctx.vsum = (value == "1");
+      "vmxr": ctx.vmxr = (value == "1");
+      "menv": ctx.menv_pbmte = (value == "1");
+      "henv": ctx.henv_pbmte = (value == "1");
+      default: fail($sformatf("bad context field %s", text));
+    endcase
+  endfunction
+
+  // Compare the model with zt_perm_check where the walk gave an entry
+  function automatic void cross_check(input zt_ref_result_t result, input logic virt,
+                                      input zt_access_e access, input zt_priv_e priv);
+    zt_check_t check;
+    zt_exc_e expected_exc;
+    zt_reason_e expected_reason;
+    if (result.bare || !result.entry_valid) return;
+    expected_exc = EXC_NONE;
+    expected_reason = RSN_NONE;
+    if (result.fault.reason == RSN_PERMISSION || result.fault.reason == RSN_D_CLEAR) begin
+      expected_exc = result.fault.exc;
+      expected_reason = result.fault.reason;
+    end else if (result.fault.exc != EXC_NONE) begin
+      return;
+    end
+    check = zt_perm_check(result.entry.leaf, virt, result.entry.tag.s1_bare,
+                          result.entry.tag.g_bare, access, priv, ctx);
+    cross_checks++;
+    if (check.exc != expected_exc || check.reason != expected_reason)
+      fail($sformatf("zt_perm_check gives %s %s, model %s %s", check.exc.name(),
+                     check.reason.name(), expected_exc.name(), expected_reason.name()));
+  endfunction
+
+  // Run one check line
+  function automatic void run_check(input string words[$]);
+    logic virt;
+    zt_priv_e priv;
+    zt_access_e access;
+    logic [63:0] va;
+    zt_ref_result_t result;
+    string got;
+    string want;
+    bit match;
+    if (words.size() < 6) begin
+      fail("short check");
+      return;
+    end
+    virt = (words[1] == "1");
+    priv = parse_priv(words[2]);
+    access = parse_access(words[3]);
+    va = parse_hex(words[4]);
+    result = model.translate(ctx, virt, priv, access, va);
+    got = model.describe(result);
+    checks++;
+    match = 1'b0;
+    if (words[5] == "bare" && words.size() == 7) begin
+      want = $sformatf("bare pa=%h", parse_value(words[6]));
+      match = result.bare && result.pa == parse_value(words[6]);
+    end else if (words[5] == "ok" && words.size() == 11) begin
+      want = $sformatf("pa=%h pbmt=%s size=%s vs_size=%s glob=%s", parse_value(words[6]),
+                       words[7], words[8], words[9], words[10]);
+      match = !result.bare && result.fault.exc == EXC_NONE &&
+          result.pa == PA_W'(parse_value(words[6])) &&
+          result.pbmt == 2'(parse_hex(words[7])) &&
+          result.entry.tag.size == parse_size(words[8]) &&
+          result.entry.leaf.vs_size == parse_size(words[9]) &&
+          result.entry.tag.glob == (words[10] == "1");
+    end else if (words[5] == "fault" && words.size() == 10) begin
+      want = $sformatf("fault %s %s gpa=%h implicit=%s", words[6], words[7],
+                       parse_value(words[8]), words[9]);
+      match = result.fault.exc == parse_exc(words[6]) &&
+          result.fault.reason == parse_reason(words[7]) &&
+          result.fault.gpa == GPA_W'(parse_value(words[8])) &&
+          result.fault.implicit == (words[9] == "1");
+    end else begin
+      fail("bad expectation");
+      return;
+    end
+    if (!match) fail($sformatf("expected %s, model gives %s", want, got));
+    if (result.fault.reason == RSN_NONCANONICAL &&
+        zt_va_canonical(va, virt ? ctx.vsatp.mode : ctx.satp.mode))
+      fail("zt_va_canonical accepts an address the model calls non-canonical");
+    cross_check(result, virt, access, priv);
+  endfunction
+
+  // Run one command line
+  function automatic void run_line(input string words[$]);
+    string name;
+    if (words.size() == 0) return;
+    name = (words.size() > 1) ? words[1] : "";
+    case (words[0])
+      "root", "groot": begin
+        logic [3:0] mode;
+        mode = parse_mode(words[2]);
+        root_mode[name] = mode;
+        root_id[name] = 16'(parse_hex(words[3]));
+        root_gstage[name] = (words[0] == "groot");
+        if (words[0] == "groot")
+          root_ppn[name] = mem.new_groot(mode, VMID_W'(parse_hex(words[3]))).ppn;
+        else root_ppn[name] = mem.new_root(mode, 16'(parse_hex(words[3]))).ppn;
+      end
+      "map": begin
+        need_root(name);
+        if (root_gstage[name])
+          mem.gmap(root_ppn[name], root_mode[name], parse_value(words[2]),
+                   PPN_W'(parse_value(words[3])), parse_size(words[4]), parse_flags(words[5]),
+                   2'(parse_hex(words[6])));
+        else
+          mem.map(root_ppn[name], root_mode[name], parse_value(words[2]),
+                  PPN_W'(parse_value(words[3])), parse_size(words[4]), parse_flags(words[5]),
+                  2'(parse_hex(words[6])));
+      end
+      "setpte": begin
+        need_root(name);
+        mem.set_pte(root_ppn[name], root_mode[name], parse_value(words[2]),
+                    int'(parse_hex(words[3])), parse_value(words[4]));
+      end
+      "modpte": begin
+        logic [PA_W-1:0] addr;
+        need_root(name);
+        addr = mem.pte_addr(root_ppn[name], root_mode[name], parse_value(words[2]),
+                            int'(parse_hex(words[3])));
+        mem.write64(addr, (mem.read64(addr) | parse_hex(words[4])) & ~parse_hex(words[5]));
+      end
+      "let": named_value[name] = parse_value(words[2]);
+      "gmappool": begin
+        need_root(name);
+        mem.gmap_pool(root_ppn[name], root_mode[name]);
+      end
+      "pmpdeny": begin
+        logic [63:0] low;
+        low = parse_value(words[1]);
+        mem.add_pmp_deny(PA_W'(low), PA_W'((words.size() > 2) ? parse_value(words[2]) : low + 7));
+      end
+      "buserr": begin
+        logic [63:0] low;
+        low = parse_value(words[1]);
+        mem.add_bus_error(PA_W'(low), PA_W'(low + 7),
+                          (words[2] == "decerr") ? AXI_RESP_DECERR : AXI_RESP_SLVERR);
+      end
+      "ctx": begin
+        if (name == "clear") ctx = '0;
+        else for (int i = 1; i < words.size(); i++) set_ctx(words[i]);
+      end
+      "check": run_check(words);
+      default: fail($sformatf("unknown command %s", words[0]));
+    endcase
+  endfunction
+
+  // Run one case file on a fresh image
+  task automatic run_file(input string path);
+    int file;
+    string words[$];
+    int file_checks;
+    file_name = path;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      errors++;
+      $display("ERROR cannot open %s", path);
+      return;
+    end
+    mem = new();
+    model = new(mem);
+    ctx = '0;
+    root_ppn.delete();
+    root_mode.delete();
+    root_id.delete();
+    root_gstage.delete();
+    named_value.delete();
+    line_number = 0;
+    file_checks = checks;
+    while (!$feof(file)) begin
+      line_text = "";
+      if ($fgets(line_text, file) == 0) break;
+      line_number++;
+      split_words(line_text, words);
+      run_line(words);
+    end
+    $fclose(file);
+    $display("%s: %0d checks, %0d errors so far", path, checks - file_checks, errors);
+  endtask
+
+  initial begin
+    string case_dir;
+    string case_list;
+    int list;
+    string entry;
+    string words[$];
+    checks = 0;
+    errors = 0;
+    cross_checks = 0;
+    if (!$value$plusargs("cases=%s", case_dir)) case_dir = "dv/tests/cases";
+    case_list = {case_dir, "/ref_model.list"};
+    list = $fopen(case_list, "r");
+    if (list == 0) $fatal(1, "cannot open %s", case_list);
+    while (!$feof(list)) begin
+      entry = "";
+      if ($fgets(entry, list) == 0) break;
+      split_words(entry, words);
+      if (words.size() > 0) run_file({case_dir, "/", words[0]});
+    end
+    $fclose(list);
+    $display("%0d checks, %0d cross-checks with zt_perm_check, %0d errors", checks, cross_checks,
+             errors);
+    if (checks == 0) $fatal(1, "no checks ran");
+    if (errors != 0) $fatal(1, "reference model self-test failed");
+    $display("PASS tb_ref_model");
+    $finish;
+  end
+
+endmodule

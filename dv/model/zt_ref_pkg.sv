@@ -1,0 +1,597 @@
+// Zaragoza-TLB reference model
+
+package zt_ref_pkg;
+  import zt_pkg::*;
+
+  // PTE fields
+  localparam int unsigned BIT_V = 0;
+  localparam int unsigned BIT_R = 1;
+  localparam int unsigned BIT_W = 2;
+  localparam int unsigned BIT_X = 3;
+  localparam int unsigned BIT_U = 4;
+  localparam int unsigned BIT_G = 5;
+  localparam int unsigned BIT_A = 6;
+  localparam int unsigned BIT_D = 7;
+  localparam int unsigned BIT_N = 63;
+
+  // Page-table pool, kept below 2^41 so that it is also a valid Sv39x4 guest-physical range
+  localparam logic [PPN_W-1:0] POOL_BASE = 44'h0_0F00_0000;
+  localparam int unsigned POOL_PAGES = 4096;
+
+  // Result of one access as the specification gives it; entry_valid says that the walk
+  // itself succeeded (the access may still fault), reads counts PTE reads without walk caches
+  typedef struct packed {
+    bit bare;
+    zt_fault_t fault;
+    logic [PA_W-1:0] pa;
+    logic [1:0] pbmt;
+    zt_entry_t entry;
+    logic [GPA_W-1:0] gpa;
+    bit entry_valid;
+    logic [7:0] reads;
+  } zt_ref_result_t;
+
+  typedef struct {
+    logic [PA_W-1:0] lo;
+    logic [PA_W-1:0] hi;
+    logic [1:0] resp;
+  } zt_pa_range_t;
+
+  function automatic int unsigned mode_levels(input logic [3:0] mode);
+    return (mode == MODE_SV48) ? 4 : 3;
+  endfunction
+
+  function automatic logic [PPN_W-1:0] pte_ppn(input logic [63:0] pte);
+    return pte[53:10];
+  endfunction
+
+  function automatic logic [63:0] pointer_pte(input logic [PPN_W-1:0] ppn);
+    return {10'd0, ppn, 2'd0, 8'h01};
+  endfunction
+
+  // Index of an address at one level; the G-stage root takes two extra bits
+  function automatic logic [10:0] table_index(input logic [63:0] addr, input int unsigned level,
+                                              input int unsigned levels, input bit gstage);
+    logic [63:0] shifted;
+    shifted = addr >> (12 + 9 * level);
+    if (gstage && level == levels - 1) return shifted[10:0];
+    return {2'b00, shifted[8:0]};
+  endfunction
+
+  // Mask of the 4 KiB page bits inside a page of one level
+  function automatic logic [PPN_W-1:0] level_low_mask(input int unsigned level);
+    return (44'd1 << (9 * level)) - 44'd1;
+  endfunction
+
+  function automatic string size_name(input zt_size_e size);
+    unique case (size)
+      SIZE_4K: return "4K";
+      SIZE_2M: return "2M";
+      SIZE_1G: return "1G";
+      default: return "512G";
+    endcase
+  endfunction
+
+  class zt_mem_image;
+    bit [63:0] words[bit [PA_W-4:0]];
+    bit table_page[bit [PPN_W-1:0]];
+    bit gstage_root[bit [PPN_W-1:0]];
+    logic [PPN_W-1:0] next_free;
+    zt_pa_range_t bus_errors[$];
+    zt_pa_range_t pmp_denies[$];
+
+    function new();
+      next_free = POOL_BASE;
+    endfunction
+
+    // Memory words
+    function logic [63:0] page_tag(logic [PPN_W-1:0] ppn);
+      return {8'h5A, 12'h7A6, ppn};
+    endfunction
+
+    function logic [63:0] read64(logic [PA_W-1:0] pa);
+      if (words.exists(pa[PA_W-1:3])) return words[pa[PA_W-1:3]];
+      if (table_page.exists(pa[PA_W-1:12])) return 64'd0;
+      return page_tag(pa[PA_W-1:12]);
+    endfunction
+
+    function void write64(logic [PA_W-1:0] pa, logic [63:0] data);
+      words[pa[PA_W-1:3]] = data;
+    endfunction
+
+    // Page-table pages come from the pool and read as zero until written
+    function logic [PPN_W-1:0] alloc_page();
+      logic [PPN_W-1:0] ppn;
+      ppn = next_free;
+      next_free++;
+      table_page[ppn] = 1'b1;
+      if (ppn == POOL_BASE + PPN_W'(POOL_PAGES))
+        $display("zt_mem_image: table pool grew past its reserve");
+      return ppn;
+    endfunction
+
+    function zt_satp_t new_root(logic [3:0] mode, zt_asid_t asid);
+      zt_satp_t satp;
+      satp.mode = mode;
+      satp.asid = asid;
+      satp.ppn = (mode == MODE_BARE) ? '0 : alloc_page();
+      return satp;
+    endfunction
+
+    // Allocate the 16 KiB G-stage root on a 16 KiB boundary
+    function zt_hgatp_t new_groot(logic [3:0] mode, zt_vmid_t vmid);
+      zt_hgatp_t hgatp;
+      hgatp.mode = mode;
+      hgatp.zero = '0;
+      hgatp.vmid = vmid;
+      hgatp.ppn = '0;
+      if (mode != MODE_BARE) begin
+        while (next_free[1:0] != 2'd0) void'(alloc_page());
+        hgatp.ppn = alloc_page();
+        repeat (3) void'(alloc_page());
+        gstage_root[hgatp.ppn] = 1'b1;
+      end
+      return hgatp;
+    endfunction
+
+    function bit is_groot(logic [PPN_W-1:0] root_ppn);
+      return gstage_root.exists(root_ppn);
+    endfunction
+
+    // Follow or create pointers down to one level and return that level's PTE address.
+    // A missing pointer, or a leaf above the level, is replaced by a fresh table.
+    function logic [PA_W-1:0] pte_addr(logic [PPN_W-1:0] root_ppn, logic [3:0] mode,
+                                       logic [63:0] va, int level);
+      int unsigned levels;
+      bit gstage;
+      logic [PPN_W-1:0] table_ppn;
+      logic [PA_W-1:0] addr;
+      logic [63:0] pte;
+      levels = mode_levels(mode);
+      gstage = is_groot(root_ppn);
+      table_ppn = root_ppn;
+      for (int i = levels - 1; i > level; i--) begin
+        addr = {table_ppn, 12'd0} + PA_W'({table_index(va, i, levels, gstage), 3'd0});
+        pte = read64(addr);
+        if (!pte[BIT_V] || pte[BIT_R] || pte[BIT_W] || pte[BIT_X]) begin
+          pte = pointer_pte(alloc_page());
+          write64(addr, pte);
+        end
+        table_ppn = pte_ppn(pte);
+      end
+      return {table_ppn, 12'd0} + PA_W'({table_index(va, level, levels, gstage), 3'd0});
+    endfunction
+
+    function void set_pte(logic [PPN_W-1:0] root_ppn, logic [3:0] mode, logic [63:0] va,
+                          int level, logic [63:0] pte);
+      write64(pte_addr(root_ppn, mode, va, level), pte);
+    endfunction
+
+    // Place a leaf; flags are D A G U X W R V in PTE order
+    function void map(logic [PPN_W-1:0] root_ppn, logic [3:0] mode, logic [63:0] va,
+                      logic [PPN_W-1:0] ppn, zt_size_e size, logic [7:0] flags,
+                      logic [1:0] pbmt);
+      set_pte(root_ppn, mode, va, int'(size), {1'b0, pbmt, 7'd0, ppn, 2'd0, flags});
+    endfunction
+
+    function void gmap(logic [PPN_W-1:0] groot_ppn, logic [3:0] mode, logic [63:0] gpa,
+                       logic [PPN_W-1:0] ppn, zt_size_e size, logic [7:0] flags,
+                       logic [1:0] pbmt);
+      if (!is_groot(groot_ppn))
+        $error("zt_mem_image: gmap on %h, which is no G-stage root", groot_ppn);
+      map(groot_ppn, mode, gpa, ppn, size, flags, pbmt);
+    endfunction
+
+    // Map every pool page allocated so far at its own address in the G stage, so that
+    // first-stage tables built here are reachable from a guest. Tables made by the loop
+    // itself are included until the pool stops growing.
+    function void gmap_pool(logic [PPN_W-1:0] groot_ppn, logic [3:0] mode);
+      logic [PPN_W-1:0] ppn;
+      ppn = POOL_BASE;
+      while (ppn != next_free) begin
+        gmap(groot_ppn, mode, {8'd0, ppn, 12'd0}, ppn, SIZE_4K, 8'hD7, 2'd0);
+        ppn++;
+      end
+    endfunction
+
+    // Errors and PMP
+    function void add_bus_error(logic [PA_W-1:0] lo, logic [PA_W-1:0] hi, logic [1:0] resp);
+      bus_errors.push_back('{lo: lo, hi: hi, resp: resp});
+    endfunction
+
+    function logic [1:0] bus_resp(logic [PA_W-1:0] pa);
+      foreach (bus_errors[i]) begin
+        if (pa >= bus_errors[i].lo && pa <= bus_errors[i].hi) return bus_errors[i].resp;
+      end
+      return AXI_RESP_OKAY;
+    endfunction
+
+    function void add_pmp_deny(logic [PA_W-1:0] lo, logic [PA_W-1:0] hi);
+      pmp_denies.push_back('{lo: lo, hi: hi, resp: 2'd0});
+    endfunction
+
+    function bit pmp_allow(logic [PA_W-1:0] pa);
+      foreach (pmp_denies[i]) begin
+        if (pa >= pmp_denies[i].lo && pa <= pmp_denies[i].hi) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+  endclass
+
+  // Outcome of one walk of one stage
+  typedef struct packed {
+    zt_exc_e exc;
+    zt_reason_e reason;
+    logic [PA_W-1:0] pte_pa;
+    logic [63:0] pte;
+    logic [1:0] level;
+    bit glob;
+    logic [7:0] reads;
+  } zt_stage_walk_t;
+
+  class zt_ref_model;
+    zt_mem_image mem;
+
+    // Report a final G-stage walk fault ahead of a failed first-stage permission check.
+    // Off by default: the privileged architecture checks the VS leaf before it
+    // translates the final guest-physical address.
+    bit final_g_first;
+
+    function new(zt_mem_image mem);
+      this.mem = mem;
+      final_g_first = 1'b0;
+    endfunction
+
+    // PTE checks common to both stages, in the order the faults are reported
+    function zt_reason_e pte_reason(logic [63:0] pte, int unsigned level, bit pbmte);
+      bit leaf;
+      leaf = pte[BIT_R] || pte[BIT_X];
+      if (!pte[BIT_V]) return RSN_INVALID;
+      if (pte[BIT_W] && !pte[BIT_R]) return RSN_RESERVED_ENC;
+      if (pte[BIT_N] || (pte[60:54] != 7'd0)) return RSN_RESERVED_BITS;
+      if (pte[62:61] == 2'd3 || (!pbmte && pte[62:61] != 2'd0)) return RSN_PBMT;
+      if (!leaf) begin
+        if (pte[BIT_D] || pte[BIT_A] || pte[BIT_U] || pte[62:61] != 2'd0) return RSN_RESERVED_BITS;
+        if (level == 0) return RSN_NONLEAF_LAST;
+        return RSN_NONE;
+      end
+      if ((pte_ppn(pte) & level_low_mask(level)) != '0) return RSN_MISALIGNED;
+      if (!pte[BIT_A]) return RSN_A_CLEAR;
+      return RSN_NONE;
+    endfunction
+
+    // Read one PTE at a host address
+    function zt_reason_e read_pte(logic [PA_W-1:0] pa, output logic [63:0] pte);
+      pte = '0;
+      if (!mem.pmp_allow(pa)) return RSN_PMP;
+      if (mem.bus_resp(pa) == AXI_RESP_SLVERR || mem.bus_resp(pa) == AXI_RESP_DECERR)
+        return RSN_BUS_ERROR;
+      pte = mem.read64(pa);
+      return RSN_NONE;
+    endfunction
+
+    // Walk the G stage for one guest-physical address (range already checked)
+    function zt_stage_walk_t gwalk(zt_hgatp_t hgatp, logic [63:0] gpa, bit pbmte);
+      zt_stage_walk_t walk;
+      int unsigned levels;
+      logic [PPN_W-1:0] table_ppn;
+      zt_reason_e reason;
+      walk = '0;
+      walk.exc = EXC_NONE;
+      walk.reason = RSN_NONE;
+      levels = mode_levels(hgatp.mode);
+      table_ppn = hgatp.ppn;
+      for (int i = levels - 1; i >= 0; i--) begin
+        walk.pte_pa = {table_ppn, 12'd0} + PA_W'({table_index(gpa, i, levels, 1'b1), 3'd0});
+        walk.level = i[1:0];
+        walk.reads++;
+        reason = read_pte(walk.pte_pa, walk.pte);
+        if (reason != RSN_NONE) begin
+          walk.exc = EXC_ACCESS;
+          walk.reason = reason;
+          return walk;
+        end
+        reason = pte_reason(walk.pte, i, pbmte);
+        if (reason != RSN_NONE) begin
+          walk.exc = EXC_GUEST_PAGE;
+          walk.reason = reason;
+          return walk;
+        end
+        if (walk.pte[BIT_R] || walk.pte[BIT_X]) return walk;
+        table_ppn = pte_ppn(walk.pte);
+      end
+      return walk;
+    endfunction
+
+    // Host page of a guest-physical address under a G-stage leaf
+    function logic [PPN_W-1:0] leaf_page(logic [63:0] pte, int unsigned level,
+                                         logic [PPN_W-1:0] in_ppn);
+      logic [PPN_W-1:0] mask;
+      mask = level_low_mask(level);
+      return (pte_ppn(pte) & ~mask) | (in_ppn & mask);
+    endfunction
+
+    // Access permission of one stage; a G-stage access always counts as a user access
+    function bit access_allowed(logic [63:0] pte, zt_access_e access, zt_priv_e priv, bit sum,
+                                bit mxr, bit gstage);
+      bit allowed;
+      unique case (access)
+        ACC_STORE: allowed = pte[BIT_W];
+        ACC_FETCH: allowed = pte[BIT_X];
+        ACC_HLVX: allowed = pte[BIT_X];
+        default: allowed = pte[BIT_R] || (mxr && pte[BIT_X]);
+      endcase
+      if (gstage) return allowed && pte[BIT_U];
+      if (priv == PRIV_U && !pte[BIT_U]) return 1'b0;
+      if (priv == PRIV_S && pte[BIT_U] && (access == ACC_FETCH || !sum)) return 1'b0;
+      return allowed;
+    endfunction
+
+    // Faults are reported in walk order: range, then for each PTE the implicit G-stage
+    // translation of its address, PMP, bus error and the PTE checks of pte_reason. The
+    // first-stage permission and D checks come before the G-stage walk of the final
+    // address, as in the privileged architecture, and the G-stage access check comes last.
+    function zt_ref_result_t translate(zt_ctx_t ctx, logic virt, zt_priv_e priv,
+                                       zt_access_e access, logic [63:0] va);
+      zt_ref_result_t result;
+      logic [3:0] s1_mode;
+      logic [3:0] g_mode;
+      bit s1_bare;
+      bit g_bare;
+      bit vs_pbmte;
+      bit g_pbmte;
+      zt_satp_t root;
+      zt_stage_walk_t s1;
+      zt_stage_walk_t g;
+      zt_stage_walk_t implicit_g;
+      logic [PA_W-1:0] host_pa;
+      logic [63:0] pte_gpa;
+      logic [PPN_W-1:0] table_ppn;
+      logic [PPN_W-1:0] gpa_ppn;
+      logic [PPN_W-1:0] host_ppn;
+      zt_reason_e reason;
+      int unsigned levels;
+      int unsigned s1_level;
+      int unsigned g_level;
+      int unsigned size_level;
+      bit final_g_fault;
+      zt_fault_t walk_fault;
+      logic [PPN_W-1:0] size_mask;
+
+      result = '0;
+      result.fault.exc = EXC_NONE;
+      result.fault.reason = RSN_NONE;
+      walk_fault = '0;
+      walk_fault.exc = EXC_NONE;
+      walk_fault.reason = RSN_NONE;
+      final_g_fault = 1'b0;
+      s1 = '0;
+      g = '0;
+
+      // resolve the regime
+      s1_mode = virt ? ctx.vsatp.mode : ctx.satp.mode;
+      g_mode = virt ? ctx.hgatp.mode : MODE_BARE;
+      s1_bare = (s1_mode == MODE_BARE) || (priv == PRIV_M);
+      g_bare = (g_mode == MODE_BARE) || (priv == PRIV_M);
+      vs_pbmte = virt ? (ctx.henv_pbmte && ctx.menv_pbmte) : ctx.menv_pbmte;
+      g_pbmte = ctx.menv_pbmte;
+      root = virt ? ctx.vsatp : ctx.satp;
+
+      // pass Bare through
+      if (s1_bare && g_bare) begin
+        result.bare = 1'b1;
+        result.pa = va[PA_W-1:0];
+        return result;
+      end
+
+      // check the address range
+      if (!s1_bare) begin
+        levels = mode_levels(s1_mode);
+        if ((levels == 3 && !(&va[63:38] || !(|va[63:38]))) ||
+            (levels == 4 && !(&va[63:47] || !(|va[63:47])))) begin
+          result.fault.exc = EXC_PAGE;
+          result.fault.reason = RSN_NONCANONICAL;
+          return result;
+        end
+      end else if (!gpa_ok(va, g_mode)) begin
+        result.fault.exc = EXC_GUEST_PAGE;
+        result.fault.reason = RSN_GPA_RANGE;
+        result.fault.gpa = {va[GPA_W-1:12], 12'd0};
+        return result;
+      end
+
+      // walk the first stage, translating each PTE address through the G stage
+      if (!s1_bare) begin
+        table_ppn = root.ppn;
+        for (int i = levels - 1; i >= 0; i--) begin
+          pte_gpa = {8'd0, table_ppn, 12'd0} + 64'({table_index(va, i, levels, 1'b0), 3'd0});
+          s1.level = i[1:0];
+          s1.pte_pa = pte_gpa[PA_W-1:0];
+          host_pa = pte_gpa[PA_W-1:0];
+          if (!g_bare) begin
+            if (!gpa_ok(pte_gpa, g_mode)) begin
+              walk_fault = implicit_fault(EXC_GUEST_PAGE, RSN_GPA_RANGE, pte_gpa);
+              break;
+            end
+            implicit_g = gwalk(ctx.hgatp, pte_gpa, g_pbmte);
+            result.reads += implicit_g.reads;
+            if (implicit_g.exc == EXC_NONE &&
+                !access_allowed(implicit_g.pte, ACC_LOAD, PRIV_U, 1'b0, ctx.mxr, 1'b1)) begin
+              implicit_g.exc = EXC_GUEST_PAGE;
+              implicit_g.reason = RSN_PERMISSION;
+            end
+            if (implicit_g.exc != EXC_NONE) begin
+              walk_fault = implicit_fault(implicit_g.exc, implicit_g.reason, pte_gpa);
+              break;
+            end
+            host_pa = {leaf_page(implicit_g.pte, 32'(implicit_g.level), pte_gpa[55:12]),
+                       pte_gpa[11:0]};
+          end
+          result.reads++;
+          reason = read_pte(host_pa, s1.pte);
+          if (reason != RSN_NONE) begin
+            walk_fault.exc = EXC_ACCESS;
+            walk_fault.reason = reason;
+            break;
+          end
+          reason = pte_reason(s1.pte, i, vs_pbmte);
+          if (reason != RSN_NONE) begin
+            walk_fault.exc = EXC_PAGE;
+            walk_fault.reason = reason;
+            break;
+          end
+          s1.glob |= s1.pte[BIT_G];
+          if (s1.pte[BIT_R] || s1.pte[BIT_X]) break;
+          table_ppn = pte_ppn(s1.pte);
+        end
+        if (walk_fault.exc != EXC_NONE) begin
+          result.fault = walk_fault;
+          return result;
+        end
+        s1_level = 32'(s1.level);
+        gpa_ppn = leaf_page(s1.pte, s1_level, va[55:12]);
+      end else begin
+        s1_level = 0;
+        gpa_ppn = va[55:12];
+      end
+      result.gpa = virt ? {gpa_ppn[GPA_W-13:0], 12'd0} : '0;
+
+      // translate the final guest-physical address
+      g_level = 3;
+      host_ppn = gpa_ppn;
+      if (!g_bare) begin
+        if (!gpa_ok({8'd0, gpa_ppn, 12'd0}, g_mode)) begin
+          walk_fault.exc = EXC_GUEST_PAGE;
+          walk_fault.reason = RSN_GPA_RANGE;
+        end else begin
+          g = gwalk(ctx.hgatp, {8'd0, gpa_ppn, 12'd0}, g_pbmte);
+          result.reads += g.reads;
+          walk_fault.exc = g.exc;
+          walk_fault.reason = g.reason;
+        end
+        if (walk_fault.exc == EXC_GUEST_PAGE) walk_fault.gpa = result.gpa;
+        final_g_fault = (walk_fault.exc != EXC_NONE);
+        g_level = 32'(g.level);
+        if (!final_g_fault) host_ppn = leaf_page(g.pte, g_level, gpa_ppn);
+      end
+
+      // build the entry an L1 would hold
+      if (!final_g_fault) begin
+        size_level = s1_bare ? g_level : (g_bare || s1_level < g_level) ? s1_level : g_level;
+        result.entry_valid = 1'b1;
+        result.entry.tag.virt = virt;
+        result.entry.tag.vmid = virt ? ctx.hgatp.vmid : '0;
+        result.entry.tag.asid = root.asid;
+        result.entry.tag.glob = s1_bare ? 1'b0 : s1.glob;
+        result.entry.tag.s1_bare = s1_bare;
+        result.entry.tag.g_bare = g_bare;
+        result.entry.tag.size = zt_size_e'(size_level);
+        size_mask = ~level_low_mask(size_level);
+        result.entry.tag.vpn = (s1_bare ? gpa_ppn[VPN_W-1:0] : va[VPN_W+11:12]) &
+            size_mask[VPN_W-1:0];
+        result.entry.leaf.ppn = host_ppn & size_mask;
+        result.entry.leaf.vs_size = s1_bare ? zt_size_e'(size_level) : zt_size_e'(s1_level);
+        if (!s1_bare) begin
+          result.entry.leaf.perm_vs = {s1.pte[BIT_D], s1.pte[BIT_A], s1.glob, s1.pte[BIT_U],
+                                       s1.pte[BIT_X], s1.pte[BIT_W], s1.pte[BIT_R]};
+        end
+        if (!g_bare) begin
+          result.entry.leaf.perm_g = {g.pte[BIT_D], g.pte[BIT_A], 1'b0, g.pte[BIT_U],
+                                      g.pte[BIT_X], g.pte[BIT_W], g.pte[BIT_R]};
+        end
+        result.entry.leaf.pbmt = zt_pbmt_combine(s1_bare ? 2'd0 : s1.pte[62:61],
+                                                 g_bare ? 2'd0 : g.pte[62:61]);
+        result.pbmt = result.entry.leaf.pbmt;
+        result.pa = {host_ppn, va[11:0]};
+      end
+      if (final_g_fault && final_g_first) begin
+        result.fault = walk_fault;
+        return result;
+      end
+
+      // check the access against the first stage, then the G stage
+      if (!s1_bare) begin
+        if (!access_allowed(s1.pte, access, priv, virt ? ctx.vsum : ctx.sum,
+                            virt ? (ctx.vmxr || ctx.mxr) : ctx.mxr, 1'b0)) begin
+          result.fault.exc = EXC_PAGE;
+          result.fault.reason = RSN_PERMISSION;
+        end else if (access == ACC_STORE && !s1.pte[BIT_D]) begin
+          result.fault.exc = EXC_PAGE;
+          result.fault.reason = RSN_D_CLEAR;
+        end
+        if (result.fault.exc != EXC_NONE) return result;
+      end
+      if (final_g_fault) begin
+        result.fault = walk_fault;
+        return result;
+      end
+      if (!g_bare) begin
+        if (!access_allowed(g.pte, access, PRIV_U, 1'b0, ctx.mxr, 1'b1)) begin
+          result.fault.exc = EXC_GUEST_PAGE;
+          result.fault.reason = RSN_PERMISSION;
+        end else if (access == ACC_STORE && !g.pte[BIT_D]) begin
+          result.fault.exc = EXC_GUEST_PAGE;
+          result.fault.reason = RSN_D_CLEAR;
+        end
+        if (result.fault.exc != EXC_NONE) result.fault.gpa = result.gpa;
+      end
+      return result;
+    endfunction
+
+    function bit gpa_ok(logic [63:0] gpa, logic [3:0] g_mode);
+      if (g_mode == MODE_SV39) return !(|gpa[63:41]);
+      if (g_mode == MODE_SV48) return !(|gpa[63:50]);
+      return 1'b1;
+    endfunction
+
+    // An access fault carries no guest-physical address
+    function zt_fault_t implicit_fault(zt_exc_e exc, zt_reason_e reason, logic [63:0] pte_gpa);
+      zt_fault_t fault;
+      fault.exc = exc;
+      fault.reason = reason;
+      fault.gpa = (exc == EXC_GUEST_PAGE) ? pte_gpa[GPA_W-1:0] : '0;
+      fault.implicit = (exc == EXC_GUEST_PAGE);
+      return fault;
+    endfunction
+
+    // Compare a design entry with the model's, ignoring the fields of a Bare stage
+    function bit entry_equal(zt_entry_t expected, zt_entry_t actual);
+      zt_entry_t a;
+      zt_entry_t b;
+      a = expected;
+      b = actual;
+      if (a.tag.s1_bare) begin
+        a.leaf.perm_vs = '0;
+        b.leaf.perm_vs = '0;
+        a.tag.glob = 1'b0;
+        b.tag.glob = 1'b0;
+      end
+      if (a.tag.g_bare) begin
+        a.leaf.perm_g = '0;
+        b.leaf.perm_g = '0;
+      end
+      a.leaf.perm_g.g = 1'b0;
+      b.leaf.perm_g.g = 1'b0;
+      a.leaf.perm_vs.g = 1'b0;
+      b.leaf.perm_vs.g = 1'b0;
+      if (!a.tag.virt) begin
+        a.tag.vmid = '0;
+        b.tag.vmid = '0;
+      end
+      b.tag.vpn &= zt_size_mask(b.tag.size);
+      b.leaf.ppn &= {{(PPN_W - VPN_W) {1'b1}}, zt_size_mask(b.tag.size)};
+      return a == b;
+    endfunction
+
+    function string describe(zt_ref_result_t result);
+      if (result.bare) return $sformatf("bare pa=%h", result.pa);
+      if (result.fault.exc != EXC_NONE)
+        return $sformatf("fault %s %s gpa=%h implicit=%0d", result.fault.exc.name(),
+                         result.fault.reason.name(), result.fault.gpa, result.fault.implicit);
+      return $sformatf("pa=%h pbmt=%0d size=%s vs_size=%s glob=%0d", result.pa, result.pbmt,
+                       size_name(result.entry.tag.size), size_name(result.entry.leaf.vs_size),
+                       result.entry.tag.glob);
+    endfunction
+  endclass
+
+endpackage
