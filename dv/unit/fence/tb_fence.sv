@@ -1,0 +1,560 @@
+// Fence unit testbench
+
+module tb_fence;
+  import zt_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned ENTRIES = 96;
+
+  typedef enum int {
+    SRC_CORE,
+    SRC_HUB
+  } source_e;
+
+  // One fence as the testbench follows it
+  typedef struct {
+    zt_fence_t fence;
+    source_e source;
+    int arrival;
+  } pending_t;
+
+  typedef struct {
+    logic valid;
+    zt_etag_t tag;
+  } l2_entry_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic wake_flush_l1 = 1'b1;
+  zt_fence_req_t core_fence_req = '0;
+  logic fence_core_ready;
+  logic fence_core_done;
+  zt_fence_req_t fence_hub_bcast;
+  logic hub_fence_sync = 1'b0;
+  zt_fence_req_t hub_fence_req = '0;
+  logic fence_hub_ack;
+  zt_l1_fence_t fence_l1_req;
+  logic fence_l1_open;
+  zt_l2_fence_req_t fence_l2_req;
+  logic l2_fence_ready = 1'b0;
+  zt_fence_req_t fence_ptw_kill;
+  logic fence_idle;
+  logic fence_event_done;
+
+  zt_fence u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .wake_flush_l1   (wake_flush_l1),
+      .core_fence_req  (core_fence_req),
+      .fence_core_ready(fence_core_ready),
+      .fence_core_done (fence_core_done),
+      .fence_hub_bcast (fence_hub_bcast),
+      .hub_fence_sync  (hub_fence_sync),
+      .hub_fence_req   (hub_fence_req),
+      .fence_hub_ack   (fence_hub_ack),
+      .fence_l1_req    (fence_l1_req),
+      .fence_l1_open   (fence_l1_open),
+      .fence_l2_req    (fence_l2_req),
+      .l2_fence_ready  (l2_fence_ready),
+      .fence_ptw_kill  (fence_ptw_kill),
+      .fence_idle      (fence_idle),
+      .fence_event_done(fence_event_done)
+  );
+
+  always #5 clk = ~clk;
+
+  // test knobs
+  string test_name;
+  int fence_target;
+  int core_rate;
+  int hub_rate;
+  int bcast_rate;
+  int l2_ready_rate;
+  int drain_max;
+
+  // state followed by the monitor
+  int cycle;
+  int errors;
+  int sequence_number;
+  int completed;
+  int executed;
+  pending_t core_pending[$];
+  pending_t hub_pending[$];
+  zt_fence_t bcast_waiting[$];
+  int sync_cycle[$];
+  source_e last_source;
+  logic active;
+  pending_t current;
+  int start_cycle;
+  int drain_cycle;
+  int inval_cycle;
+  int op_count;
+  int sweep_next;
+  zt_l2_fence_op_e op_seen;
+  logic drain_seen;
+  logic wake_seen;
+  logic hub_open;
+  int drain_wait;
+  int sync_owed;
+  logic core_inject;
+  logic hub_inject;
+  int drain_delay;
+  int kind_seen[4][8];
+  l2_entry_t l2_entries[ENTRIES];
+
+  // Count cycles and stop a hung run
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+  endfunction
+
+  // Expected L2 step of a fence
+  function automatic zt_l2_fence_op_e expected_op(input zt_fence_t fence);
+    if (fence.kind == FENCE_FLUSH_ALL) return L2F_FLASH_ALL;
+    if (fence.kind == FENCE_HFENCE_GVMA) return L2F_FLASH_VIRT;
+    if (fence.has_addr) return L2F_PROBE;
+    if (fence.kind == FENCE_HFENCE_VVMA || fence.has_asid) return L2F_SWEEP;
+    return L2F_FLASH_ALL;
+  endfunction
+
+  function automatic zt_fence_t random_fence(input logic broadcast);
+    zt_fence_t fence;
+    fence = '0;
+    fence.kind = zt_fence_kind_e'($urandom_range(3));
+    fence.has_addr = 1'($urandom_range(1));
+    fence.addr = {16'(sequence_number), 48'($urandom) << 12};
+    fence.addr[21:12] = 10'($urandom_range(1023));
+    fence.has_asid = 1'($urandom_range(1));
+    fence.asid = ASID_W'($urandom_range(3));
+    fence.has_vmid = 1'($urandom_range(1));
+    fence.vmid = VMID_W'($urandom_range(3));
+    fence.broadcast = broadcast;
+    sequence_number++;
+    return fence;
+  endfunction
+
+  // Fill the L2 model with entries near the fence's operands
+  function automatic void fill_l2(input zt_fence_t fence);
+    for (int index = 0; index < ENTRIES; index++) begin
+      zt_etag_t tag;
+      tag = '0;
+      tag.virt = 1'($urandom_range(1));
+      tag.vmid = VMID_W'($urandom_range(3));
+      tag.asid = ASID_W'($urandom_range(3));
+      tag.glob = ($urandom_range(3) == 0);
+      tag.size = zt_size_e'($urandom_range(2));
+      tag.vpn = ($urandom_range(1) != 0) ? zt_va_vpn(fence.addr) : zt_vpn_t'({$urandom, $urandom});
+      l2_entries[index] = '{valid: 1'b1, tag: tag};
+    end
+  endfunction
+
+  // Index of an entry in the sweep: the 4 KiB set, or the superpage way's set
+  function automatic int sweep_index(input zt_etag_t tag);
+    if (tag.size == SIZE_4K) return int'(tag.vpn[7:0]);
+    if (tag.size == SIZE_2M) return int'(tag.vpn[14:9]);
+    return int'(tag.vpn[23:18]);
+  endfunction
+
+  // Apply one accepted L2 step to the model
+  function automatic void apply_l2(input zt_l2_fence_req_t request);
+    for (int index = 0; index < ENTRIES; index++) begin
+      zt_etag_t tag;
+      logic covered;
+      tag = l2_entries[index].tag;
+      covered = zt_fence_hits_entry(request.fence, tag, tag.size);
+      unique case (request.op)
+        L2F_FLASH_ALL: l2_entries[index].valid = 1'b0;
+        L2F_FLASH_VIRT: if (tag.virt) l2_entries[index].valid = 1'b0;
+        L2F_PROBE: if (covered) l2_entries[index].valid = 1'b0;
+        L2F_SWEEP: begin
+          if (covered && sweep_index(
+                  tag
+              ) == int'(request.index) &&
+                  (tag.size == SIZE_4K || request.index < 8'(L2_SP_SETS))) begin
+            l2_entries[index].valid = 1'b0;
+          end
+        end
+        default: ;
+      endcase
+    end
+  endfunction
+
+  function automatic void check_l2(input zt_fence_t fence);
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (l2_entries[index].valid && zt_fence_hits_entry(
+              fence, l2_entries[index].tag, l2_entries[index].tag.size
+          )) begin
+        fail($sformatf("L2 entry %0d still covered after the fence", index));
+      end
+    end
+  endfunction
+
+  // Decide which buffered fence starts next, round-robin between the sources
+  function automatic int pick_source(input int start);
+    logic core_ready;
+    logic hub_ready;
+    core_ready = core_pending.size() > 0 && core_pending[0].arrival <= start - 2;
+    hub_ready  = hub_pending.size() > 0 && hub_pending[0].arrival <= start - 2;
+    if (core_ready && hub_ready) return (last_source == SRC_HUB) ? SRC_CORE : SRC_HUB;
+    if (core_ready) return SRC_CORE;
+    if (hub_ready) return SRC_HUB;
+    return -1;
+  endfunction
+
+  // Follow every port at each edge
+  always @(posedge clk) begin
+    if (rst_n) begin
+      logic local_done;
+      if (fence_l1_req.start) begin
+        int source;
+        if (active) fail("fence started while another is active");
+        if (!fence_ptw_kill.valid || fence_ptw_kill.fence != fence_l1_req.fence) begin
+          fail("walker kill missing at start");
+        end
+        if (!fence_l2_req.valid || fence_l2_req.op != L2F_START ||
+            fence_l2_req.fence != fence_l1_req.fence) begin
+          fail("L2F_START missing at start");
+        end
+        source = pick_source(cycle);
+        if (source < 0) begin
+          fail("fence started with nothing buffered");
+        end else begin
+          current = (source == SRC_CORE) ? core_pending.pop_front() : hub_pending.pop_front();
+          if (current.fence != fence_l1_req.fence) begin
+            fail($sformatf(
+                 "started the wrong fence (expected %s)", source == SRC_CORE ? "core" : "hub"));
+          end
+          last_source = source_e'(source);
+        end
+        active = 1'b1;
+        start_cycle = cycle;
+        op_count = 0;
+        sweep_next = 0;
+        drain_seen = 1'b0;
+        inval_cycle = -1;
+        fill_l2(current.fence);
+      end else if (fence_ptw_kill.valid) begin
+        fail("walker kill without start");
+      end
+
+      if (fence_l2_req.valid && l2_fence_ready) begin
+        if (!active) fail("L2 request outside a fence");
+        if (fence_l2_req.fence != current.fence) fail("L2 request carries another fence");
+        if (fence_l2_req.op == L2F_DRAIN) begin
+          if (op_count == 0) fail("drain before the L2 step");
+          if (expected_op(current.fence) == L2F_SWEEP && sweep_next != L2_SETS) begin
+            fail($sformatf("drain after %0d sweep steps", sweep_next));
+          end
+          drain_seen  = 1'b1;
+          drain_cycle = cycle;
+        end else if (fence_l2_req.op != L2F_START) begin
+          if (fence_l2_req.op != expected_op(current.fence)) begin
+            fail($sformatf(
+                 "L2 op %s, expected %s", fence_l2_req.op.name(), expected_op(current.fence).name()
+                 ));
+          end
+          if (fence_l2_req.op == L2F_SWEEP) begin
+            if (int'(fence_l2_req.index) != sweep_next) begin
+              fail($sformatf("sweep index %0d, expected %0d", fence_l2_req.index, sweep_next));
+            end
+            sweep_next++;
+          end else if (op_count != 0) begin
+            fail("second L2 step");
+          end
+          op_count++;
+          apply_l2(fence_l2_req);
+        end
+      end
+
+      if (fence_l1_req.inval) begin
+        if (!fence_l1_open) begin
+          if (fence_l1_req.fence.kind != FENCE_FLUSH_ALL) fail("wake flush is not FLUSH_ALL");
+          if (!wake_flush_l1) fail("wake flush with wake_flush_l1 low");
+          wake_seen = 1'b1;
+        end else begin
+          if (!active) fail("L1 invalidate outside a fence");
+          if (!drain_seen) fail("L1 invalidate before the drain");
+          else if (cycle < drain_cycle + 2) fail("L1 invalidate less than 2 cycles after drain");
+          if (fence_l1_req.fence != current.fence) fail("L1 invalidate carries another fence");
+          inval_cycle = cycle;
+        end
+      end
+
+      local_done = 1'b0;
+      if (active && inval_cycle >= 0 && cycle == inval_cycle + 1) begin
+        if (current.source == SRC_HUB && !fence_hub_ack) fail("hub ack missing after invalidate");
+        if (current.source == SRC_CORE && !fence_core_done) fail("done missing after invalidate");
+        if (!fence_event_done) fail("fence_event_done missing");
+        check_l2(current.fence);
+        kind_seen[int'(current.fence.kind)][int'(expected_op(current.fence))]++;
+        if (current.source == SRC_HUB) hub_open = 1'b0;
+        local_done = (current.source == SRC_CORE);
+        active = 1'b0;
+        executed++;
+        completed++;
+      end else begin
+        if (fence_hub_ack) fail("hub ack without a delivered fence finishing");
+        if (fence_event_done) fail("fence_event_done without a fence finishing");
+      end
+
+      if (fence_core_done && !local_done) begin
+        if (bcast_waiting.size() == 0 || sync_cycle.size() == 0) begin
+          fail("core done without a fence");
+        end else begin
+          if (cycle != sync_cycle[0] + 1) begin
+            fail($sformatf("broadcast done not one cycle after sync at %0d", sync_cycle[0]));
+          end
+          void'(bcast_waiting.pop_front());
+          void'(sync_cycle.pop_front());
+          completed++;
+        end
+      end
+
+      if (fence_l1_open && wake_flush_l1 && !wake_seen) fail("L1 opened before the wake flush");
+      if (fence_core_ready && !fence_l1_open) fail("core ready before the L1 opened");
+
+      if (core_fence_req.valid && fence_core_ready) begin
+        if (core_fence_req.fence.broadcast) bcast_waiting.push_back(core_fence_req.fence);
+        else core_pending.push_back('{core_fence_req.fence, SRC_CORE, cycle});
+      end
+      if (hub_fence_req.valid) begin
+        hub_pending.push_back('{hub_fence_req.fence, SRC_HUB, cycle});
+        hub_open = 1'b1;
+      end
+      if (fence_hub_bcast.valid) begin
+        sync_owed++;
+        if (bcast_waiting.size() == 0 || fence_hub_bcast.fence != bcast_waiting[$]) begin
+          fail("broadcast forwarded with the wrong fence");
+        end
+      end
+      if (hub_fence_sync) sync_cycle.push_back(cycle);
+    end
+  end
+
+  // Answer the L2 steps; the drain waits a random time
+  always @(negedge clk) begin
+    logic ready;
+    ready = 1'b0;
+    if (fence_l2_req.valid) begin
+      unique case (fence_l2_req.op)
+        L2F_START: ready = 1'b1;
+        L2F_DRAIN: begin
+          if (drain_wait == 0) drain_delay = $urandom_range(drain_max);
+          ready = (drain_wait >= drain_delay);
+          drain_wait = ready ? 0 : drain_wait + 1;
+        end
+        default:   ready = ($urandom_range(99) < l2_ready_rate);
+      endcase
+    end
+    l2_fence_ready <= ready;
+  end
+
+  // Drive the core port
+  task automatic core_driver();
+    forever begin
+      @(negedge clk);
+      if (!rst_n || core_fence_req.valid) continue;
+      if (core_inject || (sequence_number < fence_target && $urandom_range(99) < core_rate)) begin
+        core_inject = 1'b0;
+        core_fence_req <= '{valid: 1'b1, fence: random_fence($urandom_range(99) < bcast_rate)};
+        do @(posedge clk); while (!fence_core_ready);
+        @(negedge clk);
+        core_fence_req <= '0;
+      end
+    end
+  endtask
+
+  // Drive the hub port: deliveries and sync done for broadcasts
+  task automatic hub_driver();
+    int   sync_due;
+    logic was_reset;
+    sync_due  = -1;
+    was_reset = 1'b0;
+    forever begin
+      @(negedge clk);
+      hub_fence_req  <= '0;
+      hub_fence_sync <= 1'b0;
+      if (!rst_n) begin
+        was_reset = 1'b1;
+        sync_due  = -1;
+        continue;
+      end
+
+      // Deliver in the first cycle after a reset
+      if (was_reset) begin
+        was_reset = 1'b0;
+        hub_fence_req <= '{valid: 1'b1, fence: random_fence(1'b0)};
+        hub_open = 1'b1;
+        continue;
+      end
+
+      if (sync_owed > 0 && sync_due < 0) sync_due = cycle + $urandom_range(2, 30);
+      if (sync_due >= 0 && cycle >= sync_due) begin
+        hub_fence_sync <= 1'b1;
+        sync_owed--;
+        sync_due = -1;
+      end
+      if (hub_inject || (!hub_open && sequence_number < fence_target && $urandom_range(
+              99
+          ) < hub_rate)) begin
+        hub_inject = 1'b0;
+        hub_fence_req <= '{valid: 1'b1, fence: random_fence(1'($urandom_range(1)))};
+        hub_open = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic reset_model();
+    core_pending.delete();
+    hub_pending.delete();
+    bcast_waiting.delete();
+    sync_cycle.delete();
+    last_source = SRC_HUB;
+    active = 1'b0;
+    wake_seen = 1'b0;
+    hub_open = 1'b0;
+    drain_wait = 0;
+    sync_owed = 0;
+  endtask
+
+  task automatic wait_quiet(input int limit);
+    int waited;
+    waited = 0;
+    while ((sequence_number < fence_target || !fence_idle || core_fence_req.valid ||
+            bcast_waiting.size() > 0 || active || hub_open) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  // Check the first cycles after reset: nothing accepted before the L1 opens
+  task automatic check_wake();
+    int opened;
+    opened = -1;
+    for (int step = 0; step < 6; step++) begin
+      @(posedge clk);
+      if (fence_l1_open && opened < 0) opened = cycle;
+    end
+    if (opened < 0) fail("L1 did not open within 6 cycles of reset");
+    if (wake_flush_l1 && !wake_seen) fail("no wake flush");
+    $display("wake: L1 open at cycle %0d, flush %0s", opened, wake_seen ? "seen" : "not seen");
+  endtask
+
+  initial begin
+    cycle = 0;
+    errors = 0;
+    core_inject = 1'b0;
+    hub_inject = 1'b0;
+    sequence_number = 0;
+    completed = 0;
+    executed = 0;
+    reset_model();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if ($test$plusargs("noflush")) wake_flush_l1 = 1'b0;
+    fence_target = 200;
+    core_rate = 30;
+    hub_rate = 20;
+    bcast_rate = 30;
+    l2_ready_rate = 70;
+    drain_max = 8;
+    unique case (test_name)
+      "kinds": begin
+        fence_target = 400;
+        hub_rate = 0;
+        bcast_rate = 0;
+      end
+      "rr": begin
+        fence_target = 0;
+        core_rate = 0;
+        hub_rate = 0;
+        bcast_rate = 0;
+      end
+      "bcast": bcast_rate = 100;
+      "wake":  fence_target = 20;
+      "reset": fence_target = 60;
+      default: ;
+    endcase
+    $display("tb_fence: test %s, %0d fences", test_name, fence_target);
+
+    // Drive the first port values during reset to check nothing is taken
+    core_fence_req = '{valid: 1'b1, fence: random_fence(1'b0)};
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+    check_wake();
+    while (!fence_core_ready) @(posedge clk);
+    @(negedge clk);
+    core_fence_req = '0;
+
+    fork
+      core_driver();
+      hub_driver();
+    join_none
+
+    // Offer a core fence, a hub fence or both in one cycle while the unit is idle
+    if (test_name == "rr") begin
+      int ties;
+      ties = 0;
+      for (int round = 0; round < 300; round++) begin
+        int mode;
+        mode = $urandom_range(2);
+        do @(posedge clk); while (!(fence_idle && fence_core_ready && !hub_open));
+        if (mode != 1) core_inject = 1'b1;
+        if (mode != 0) hub_inject = 1'b1;
+        if (mode == 2) ties++;
+        repeat (4) @(posedge clk);
+      end
+      $display("rr: %0d rounds with both ports offered together", ties);
+    end
+
+    if (test_name == "reset") begin
+      // Reset in mid-traffic, then deliver in the first cycle after reset
+      for (int round = 0; round < 5; round++) begin
+        repeat ($urandom_range(20, 300)) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b0;
+        $display("reset %0d at cycle %0d", round, cycle);
+        reset_model();
+        repeat (3) @(posedge clk);
+        #1 rst_n = 1'b1;
+        check_wake();
+      end
+    end
+
+    wait_quiet(WATCHDOG_CYCLES - 1000);
+    repeat (20) @(posedge clk);
+    if (!fence_idle) begin
+      fail($sformatf(
+           "fence_idle low at the end (core %0d hub %0d bcast %0d active %0d hub_open %0d)",
+           core_pending.size(),
+           hub_pending.size(),
+           bcast_waiting.size(),
+           active,
+           hub_open
+           ));
+    end
+    if (core_pending.size() != 0 || hub_pending.size() != 0) fail("fences left buffered");
+
+    for (int kind = 0; kind < 4; kind++) begin
+      for (int op = 0; op < 8; op++) begin
+        zt_fence_kind_e  kind_name;
+        zt_l2_fence_op_e op_name;
+        kind_name = zt_fence_kind_e'(kind);
+        op_name   = zt_l2_fence_op_e'(op);
+        if (kind_seen[kind][op] != 0) begin
+          $display("  %-18s -> %-15s %0d", kind_name.name(), op_name.name(), kind_seen[kind][op]);
+        end
+      end
+    end
+    $display("tb_fence: %0d fences executed, %0d completed at the core, %0d cycles", executed,
+             completed, cycle);
+    if (errors == 0) $display("PASS tb_fence %s", test_name);
+    else $fatal(1, "FAIL tb_fence %s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule

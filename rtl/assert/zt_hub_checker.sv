@@ -1,0 +1,103 @@
+// Hub assertions
+
+module zt_hub_checker
+  import zt_pkg::*;
+#(
+    parameter int unsigned CORES = CORES_DEFAULT
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input zt_fence_req_t  [CORES-1:0] slice_hub_bcast,
+    input logic           [CORES-1:0] hub_slice_sync,
+    input zt_fence_req_t  [CORES-1:0] hub_slice_fence,
+    input logic           [CORES-1:0] slice_hub_ack,
+    input zt_core_state_e [CORES-1:0] pwr_hub_state,
+    input zt_apb_req_t                apb_hub_req,
+    input zt_apb_rsp_t                hub_apb_rsp
+);
+
+  logic [CORES-1:0] asleep;
+  logic [CORES-1:0] deliverable;
+  logic [CORES-1:0] delivery;
+  logic [CORES-1:0] outstanding_q;
+  logic [CORES-1:0] delivered_q;
+  logic reset_seen;
+
+  // Stay off until a reset has been seen, because every flop starts random at power-up
+  initial reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  for (genvar core = 0; core < CORES; core++) begin : g_core
+    assign asleep[core] = (pwr_hub_state[core] == CS_ASLEEP_RET) ||
+        (pwr_hub_state[core] == CS_ASLEEP_OFF);
+    assign deliverable[core] = (pwr_hub_state[core] == CS_AWAKE) ||
+        (pwr_hub_state[core] == CS_DRAINING);
+    assign delivery[core] = hub_slice_fence[core].valid;
+
+    // Track each core's broadcast and delivered fence
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        outstanding_q[core] <= 1'b0;
+        delivered_q[core]   <= 1'b0;
+      end else begin
+        if (asleep[core]) outstanding_q[core] <= 1'b0;
+        else if (slice_hub_bcast[core].valid) outstanding_q[core] <= 1'b1;
+        else if (hub_slice_sync[core]) outstanding_q[core] <= 1'b0;
+        if (!deliverable[core] || slice_hub_ack[core]) delivered_q[core] <= 1'b0;
+        else if (delivery[core]) delivered_q[core] <= 1'b1;
+      end
+    end
+
+    a_one_broadcast_per_core :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        slice_hub_bcast[core].valid && !asleep[core] |-> !outstanding_q[core]);
+    a_ack_after_delivery :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) slice_hub_ack[core] |-> delivered_q[core]);
+    a_sync_to_issuer :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        hub_slice_sync[core] |-> outstanding_q[core]);
+    a_delivery_unacknowledged :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) delivery[core] |-> !delivered_q[core]);
+  end
+
+  // One broadcast in service at a time
+  a_one_service :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (|delivery) |-> !(|delivered_q));
+  a_one_sync :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(hub_slice_sync));
+
+  // APB4 slave
+  a_apb_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) hub_apb_rsp.pslverr |-> hub_apb_rsp.pready);
+  a_apb_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      hub_apb_rsp.pready |-> apb_hub_req.psel && apb_hub_req.penable);
+
+  // APB4 requester
+  a_apb_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      apb_hub_req.psel && !apb_hub_req.penable |=> apb_hub_req.psel && apb_hub_req.penable &&
+      $stable(
+      apb_hub_req.paddr
+  ) && $stable(
+      apb_hub_req.pwrite
+  ) && $stable(
+      apb_hub_req.pwdata
+  ));
+  a_apb_hold_until_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      apb_hub_req.psel && apb_hub_req.penable && !hub_apb_rsp.pready |=> apb_hub_req.psel &&
+      apb_hub_req.penable && $stable(
+      apb_hub_req.paddr
+  ) && $stable(
+      apb_hub_req.pwrite
+  ));
+  a_apb_enable_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      apb_hub_req.psel && apb_hub_req.penable && hub_apb_rsp.pready |=> !apb_hub_req.penable);
+
+endmodule
+
+bind zt_hub zt_hub_checker #(.CORES(CORES)) u_hub_checker (.*);
