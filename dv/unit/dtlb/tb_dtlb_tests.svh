@@ -1,0 +1,585 @@
+// DTLB unit tests
+
+  // Pages that the random test draws from, across sizes and both halves
+  function automatic zt_vpn_t pool_vpn(input int unsigned n);
+    zt_vpn_t v;
+    v = zt_vpn_t'(((n % 6) << 18) | (((n / 6) % 4) << 9) | ((n / 24) % 4));
+    if (n % 11 == 5) v = ~v;
+    if (n % 13 == 7) v = zt_vpn_t'(38'd7 << 27) | zt_vpn_t'(n);
+    return v;
+  endfunction
+
+  // Host page of ASID 1 that loads without a fault, and stores too when asked
+  function automatic logic [VA_W-1:0] find_page(input zt_vpn_t start, input bit dirty);
+    for (int unsigned n = 0; n < search_limit; n++) begin
+      world_walk_t w;
+      zt_vpn_t v;
+      v = start + zt_vpn_t'(n * 38'h1003);
+      w = tb_world::world_walk(1'b0, '0, 16'd1, 1'b0, 1'b1, v);
+      if (!w.fault && w.entry.leaf.perm_vs.r && !w.entry.leaf.perm_vs.u &&
+          (!dirty || (w.entry.leaf.perm_vs.w && w.entry.leaf.perm_vs.d))) begin
+        return page_va(v, 12'h0);
+      end
+    end
+    $fatal(1, "no usable page found in the world");
+    return '0;
+  endfunction
+
+  // Wait for the L2 request of a tag, with a bound
+  task automatic wait_l2(input zt_mq_tag_t tag);
+    int unsigned n;
+    n = 0;
+    while (find_l2(tag) < 0 && n < 100) begin
+      tick();
+      n++;
+    end
+    if (find_l2(tag) < 0) $fatal(1, "no L2 request for tag %0d", tag);
+  endtask
+
+  // Empty the DTLB between directed tests
+  task automatic flush();
+    l2_auto = 1'b1;
+    l2_ready_pct = 80;
+    drain(500);
+    fence.inval = 1'b1;
+    fence.fence = '0;
+    fence.fence.kind = FENCE_FLUSH_ALL;
+    tick();
+    ctx = make_ctx(0);
+    tick();
+  endtask
+
+  // Fill one page through a load on the given port and wait for it
+  task automatic warm(input int unsigned port, input logic [VA_W-1:0] va, input bit virt,
+                      input zt_priv_e priv);
+    set_req(port, va, ACC_LOAD, virt, priv);
+    tick();
+    drain(200);
+  endtask
+
+  task automatic test_random(input int unsigned cycles);
+    int unsigned fence_at;
+    zt_l1_fence_t pending_inval;
+    fence_at = 0;
+    pending_inval = '0;
+    for (int unsigned c = 0; c < cycles; c++) begin
+      if ($urandom_range(0, 299) == 0) ctx = make_ctx($urandom());
+      if (fence_at == 0 && $urandom_range(0, 399) == 0) begin
+        fence.start = 1'b1;
+        fence.fence.kind = zt_fence_kind_e'($urandom_range(0, 3));
+        fence.fence.has_asid = $urandom_range(0, 1);
+        fence.fence.asid = 16'($urandom_range(1, 6));
+        fence.fence.has_vmid = $urandom_range(0, 1);
+        fence.fence.vmid = 14'($urandom_range(3, 4));
+        fence.fence.has_addr = $urandom_range(0, 1);
+        fence.fence.addr = page_va(pool_vpn($urandom_range(0, 95)), 12'd0);
+        pending_inval = fence;
+        pending_inval.start = 1'b0;
+        pending_inval.inval = 1'b1;
+        fence_at = c + $urandom_range(2, 20);
+      end else if (fence_at != 0 && c == fence_at) begin
+        fence = pending_inval;
+        fence_at = 0;
+      end
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        if ($urandom_range(0, 99) < 70) begin
+          logic [VA_W-1:0] va;
+          zt_access_e access;
+          bit virt;
+          va = page_va(pool_vpn($urandom_range(0, 95)), 12'($urandom()));
+          if ($urandom_range(0, 49) == 0) va[60] = ~va[60];
+          if ($urandom_range(0, 49) == 0) va[45:40] = 6'($urandom());
+          access = (p == 2) ? (($urandom_range(0, 3) != 0) ? ACC_STORE : ACC_LOAD) :
+              (($urandom_range(0, 9) == 0) ? ACC_STORE : ACC_LOAD);
+          virt = (ctx.vsatp.mode != MODE_SV39 || ctx.hgatp.mode != MODE_SV39 ||
+                  ctx.hgatp.vmid != 3 || ctx.vsatp.asid != 5) ? $urandom_range(0, 1) :
+              ($urandom_range(0, 3) == 0);
+          if (virt && access == ACC_LOAD && $urandom_range(0, 7) == 0) access = ACC_HLVX;
+          set_req(p, va, access, virt, $urandom_range(0, 5) == 0 ? PRIV_U : PRIV_S);
+        end
+      end
+      tick();
+      if (c % 5000 == 0) begin
+        $display("random: cycle %0d, hits %0d faults %0d misses %0d retries %0d, %0d L2 requests",
+                 c, kinds[RSP_HIT], kinds[RSP_FAULT], kinds[RSP_MISS], kinds[RSP_RETRY],
+                 l2_requests);
+      end
+    end
+    drain(2000);
+    if (!idle) fail("not idle after drain");
+    if (events != l2_requests) begin
+      fail($sformatf("%0d miss events for %0d L2 requests", events, l2_requests));
+    end
+  endtask
+
+  // Bare translation, non-canonical addresses and guest-physical range
+  task automatic test_bare();
+    ctx = make_ctx(6);
+    set_req(0, 64'h0123_4567_89ab_cdef, ACC_LOAD, 1'b0, PRIV_S);
+    set_req(1, 64'h0000_0000_8000_0010, ACC_STORE, 1'b0, PRIV_U);
+    set_req(2, 64'h0000_0000_8000_0010, ACC_LOAD, 1'b0, PRIV_M);
+    tick();
+    for (int unsigned p = 0; p < PORTS; p++) expect_kind(p, RSP_HIT, "bare");
+    ctx = make_ctx(0);
+    set_req(0, 64'h0000_0040_0000_0000, ACC_LOAD, 1'b0, PRIV_S);
+    set_req(1, 64'hffff_ffbf_ffff_f000, ACC_LOAD, 1'b0, PRIV_S);
+    set_req(2, 64'h1234_0000_0000_0000, ACC_STORE, 1'b0, PRIV_M);
+    tick();
+    expect_kind(0, RSP_FAULT, "noncanonical Sv39");
+    expect_kind(1, RSP_FAULT, "noncanonical Sv39 upper");
+    expect_kind(2, RSP_HIT, "machine mode");
+    ctx = make_ctx(4);
+    set_req(0, 64'h0000_0200_0000_0000, ACC_LOAD, 1'b1, PRIV_S);
+    set_req(1, 64'h0000_01ff_ffff_f000, ACC_LOAD, 1'b1, PRIV_S);
+    tick();
+    expect_kind(0, RSP_FAULT, "GPA out of range");
+    drain(200);
+  endtask
+
+  // A lookup on each port in the cycle its page's fill arrives
+  task automatic test_fill_bypass();
+    l2_auto = 1'b0;
+    l2_ready_pct = 100;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      logic [VA_W-1:0] va;
+      world_walk_t w;
+      int index;
+      zt_mq_tag_t tag;
+      // find a page that loads and stores without faults
+      for (int unsigned n = 0; n < search_limit; n++) begin
+        va = page_va(zt_vpn_t'(38'h1000 * (p + 1) + n * 38'h40001), 12'h10);
+        w = tb_world::world_walk(1'b0, '0, 16'd1, 1'b0, 1'b1, va[49:12]);
+        if (!w.fault && w.entry.leaf.perm_vs.r && w.entry.leaf.perm_vs.w &&
+            w.entry.leaf.perm_vs.d && !w.entry.leaf.perm_vs.u) break;
+      end
+      set_req(p, va, ACC_LOAD, 1'b0, PRIV_S);
+      tick();
+      expect_kind(p, RSP_MISS, "first load");
+      tag = last_rsp[p].tag;
+      wait_l2(tag);
+      index = find_l2(tag);
+      l2_send(index, 1'b0);
+      for (int unsigned q = 0; q < PORTS; q++) begin
+        set_req(q, va + 64'(q * 8), q == 2 ? ACC_STORE : ACC_LOAD, 1'b0, PRIV_S);
+      end
+      tick();
+      for (int unsigned q = 0; q < PORTS; q++) expect_kind(q, RSP_HIT, "lookup as fill arrives");
+      drain(50);
+      $display("fill_bypass: port %0d page %h hit on every port in its fill cycle", p, va);
+    end
+
+    // A store that needs a fresh walk in the arrival cycle takes a new tag
+    begin
+      logic [VA_W-1:0] va;
+      world_walk_t w;
+      zt_mq_tag_t tag;
+      for (int unsigned n = 0; n < search_limit; n++) begin
+        va = page_va(zt_vpn_t'(38'h9000 + n * 38'h40001), 12'h20);
+        w = tb_world::world_walk(1'b0, '0, 16'd1, 1'b0, 1'b1, va[49:12]);
+        if (!w.fault && w.entry.leaf.perm_vs.r && w.entry.leaf.perm_vs.w &&
+            !w.entry.leaf.perm_vs.d && !w.entry.leaf.perm_vs.u) break;
+      end
+      set_req(0, va, ACC_STORE, 1'b0, PRIV_S);
+      tick();
+      expect_kind(0, RSP_MISS, "first store");
+      tag = last_rsp[0].tag;
+      wait_l2(tag);
+      l2_send(find_l2(tag), 1'b0);
+      set_req(2, va, ACC_STORE, 1'b0, PRIV_S);
+      set_req(1, va, ACC_LOAD, 1'b0, PRIV_S);
+      tick();
+      expect_kind(2, RSP_MISS, "store to a D-clear page as it arrives");
+      expect_kind(1, RSP_HIT, "load as the fill arrives");
+      if (last_rsp[2].tag == tag) fail("store merged into the answered tag");
+      l2_auto = 1'b1;
+      drain(50);
+    end
+    l2_auto = 1'b1;
+  endtask
+
+  // A load and a store missing on one new page, and two loads merging
+  task automatic test_same_page();
+    logic [VA_W-1:0] va;
+    int unsigned requests_before;
+    l2_auto = 1'b0;
+    l2_ready_pct = 100;
+    va = page_va(zt_vpn_t'(38'h23456), 12'h40);
+    requests_before = l2_requests;
+    set_req(0, va, ACC_LOAD, 1'b0, PRIV_S);
+    set_req(1, va + 8, ACC_LOAD, 1'b0, PRIV_S);
+    set_req(2, va + 16, ACC_STORE, 1'b0, PRIV_S);
+    tick();
+    for (int unsigned p = 0; p < PORTS; p++) expect_kind(p, RSP_MISS, "first touch");
+    if (last_rsp[0].tag != last_rsp[1].tag) fail("two loads to one new page got two tags");
+    if (last_rsp[0].tag == last_rsp[2].tag) fail("load and store share one tag");
+    set_req(2, va + 24, ACC_LOAD, 1'b0, PRIV_S);
+    set_req(0, va + 32, ACC_STORE, 1'b0, PRIV_S);
+    tick();
+    expect_kind(2, RSP_MISS, "later load");
+    expect_kind(0, RSP_MISS, "later store");
+    ticks(4);
+    if (l2_requests - requests_before != 2) begin
+      fail($sformatf("%0d L2 requests for one load key and one store key", l2_requests - requests_before));
+    end
+    $display("same_page: %0d L2 requests for a load and a store on one page", l2_requests - requests_before);
+    l2_auto = 1'b1;
+    drain(100);
+  endtask
+
+  // Retry once every tag is taken, merging still allowed
+  task automatic test_retry_full();
+    logic [VA_W-1:0] first_va;
+    l2_auto = 1'b0;
+    l2_ready_pct = 100;
+    for (int unsigned n = 0; n < DEPTH; n++) begin
+      set_req(n % PORTS, page_va(zt_vpn_t'(38'h50000 + n * 38'h1001), 12'h0), ACC_LOAD, 1'b0,
+              PRIV_S);
+      if (n == 0) first_va = page_va(zt_vpn_t'(38'h50000), 12'h0);
+      if (n % PORTS == PORTS - 1 || n == DEPTH - 1) tick();
+    end
+    tick();
+    set_req(0, page_va(zt_vpn_t'(38'h60000), 12'h0), ACC_LOAD, 1'b0, PRIV_S);
+    set_req(1, first_va + 64'h100, ACC_LOAD, 1'b0, PRIV_S);
+    set_req(2, page_va(zt_vpn_t'(38'h60001), 12'h0), ACC_STORE, 1'b0, PRIV_S);
+    tick();
+    expect_kind(0, RSP_RETRY, "ninth miss");
+    expect_kind(1, RSP_MISS, "merge with a full queue");
+    expect_kind(2, RSP_RETRY, "tenth miss");
+    $display("retry_full: retry with %0d tags open", DEPTH);
+    ticks(3);
+    l2_auto = 1'b1;
+    drain(100);
+    set_req(0, page_va(zt_vpn_t'(38'h60000), 12'h0), ACC_LOAD, 1'b0, PRIV_S);
+    tick();
+    expect_kind(0, RSP_MISS, "miss after the queue drained");
+    drain(100);
+  endtask
+
+  // A fill whose range overlaps held entries replaces them
+  task automatic test_overlap();
+    zt_vpn_t base;
+    logic [VA_W-1:0] va_small;
+    logic [VA_W-1:0] va_other;
+    base = zt_vpn_t'(38'h40000);
+    va_small = page_va(base | 38'h1, 12'h8);
+    va_other = page_va(base | 38'h5, 12'h8);
+    tb_world::world_override[base | 38'h1] = '{size: SIZE_4K, ppn: 44'h80011, dirty: 1'b1};
+    tb_world::world_override[base] = '{size: SIZE_4K, ppn: 44'h80000, dirty: 1'b1};
+    tb_world::world_override[base | 38'h5] = '{size: SIZE_4K, ppn: 44'h80055, dirty: 1'b1};
+    warm(0, va_small, 1'b0, PRIV_S);
+    warm(1, va_other, 1'b0, PRIV_S);
+    set_req(0, va_small, ACC_LOAD, 1'b0, PRIV_S);
+    tick();
+    expect_kind(0, RSP_HIT, "4 KiB page held");
+
+    // replace the table by one 2 MiB leaf without a fence
+    tb_world::world_override.delete();
+    tb_world::world_override[base] = '{size: SIZE_2M, ppn: 44'h90200, dirty: 1'b0};
+    set_req(2, page_va(base | 38'h7, 12'h0), ACC_LOAD, 1'b0, PRIV_S);
+    tick();
+    drain(200);
+    set_req(0, va_small, ACC_LOAD, 1'b0, PRIV_S);
+    set_req(1, va_other, ACC_LOAD, 1'b0, PRIV_S);
+    tick();
+    expect_kind(0, RSP_HIT, "4 KiB page after the 2 MiB fill");
+    expect_kind(1, RSP_HIT, "second 4 KiB page after the 2 MiB fill");
+    $display("overlap: 2 MiB fill replaced two 4 KiB entries, pa %h", last_rsp[0].pa);
+
+    // and back to 4 KiB pages inside the held 2 MiB page, reached by a store that
+    // finds the 2 MiB entry with D clear
+    tb_world::world_override.delete();
+    tb_world::world_override[base | 38'h3] = '{size: SIZE_4K, ppn: 44'h70033, dirty: 1'b1};
+    tb_world::world_override[base | 38'h1] = '{size: SIZE_4K, ppn: 44'h70011, dirty: 1'b1};
+    set_req(0, page_va(base | 38'h3, 12'h0), ACC_STORE, 1'b0, PRIV_S);
+    tick();
+    drain(200);
+    set_req(0, va_small, ACC_LOAD, 1'b0, PRIV_S);
+    tick();
+    expect_kind(0, RSP_MISS, "other 4 KiB page after the 2 MiB entry was replaced");
+    drain(200);
+    tb_world::world_override.delete();
+  endtask
+
+  // ASID fence over global entries
+  task automatic test_fence_global();
+    logic [VA_W-1:0] va_glob;
+    logic [VA_W-1:0] va_local;
+    logic [VA_W-1:0] va_open;
+    world_walk_t w;
+    zt_mq_tag_t tag;
+    ctx = make_ctx(0);
+    for (int unsigned n = 0; n < search_limit; n++) begin
+      va_glob = page_va(zt_vpn_t'(n << 18), 12'h0);
+      w = tb_world::world_walk(1'b0, '0, 16'd1, 1'b0, 1'b1, va_glob[49:12]);
+      if (!w.fault && w.entry.tag.glob && w.entry.leaf.perm_vs.r && !w.entry.leaf.perm_vs.u) break;
+    end
+    for (int unsigned n = 0; n < search_limit; n++) begin
+      va_local = page_va(zt_vpn_t'((n << 18) | 38'h77), 12'h0);
+      w = tb_world::world_walk(1'b0, '0, 16'd1, 1'b0, 1'b1, va_local[49:12]);
+      if (!w.fault && !w.entry.tag.glob && w.entry.leaf.perm_vs.r && !w.entry.leaf.perm_vs.u) begin
+        break;
+      end
+    end
+    warm(0, va_glob, 1'b0, PRIV_S);
+    warm(0, va_local, 1'b0, PRIV_S);
+    set_req(0, va_glob, ACC_LOAD, 1'b0, PRIV_S);
+    set_req(1, va_local, ACC_LOAD, 1'b0, PRIV_S);
+    tick();
+    expect_kind(0, RSP_HIT, "global page held");
+    expect_kind(1, RSP_HIT, "local page held");
+    fence.inval = 1'b1;
+    fence.fence = '0;
+    fence.fence.kind = FENCE_SFENCE_VMA;
+    fence.fence.has_asid = 1'b1;
+    fence.fence.asid = 16'd1;
+    tick();
+    set_req(0, va_glob, ACC_LOAD, 1'b0, PRIV_S);
+    set_req(1, va_local, ACC_LOAD, 1'b0, PRIV_S);
+    tick();
+    expect_kind(0, RSP_HIT, "global page after an ASID fence");
+    expect_kind(1, RSP_MISS, "local page after an ASID fence");
+    drain(200);
+    $display("fence_global: global entry kept and local entry cleared by an ASID fence");
+  endtask
+
+  // Fence start on an open miss, and HFENCE.GVMA by VMID
+  task automatic test_fence();
+    logic [VA_W-1:0] va_open;
+    world_walk_t w;
+    zt_mq_tag_t tag;
+    ctx = make_ctx(0);
+    // an open miss covered by a fence start takes no merge and fills nothing
+    l2_auto = 1'b0;
+    l2_ready_pct = 100;
+    va_open = find_page(zt_vpn_t'(38'h8123), 1'b0);
+    w = tb_world::world_walk(1'b0, '0, 16'd1, 1'b0, 1'b1, va_open[49:12]);
+    set_req(0, va_open, ACC_LOAD, 1'b0, PRIV_S);
+    tick();
+    tag = last_rsp[0].tag;
+    wait_l2(tag);
+    fence.start = 1'b1;
+    fence.fence = '0;
+    fence.fence.kind = FENCE_SFENCE_VMA;
+    set_req(1, va_open, ACC_LOAD, 1'b0, PRIV_S);
+    tick();
+    set_req(1, va_open, ACC_LOAD, 1'b0, PRIV_S);
+    tick();
+    if (last_rsp[1].kind == RSP_MISS && last_rsp[1].tag == tag) fail("merge after fence start");
+    l2_queue[find_l2(tag)].covered = 1'b0;
+    l2_send(find_l2(tag), 1'b0);
+    set_req(2, va_open, ACC_LOAD, 1'b0, PRIV_S);
+    tick();
+    if (!w.fault) expect_kind(2, RSP_MISS, "lookup as a fenced miss is answered");
+    set_req(0, va_open, ACC_LOAD, 1'b0, PRIV_S);
+    tick();
+    if (!w.fault) expect_kind(0, RSP_MISS, "page answered under fence start was not filled");
+    l2_auto = 1'b1;
+    drain(200);
+    $display("fence: covered miss took no merge and filled nothing");
+
+    // HFENCE.GVMA of one VMID clears only that VMID's combined entries
+    ctx = make_ctx(0);
+    for (int unsigned n = 0; n < 200; n++) begin
+      ctx.hgatp.vmid = 14'(3 + n % 2);
+      set_req(n % 3, page_va(pool_vpn(n), 12'h0), ACC_LOAD, 1'b1, PRIV_S);
+      tick();
+    end
+    drain(400);
+    fence.inval = 1'b1;
+    fence.fence = '0;
+    fence.fence.kind = FENCE_HFENCE_GVMA;
+    fence.fence.has_vmid = 1'b1;
+    fence.fence.vmid = 14'd3;
+    tick();
+    ctx.hgatp.vmid = 14'd3;
+    l2_auto = 1'b0;
+    for (int unsigned n = 0; n < 200; n += 2) begin
+      set_req(0, page_va(pool_vpn(n), 12'h0), ACC_LOAD, 1'b1, PRIV_S);
+      tick();
+      if (last_rsp[0].kind == RSP_HIT) fail("VMID 3 entry hit after HFENCE.GVMA");
+    end
+    l2_auto = 1'b1;
+    drain(400);
+    $display("fence: HFENCE.GVMA cleared every VMID 3 entry");
+  endtask
+
+  // Entries made with one stage Bare never hit after the mode changes
+  task automatic test_mode_change();
+    logic [VA_W-1:0] va;
+    va = page_va(zt_vpn_t'(38'h12345), 12'h10);
+    for (int unsigned step = 0; step < 4; step++) begin
+      ctx = make_ctx(step[0] ? 4 : 0);
+      if (step >= 2) ctx = make_ctx(step[0] ? 5 : 0);
+      warm(0, va, 1'b1, PRIV_S);
+      set_req(0, va, ACC_LOAD, 1'b1, PRIV_S);
+      tick();
+      ctx = make_ctx(step[0] ? 0 : 4);
+      if (step >= 2) ctx = make_ctx(step[0] ? 0 : 5);
+      set_req(1, va, ACC_LOAD, 1'b1, PRIV_S);
+      tick();
+      if (last_rsp[1].kind == RSP_HIT) begin
+        fail($sformatf("step %0d: entry of the other mode hit", step));
+      end
+      drain(200);
+    end
+    $display("mode_change: vsatp and hgatp Bare switches never hit the other mode's entry");
+  endtask
+
+  // Retention flops hold through ret_hold and a slice reset
+  task automatic test_retention();
+    logic [VA_W-1:0] va[4];
+    for (int unsigned n = 0; n < 4; n++) begin
+      va[n] = find_page(zt_vpn_t'(38'h3000 + n * 38'h40001), 1'b0);
+      warm(n % 3, va[n], 1'b0, PRIV_S);
+    end
+    l2_auto = 1'b0;
+    set_req(0, page_va(zt_vpn_t'(38'h7777), 12'h0), ACC_LOAD, 1'b0, PRIV_S);
+    tick();
+    while (l2_queue.size() == 0) tick();
+    ret_hold = 1'b1;
+    tick();
+    l2_send(0, 1'b0);
+    fence.inval = 1'b1;
+    fence.fence.kind = FENCE_FLUSH_ALL;
+    tick();
+    ticks(2);
+    ret_hold = 1'b0;
+    l2_auto = 1'b1;
+    drain(50);
+    for (int unsigned n = 0; n < 4; n++) begin
+      set_req(n % 3, va[n], ACC_LOAD, 1'b0, PRIV_S);
+      tick();
+      expect_kind(n % 3, RSP_HIT, "entry kept through ret_hold");
+    end
+
+    // slice reset with ret_hold around it
+    ret_hold = 1'b1;
+    ports_open = 1'b0;
+    ticks(2);
+    rst_n = 1'b0;
+    l2_queue.delete();
+    ticks(3);
+    rst_n = 1'b1;
+    ticks(2);
+    ret_hold = 1'b0;
+    ports_open = 1'b1;
+    for (int unsigned n = 0; n < 4; n++) begin
+      set_req(n % 3, va[n], ACC_LOAD, 1'b0, PRIV_S);
+      tick();
+      expect_kind(n % 3, RSP_HIT, "entry kept through a slice reset");
+    end
+    drain(50);
+    $display("retention: entries kept through ret_hold and a slice reset");
+  endtask
+
+  // Three hits a cycle with no bubble
+  task automatic test_three_hits();
+    logic [VA_W-1:0] va[12];
+    int unsigned hits;
+    int unsigned cycles;
+    int unsigned n;
+    n = 0;
+    for (int unsigned i = 0; n < 12 && i < search_limit; i++) begin
+      world_walk_t w;
+      logic [VA_W-1:0] v;
+      v = page_va(zt_vpn_t'(38'h2000 + i * 38'h1003), 12'h0);
+      w = tb_world::world_walk(1'b0, '0, 16'd1, 1'b0, 1'b1, v[49:12]);
+      if (!w.fault && w.entry.leaf.perm_vs.r && w.entry.leaf.perm_vs.w &&
+          w.entry.leaf.perm_vs.d && !w.entry.leaf.perm_vs.u) begin
+        va[n] = v;
+        n++;
+      end
+    end
+    for (int unsigned i = 0; i < 12; i++) warm(i % 3, va[i], 1'b0, PRIV_S);
+    hits = 0;
+    cycles = 2000;
+    for (int unsigned c = 0; c < cycles; c++) begin
+      set_req(0, va[(c * 3) % 12] + 64'(c % 512), ACC_LOAD, 1'b0, PRIV_S);
+      set_req(1, va[(c * 3 + 1) % 12] + 64'(c % 512), ACC_LOAD, 1'b0, PRIV_S);
+      set_req(2, va[(c * 3 + 2) % 12] + 64'(c % 512), ACC_STORE, 1'b0, PRIV_S);
+      tick();
+      for (int unsigned p = 0; p < PORTS; p++) hits += (last_rsp[p].kind == RSP_HIT);
+    end
+    $display("three_hits: %0d hits in %0d cycles, %0.2f hits per cycle", hits, cycles,
+             real'(hits) / real'(cycles));
+    if (hits != 3 * cycles) fail("fewer than three hits a cycle");
+  endtask
+
+  // Svade and G-stage failures take the miss path
+  task automatic test_rewalk();
+    world_walk_t w;
+    logic [VA_W-1:0] va;
+    bit found;
+    found = 0;
+    ctx = make_ctx(0);
+    for (int unsigned n = 0; n < search_limit && !found; n++) begin
+      va = page_va(zt_vpn_t'(38'h100 + n * 38'h201), 12'h0);
+      w = tb_world::world_walk(1'b1, 14'd3, 16'd5, 1'b0, 1'b0, va[49:12]);
+      found = !w.fault && w.entry.leaf.perm_vs.r && w.entry.leaf.perm_vs.w &&
+          w.entry.leaf.perm_vs.d && !w.entry.leaf.perm_vs.u && w.entry.leaf.perm_g.r &&
+          !w.entry.leaf.perm_g.w;
+    end
+    if (!found) fail("no G-stage read-only page in the world");
+    warm(0, va, 1'b1, PRIV_S);
+    set_req(0, va, ACC_LOAD, 1'b1, PRIV_S);
+    set_req(2, va, ACC_STORE, 1'b1, PRIV_S);
+    tick();
+    expect_kind(0, RSP_HIT, "load to a G-stage read-only page");
+    expect_kind(2, RSP_MISS, "store to a G-stage read-only page");
+    drain(100);
+    found = 0;
+    for (int unsigned n = 0; n < search_limit && !found; n++) begin
+      va = page_va(zt_vpn_t'(38'h300 + n * 38'h201), 12'h0);
+      w = tb_world::world_walk(1'b0, '0, 16'd1, 1'b0, 1'b1, va[49:12]);
+      found = !w.fault && w.entry.leaf.perm_vs.r && w.entry.leaf.perm_vs.w &&
+          !w.entry.leaf.perm_vs.d && !w.entry.leaf.perm_vs.u;
+    end
+    warm(1, va, 1'b0, PRIV_S);
+    set_req(2, va, ACC_STORE, 1'b0, PRIV_S);
+    tick();
+    expect_kind(2, RSP_MISS, "store to a D-clear page");
+    drain(100);
+    $display("rewalk: G-stage store failure and D-clear store went to the miss path");
+  endtask
+
+  task automatic run_test(input string name);
+    case (name)
+      "bare": test_bare();
+      "fill_bypass": test_fill_bypass();
+      "same_page": test_same_page();
+      "retry_full": test_retry_full();
+      "overlap": test_overlap();
+      "fence": test_fence();
+      "fence_global": test_fence_global();
+      "mode_change": test_mode_change();
+      "retention": test_retention();
+      "three_hits": test_three_hits();
+      "rewalk": test_rewalk();
+      "random": test_random(40000);
+      "random_long": test_random(150000);
+      "directed": begin
+        test_bare();
+        flush();
+        test_fill_bypass();
+        flush();
+        test_same_page();
+        flush();
+        test_retry_full();
+        flush();
+        test_overlap();
+        flush();
+        test_fence();
+        flush();
+        test_fence_global();
+        flush();
+        test_mode_change();
+        flush();
+        test_retention();
+        flush();
+        test_three_hits();
+        flush();
+        test_rewalk();
+      end
+      default: fail($sformatf("unknown test %s", name));
+    endcase
+  endtask

@@ -1,0 +1,298 @@
+// Translation world for the L1 TLB testbenches
+
+  // Walk result of one 4 KiB page
+  typedef struct {
+    bit fault;
+    zt_fault_t fault_info;
+    zt_entry_t entry;
+    logic [GPA_W-1:0] gpa;
+    zt_ppn_t host_ppn;
+  } world_walk_t;
+
+  // Mapping overrides used by directed tests (4 KiB VPN of the page base)
+  typedef struct {
+    zt_size_e size;
+    zt_ppn_t ppn;
+    bit dirty;
+  } world_override_t;
+
+  // Expected outcome of one lookup
+  typedef struct {
+    bit valid;
+    bit bare_like;
+    bit may_hit;
+    bit may_fault;
+    bit must_fault;
+    logic [PA_W-1:0] pa;
+    logic [1:0] pbmt;
+    zt_fault_t fault;
+    zt_miss_rsp_t miss;
+  } world_expect_t;
+
+  // Page tables of every context, as class methods so that the simulator builds them once
+  class tb_world;
+
+    static int unsigned world_generation = 0;
+    static world_override_t world_override[zt_vpn_t];
+
+    static function automatic longint unsigned world_mix(input longint unsigned x);
+      x ^= x >> 33;
+      x *= 64'hff51afd7ed558ccd;
+      x ^= x >> 33;
+      x *= 64'hc4ceb9fe1a85ec53;
+      x ^= x >> 33;
+      return x;
+    endfunction
+
+    static function automatic zt_vpn_t world_mask(input zt_size_e size);
+      case (size)
+        SIZE_4K: return '1;
+        SIZE_2M: return ~zt_vpn_t'(38'h1ff);
+        SIZE_1G: return ~zt_vpn_t'(38'h3ffff);
+        default: return ~zt_vpn_t'(38'h7ffffff);
+      endcase
+    endfunction
+
+    static function automatic zt_size_e world_min_size(input zt_size_e a, input zt_size_e b);
+      return (a < b) ? a : b;
+    endfunction
+
+    // Guest or host first-stage leaf
+    static function automatic void world_vs_leaf(input bit virt, input zt_vmid_t vmid, input zt_asid_t asid,
+                                          input zt_vpn_t vpn, output bit valid,
+                                          output zt_size_e size, output zt_vpn_t target,
+                                          output zt_perm_t perm, output logic [1:0] pbmt);
+      longint unsigned space;
+      longint unsigned h;
+      bit glob;
+      glob = !virt && (world_mix(64'h5151 ^ 64'(vpn >> 18)) % 4 == 0);
+      space = {virt, 1'b0, (virt ? vmid : 14'd0), (glob ? 16'd0 : asid), 16'd0};
+      size = SIZE_4K;
+      h = world_mix(space ^ 64'(vpn >> 18) ^ (64'(world_generation) << 56));
+      if (!virt && vpn[37:27] == 11'd7) size = SIZE_512G;
+      else if (h % 16 == 0) size = SIZE_1G;
+      else if (h % 16 < 5) size = SIZE_2M;
+      if (world_override.exists(vpn & world_mask(SIZE_2M)) && !virt) begin
+        size = world_override[vpn & world_mask(SIZE_2M)].size;
+      end
+      if (world_override.exists(vpn) && !virt) size = world_override[vpn].size;
+      h = world_mix(space ^ 64'(vpn & world_mask(size)) ^ 64'h77 ^ (64'(world_generation) << 48));
+      valid = (h % 29) != 0;
+      if (!virt && (world_override.exists(vpn & world_mask(SIZE_2M)) || world_override.exists(vpn))) begin
+        valid = 1'b1;
+        perm = '{d: 1'b1, a: 1'b1, g: 1'b0, u: 1'b0, x: 1'b1, w: 1'b1, r: 1'b1};
+        perm.d = world_override.exists(vpn) ? world_override[vpn].dirty :
+            world_override[vpn & world_mask(SIZE_2M)].dirty;
+        pbmt = 2'd0;
+        target = zt_vpn_t'(world_override.exists(vpn) ? world_override[vpn].ppn :
+                           world_override[vpn & world_mask(SIZE_2M)].ppn) & world_mask(size);
+        return;
+      end
+      perm = '0;
+      perm.a = 1'b1;
+      perm.g = glob;
+      perm.r = (h >> 8) % 7 != 0;
+      perm.w = perm.r && ((h >> 12) & 1);
+      perm.x = !perm.r || ((h >> 13) & 1);
+      perm.u = (h >> 14) & 1;
+      perm.d = (h >> 15) % 4 != 0;
+      pbmt = 2'((h >> 17) % 3);
+      target = zt_vpn_t'((h >> 20) & (virt ? 64'hfff_ffff : 64'hff_ffff_ffff)) & world_mask(size);
+    endfunction
+
+    // G-stage leaf of a guest-physical page
+    static function automatic void world_g_leaf(input zt_vmid_t vmid, input zt_vpn_t gpn, output bit valid,
+                                         output zt_size_e size, output zt_ppn_t host,
+                                         output zt_perm_t perm, output logic [1:0] pbmt);
+      longint unsigned h;
+      h = world_mix(64'h9999 ^ (64'(vmid) << 40) ^ 64'(gpn >> 18) ^ (64'(world_generation) << 52));
+      size = SIZE_4K;
+      if (h % 8 == 0) size = SIZE_1G;
+      else if (h % 8 < 4) size = SIZE_2M;
+      h = world_mix(64'h3131 ^ (64'(vmid) << 40) ^ 64'(gpn & world_mask(size)));
+      valid = (h % 31) != 0;
+      perm = '0;
+      perm.a = 1'b1;
+      perm.u = 1'b1;
+      perm.r = (h >> 8) % 9 != 0;
+      perm.w = perm.r && ((h >> 12) % 4 != 0);
+      perm.x = !perm.r || ((h >> 13) & 1);
+      perm.d = (h >> 15) % 4 != 0;
+      pbmt = 2'((h >> 17) % 3);
+      host = zt_ppn_t'((h >> 20) & 64'hff_ffff_ffff) & {6'h3f, world_mask(size)};
+    endfunction
+
+    // Walk one 4 KiB page the way the L2 and walker would answer it
+    static function automatic world_walk_t world_walk(input bit virt, input zt_vmid_t vmid,
+                                               input zt_asid_t asid, input bit s1_bare,
+                                               input bit g_bare, input zt_vpn_t vpn);
+      world_walk_t w;
+      bit vs_valid;
+      bit g_valid;
+      zt_size_e vs_size;
+      zt_size_e g_size;
+      zt_size_e size;
+      zt_vpn_t vs_target;
+      zt_perm_t perm_vs;
+      zt_perm_t perm_g;
+      logic [1:0] pbmt_vs;
+      logic [1:0] pbmt_g;
+      zt_vpn_t gpn;
+      zt_ppn_t g_host;
+      zt_ppn_t host;
+      w = '{default: '0};
+      perm_vs = '0;
+      perm_g = '0;
+      pbmt_vs = '0;
+      pbmt_g = '0;
+      vs_size = SIZE_512G;
+      g_size = SIZE_512G;
+      gpn = vpn;
+      if (!s1_bare) begin
+        world_vs_leaf(virt, vmid, asid, vpn, vs_valid, vs_size, vs_target, perm_vs, pbmt_vs);
+        if (!vs_valid) begin
+          w.fault = 1'b1;
+          w.fault_info.exc = EXC_PAGE;
+          w.fault_info.reason = RSN_INVALID;
+          return w;
+        end
+        gpn = vs_target | (vpn & ~world_mask(vs_size));
+      end
+      host = {6'd0, gpn};
+      if (virt && !g_bare) begin
+        world_g_leaf(vmid, gpn, g_valid, g_size, g_host, perm_g, pbmt_g);
+        if (!g_valid) begin
+          w.fault = 1'b1;
+          w.fault_info.exc = EXC_GUEST_PAGE;
+          w.fault_info.reason = RSN_INVALID;
+          w.fault_info.gpa = {gpn, 12'd0};
+          return w;
+        end
+        host = g_host | ({6'd0, gpn} & ~{6'h3f, world_mask(g_size)});
+      end
+      size = world_min_size(vs_size, g_size);
+      w.entry.tag.virt = virt;
+      w.entry.tag.vmid = virt ? vmid : '0;
+      w.entry.tag.asid = asid;
+      w.entry.tag.glob = perm_vs.g;
+      w.entry.tag.s1_bare = s1_bare;
+      w.entry.tag.g_bare = g_bare || !virt;
+      w.entry.tag.vpn = vpn & world_mask(size);
+      w.entry.tag.size = size;
+      w.entry.leaf.ppn = host & {6'h3f, world_mask(size)};
+      w.entry.leaf.vs_size = s1_bare ? size : vs_size;
+      w.entry.leaf.perm_vs = perm_vs;
+      w.entry.leaf.perm_g = perm_g;
+      w.entry.leaf.pbmt = (pbmt_vs != 0) ? pbmt_vs : pbmt_g;
+      w.gpa = virt ? {gpn, 12'd0} : '0;
+      w.host_ppn = host;
+      return w;
+    endfunction
+
+    // Permission rules of one access, kept apart from the design's function
+    static function automatic zt_check_t world_check(input zt_entry_t entry, input bit virt,
+                                              input zt_access_e access, input zt_priv_e priv,
+                                              input zt_ctx_t ctx);
+      zt_check_t c;
+      bit ok;
+      bit sum_on;
+      bit mxr_on;
+      c = '{exc: EXC_NONE, reason: RSN_NONE};
+      sum_on = virt ? ctx.vsum : ctx.sum;
+      mxr_on = virt ? (ctx.vmxr | ctx.mxr) : ctx.mxr;
+      if (!entry.tag.s1_bare) begin
+        if (access == ACC_STORE) ok = entry.leaf.perm_vs.w;
+        else if (access == ACC_LOAD) ok = entry.leaf.perm_vs.r || (mxr_on && entry.leaf.perm_vs.x);
+        else ok = entry.leaf.perm_vs.x;
+        if (entry.leaf.perm_vs.u && priv == PRIV_S && (!sum_on || access == ACC_FETCH)) ok = 0;
+        if (!entry.leaf.perm_vs.u && priv == PRIV_U) ok = 0;
+        if (!ok) return '{exc: EXC_PAGE, reason: RSN_PERMISSION};
+        if (access == ACC_STORE && !entry.leaf.perm_vs.d) return '{exc: EXC_PAGE, reason: RSN_D_CLEAR};
+      end
+      if (virt && !entry.tag.g_bare) begin
+        if (access == ACC_STORE) ok = entry.leaf.perm_g.w;
+        else if (access == ACC_LOAD) ok = entry.leaf.perm_g.r || (ctx.mxr && entry.leaf.perm_g.x);
+        else ok = entry.leaf.perm_g.x;
+        if (!ok) return '{exc: EXC_GUEST_PAGE, reason: RSN_PERMISSION};
+        if (access == ACC_STORE && !entry.leaf.perm_g.d) begin
+          return '{exc: EXC_GUEST_PAGE, reason: RSN_D_CLEAR};
+        end
+      end
+      return c;
+    endfunction
+
+    static function automatic world_expect_t world_expect(input logic [VA_W-1:0] va, input bit virt,
+                                                   input zt_access_e access, input zt_priv_e priv,
+                                                   input zt_ctx_t ctx);
+      world_expect_t x;
+      world_walk_t w;
+      zt_check_t c;
+      logic [3:0] s1_mode;
+      logic [3:0] g_mode;
+      bit s1_bare;
+      bit g_bare;
+      zt_vpn_t vpn;
+      x = '{default: '0};
+      x.valid = 1;
+      s1_mode = virt ? ctx.vsatp.mode : ctx.satp.mode;
+      g_mode = virt ? ctx.hgatp.mode : MODE_BARE;
+      s1_bare = s1_mode == MODE_BARE || priv == PRIV_M;
+      g_bare = g_mode == MODE_BARE || priv == PRIV_M;
+      vpn = va[49:12];
+      if (s1_bare && g_bare) begin
+        x.bare_like = 1;
+        x.may_hit = 1;
+        x.pa = va[PA_W-1:0];
+        return x;
+      end
+      if (!s1_bare) begin
+        bit canon;
+        canon = (s1_mode == MODE_SV39) ? (va[63:38] == '0 || va[63:38] == '1) :
+            (va[63:47] == '0 || va[63:47] == '1);
+        if (!canon) begin
+          x.bare_like = 1;
+          x.must_fault = 1;
+          x.fault.exc = EXC_PAGE;
+          x.fault.reason = RSN_NONCANONICAL;
+          return x;
+        end
+      end else if (virt && !g_bare) begin
+        bit in_range;
+        in_range = (g_mode == MODE_SV39) ? (va[63:41] == '0) : (va[63:50] == '0);
+        if (!in_range) begin
+          x.bare_like = 1;
+          x.must_fault = 1;
+          x.fault.exc = EXC_GUEST_PAGE;
+          x.fault.reason = RSN_GPA_RANGE;
+          x.fault.gpa = {va[GPA_W-1:12], 12'd0};
+          return x;
+        end
+      end
+      w = world_walk(virt, virt ? ctx.hgatp.vmid : '0, virt ? ctx.vsatp.asid : ctx.satp.asid,
+                     s1_bare, g_bare, vpn);
+      x.miss.valid = 1;
+      if (w.fault) begin
+        x.miss.fault = w.fault_info;
+        return x;
+      end
+      c = world_check(w.entry, virt, access, priv, ctx);
+      if (c.exc == EXC_NONE) begin
+        x.may_hit = 1;
+        x.pa = {w.host_ppn, va[11:0]};
+        x.pbmt = w.entry.leaf.pbmt;
+        x.miss.ppn = w.host_ppn;
+        x.miss.pbmt = w.entry.leaf.pbmt;
+      end else begin
+        x.miss.fault.exc = c.exc;
+        x.miss.fault.reason = c.reason;
+        if (c.exc == EXC_GUEST_PAGE) x.miss.fault.gpa = w.gpa;
+        if (c.exc != EXC_GUEST_PAGE && c.reason != RSN_D_CLEAR) begin
+          x.may_fault = 1;
+          x.fault.exc = c.exc;
+          x.fault.reason = c.reason;
+        end
+      end
+      return x;
+    endfunction
+
+  endclass

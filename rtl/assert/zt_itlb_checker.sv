@@ -1,0 +1,176 @@
+// ITLB checker
+
+module zt_itlb_checker
+  import zt_pkg::*;
+#(
+    localparam int unsigned ENTRIES = ITLB_ENTRIES,
+    localparam int unsigned DEPTH   = ITLB_MQ_DEPTH
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ret_rst_n,
+    input logic ret_hold,
+    input logic lookup_fire,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input zt_lookup_rsp_t rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [ENTRIES-1:0] match,
+    input logic [ENTRIES-1:0] valid_q,
+    input zt_entry_t [ENTRIES-1:0] entry_q,
+    input logic [ENTRIES-1:0] fill_onehot,
+    input logic [DEPTH-1:0] mq_valid_q,
+    input logic [DEPTH-1:0] mq_sent_q,
+    input logic [DEPTH-1:0] mq_answered_q,
+    input logic [DEPTH-1:0] mq_cooldown_q,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [DEPTH-1:0] mq_demand_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic demand_alloc,
+    input logic hint_alloc,
+    input logic [DEPTH-1:0] rsp_waiters,
+    // Only the handshake fields of the channels and the valid bit of the answer are checked here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input zt_l2_req_t l2_req,
+    input logic l2_ready,
+    input zt_miss_rsp_t miss_rsp
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // Overlap of two held tags, written apart from the design's own
+  function automatic logic overlapping(input zt_etag_t a, input zt_etag_t b);
+    logic [VPN_W-1:0] mask;
+    if (a.virt != b.virt || a.s1_bare != b.s1_bare || a.g_bare != b.g_bare) return 1'b0;
+    if (a.virt && a.vmid != b.vmid) return 1'b0;
+    if (!a.glob && !b.glob && a.asid != b.asid) return 1'b0;
+    mask = '1;
+    if (a.size > SIZE_4K || b.size > SIZE_4K) mask[8:0] = '0;
+    if (a.size > SIZE_2M || b.size > SIZE_2M) mask[17:9] = '0;
+    if (a.size > SIZE_1G || b.size > SIZE_1G) mask[26:18] = '0;
+    return ((a.vpn ^ b.vpn) & mask) == '0;
+  endfunction
+
+  logic [ENTRIES-1:0] written_q;
+
+  // Arm the checks once each reset has been seen and released, because the start
+  // state is random and the slice resets may reach this unit some cycles late
+  // Only a checker may start flags from declarations like these.
+  /* verilator lint_off PROCASSINIT */
+  bit rst_seen = 1'b0;
+  bit ret_rst_seen = 1'b0;
+  bit armed = 1'b0;
+  bit ret_armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk or negedge rst_n) if (!rst_n) rst_seen <= 1'b1;
+  always @(posedge clk or negedge ret_rst_n) if (!ret_rst_n) ret_rst_seen <= 1'b1;
+  always @(posedge clk or negedge rst_n) armed <= rst_seen && rst_n;
+  always @(posedge clk or negedge ret_rst_n) ret_armed <= ret_rst_seen && ret_rst_n;
+
+  logic [DEPTH-1:0] rsp_ready_prev_q;
+
+  // Hit select and array contents
+  a_one_hit :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $onehot0(match))
+  else $error("lookup matches several entries: %b", match);
+
+  a_answer_next :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rsp.valid == $past(lookup_fire))
+  else $error("answer not one cycle after its request");
+
+  // Compare the entry written last cycle with every other held entry
+  always_ff @(posedge clk) written_q <= fill_onehot & {ENTRIES{!ret_hold}};
+
+  always_ff @(posedge clk) begin
+    if (armed && ret_armed && rst_n && ret_rst_n && (|written_q)) begin
+      int unsigned written;
+      written = 0;
+      for (int unsigned i = 0; i < ENTRIES; i++) if (written_q[i]) written = i;
+      for (int unsigned j = 0; j < ENTRIES; j++) begin
+        a_no_overlap :
+        assert (!(j != written && valid_q[written] && valid_q[j] && overlapping(
+            entry_q[written].tag, entry_q[j].tag
+        )))
+        else $error("entries %0d and %0d overlap", written, j);
+      end
+    end
+  end
+
+  // Retention flops frozen under ret_hold
+  a_hold_valid :
+  assert property (@(posedge clk) disable iff (!ret_rst_n || !ret_armed) $past(
+      ret_hold
+  ) |-> $stable(
+      valid_q
+  ))
+  else $error("entry valid bits changed under ret_hold");
+
+  a_hold_entries :
+  assert property (@(posedge clk) disable iff (!ret_rst_n || !ret_armed) $past(
+      ret_hold
+  ) |-> $stable(
+      entry_q
+  ))
+  else $error("entries changed under ret_hold");
+
+  // Miss queue and L2 channel
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      (l2_req.valid && !l2_ready) |=> (l2_req.valid && $stable(
+      l2_req.tag
+  ) && $stable(
+      l2_req.vpn
+  )))
+  else $error("L2 request dropped or changed before ready");
+
+  a_req_tag :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      l2_req.valid |-> (l2_req.tag < MQ_TAG_W'(DEPTH) && mq_valid_q[l2_req.tag[0]]))
+  else $error("L2 request for tag %0d that is not waiting", l2_req.tag);
+
+  a_hint_tag :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) l2_req.valid && l2_req.hint |->
+      l2_req.tag == 1)
+  else $error("hint request not on tag 1");
+
+  a_rsp_waiters :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      (rsp_waiters & ~(mq_valid_q & mq_sent_q & ~mq_answered_q)) == '0)
+  else $error("L2 response for tags %b not waiting", rsp_waiters);
+
+  a_tag_rest :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      !(demand_alloc && mq_cooldown_q[0]) && !(hint_alloc && mq_cooldown_q[1]))
+  else $error("tag reused in the cycle after it was freed");
+
+  always_ff @(posedge clk) rsp_ready_prev_q <= mq_valid_q & mq_answered_q & {mq_demand_q[1], 1'b1};
+
+  a_miss_rsp_tag :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      miss_rsp.valid |-> (miss_rsp.tag < MQ_TAG_W'(DEPTH) && rsp_ready_prev_q[miss_rsp.tag[0]]))
+  else $error("miss response for tag %0d with no demand waiting", miss_rsp.tag);
+
+endmodule
+
+bind zt_itlb zt_itlb_checker u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ret_rst_n    (ret_rst_n),
+    .ret_hold     (ret_hold),
+    .lookup_fire  (lookup_fire),
+    .rsp          (itlb_ifu_rsp),
+    .match        (u_array.match),
+    .valid_q      (u_array.valid_q),
+    .entry_q      (u_array.entry_q),
+    .fill_onehot  (u_array.fill_onehot),
+    .mq_valid_q   (u_mq.valid_q),
+    .mq_sent_q    (u_mq.sent_q),
+    .mq_answered_q(u_mq.answered_q),
+    .mq_cooldown_q(u_mq.cooldown_q),
+    .mq_demand_q  (u_mq.demand_q),
+    .demand_alloc (u_mq.demand_alloc),
+    .hint_alloc   (u_mq.hint_alloc),
+    .rsp_waiters  (u_mq.rsp_waiters),
+    .l2_req       (itlb_l2_req),
+    .l2_ready     (l2_itlb_ready),
+    .miss_rsp     (itlb_ifu_miss_rsp)
+);
