@@ -1,0 +1,1918 @@
+// Walker unit testbench
+
+module tb_ptw;
+  import zt_pkg::*;
+
+  parameter int unsigned WALK_CTX = 8;
+
+  localparam int unsigned MEM_LATENCY = 40;
+  localparam int unsigned MSHR_COUNT = 2 ** MSHR_W;
+  localparam logic [PA_W-1:0] TABLE_BASE = 56'h0000_0080_0000_0000;
+  localparam logic [7:0] PTE_V = 8'h01;
+  localparam logic [7:0] PTE_R = 8'h02;
+  localparam logic [7:0] PTE_W = 8'h04;
+  localparam logic [7:0] PTE_X = 8'h08;
+  localparam logic [7:0] PTE_U = 8'h10;
+  localparam logic [7:0] PTE_G = 8'h20;
+  localparam logic [7:0] PTE_A = 8'h40;
+  localparam logic [7:0] PTE_D = 8'h80;
+  localparam logic [7:0] PTE_RWXAD = PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D;
+
+  localparam int KIND_HOST = 0;
+  localparam int KIND_VS = 1;
+  localparam int KIND_G = 2;
+
+  typedef struct packed {
+    zt_exc_e          exc;
+    zt_reason_e       reason;
+    logic [GPA_W-1:0] fault_gpa;
+    zt_ppn_t          ppn;
+    zt_size_e         size;
+    zt_perm_t         perm_vs;
+    zt_perm_t         perm_g;
+    logic [1:0]       pbmt;
+    logic             glob;
+    logic             s1_bare;
+    logic             g_bare;
+    zt_size_e         vs_size;
+    logic [GPA_W-1:0] gpa;
+    logic             implicit;
+  } expect_t;
+
+  // Which tables a request walks
+  typedef struct {
+    bit supported;
+    bit g_stage;
+    logic [3:0] mode;
+    zt_ppn_t root;
+    logic pbmte;
+  } regime_t;
+
+  typedef struct {
+    zt_walk_req_t req;
+    bit active;
+    bit killed;
+    bit killed_prefetch;
+    bit promoted;
+    bit prefetch;
+    int accept_cycle;
+  } track_t;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    logic [PA_W-1:0] addr;
+    logic [63:0] data;
+    logic [1:0] resp;
+    int due;
+  } read_t;
+
+  logic clk;
+  logic rst_n;
+  logic slice_rst_n;
+  logic slice_clamp;
+  logic walker_rst_n;
+
+  assign walker_rst_n = rst_n && slice_rst_n;
+
+  zt_walk_req_t l2_ptw_req;
+  logic ptw_l2_ready;
+  logic ptw_l2_pref_ready;
+  zt_walk_promote_t l2_ptw_promote;
+  zt_walk_rsp_t ptw_l2_rsp;
+  zt_fence_req_t fence_ptw_kill;
+  zt_pmp_req_t ptw_pmp_req;
+  zt_pmp_rsp_t pmp_ptw_rsp;
+  logic ptw_guard_arvalid;
+  logic guard_ptw_arready;
+  zt_axi_ar_t ptw_guard_ar;
+  logic guard_ptw_rvalid;
+  logic ptw_guard_rready;
+  zt_axi_r_t guard_ptw_r;
+  logic guard_mem_arvalid;
+  logic mem_guard_arready;
+  zt_axi_ar_t guard_mem_ar;
+  logic mem_guard_rvalid;
+  logic guard_mem_rready;
+  zt_axi_r_t mem_guard_r;
+  logic guard_discard;
+  logic ptw_idle;
+  logic event_demand_walk;
+  logic event_prefetch_walk;
+  logic event_demand_read;
+  logic event_prefetch_read;
+  logic event_killed;
+
+  zt_ptw #(
+      .WALK_CTX(WALK_CTX)
+  ) u_dut (
+      .clk                    (clk),
+      .rst_n                  (walker_rst_n),
+      .l2_ptw_req             (l2_ptw_req),
+      .ptw_l2_ready           (ptw_l2_ready),
+      .ptw_l2_pref_ready      (ptw_l2_pref_ready),
+      .l2_ptw_promote         (l2_ptw_promote),
+      .ptw_l2_rsp             (ptw_l2_rsp),
+      .fence_ptw_kill         (fence_ptw_kill),
+      .ptw_pmp_req            (ptw_pmp_req),
+      .pmp_ptw_rsp            (pmp_ptw_rsp),
+      .ptw_mem_arvalid        (ptw_guard_arvalid),
+      .mem_ptw_arready        (guard_ptw_arready),
+      .ptw_mem_ar             (ptw_guard_ar),
+      .mem_ptw_rvalid         (guard_ptw_rvalid),
+      .ptw_mem_rready         (ptw_guard_rready),
+      .mem_ptw_r              (guard_ptw_r),
+      .ptw_idle               (ptw_idle),
+      .ptw_event_demand_walk  (event_demand_walk),
+      .ptw_event_prefetch_walk(event_prefetch_walk),
+      .ptw_event_demand_read  (event_demand_read),
+      .ptw_event_prefetch_read(event_prefetch_read),
+      .ptw_event_killed       (event_killed)
+  );
+
+  zt_axi_guard u_guard (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .slice_clamp      (slice_clamp),
+      .ptw_guard_arvalid(ptw_guard_arvalid),
+      .guard_ptw_arready(guard_ptw_arready),
+      .ptw_guard_ar     (ptw_guard_ar),
+      .guard_ptw_rvalid (guard_ptw_rvalid),
+      .ptw_guard_rready (ptw_guard_rready),
+      .guard_ptw_r      (guard_ptw_r),
+      .guard_mem_arvalid(guard_mem_arvalid),
+      .mem_guard_arready(mem_guard_arready),
+      .guard_mem_ar     (guard_mem_ar),
+      .mem_guard_rvalid (mem_guard_rvalid),
+      .guard_mem_rready (guard_mem_rready),
+      .mem_guard_r      (mem_guard_r),
+      .guard_discard    (guard_discard),
+      .discard_clear    (1'b0)
+  );
+
+  // Test state
+  string test_name;
+  int cycle;
+  int max_cycles;
+  int errors;
+  int arready_percent;
+  int jitter;
+  int walks_done;
+  int walks_sent;
+
+
+  track_t track[MSHR_COUNT];
+  zt_walk_req_t pending[$];
+  read_t reads[$];
+  int ar_order_prefetch[$];
+  int ar_order_mshr[$];
+
+  // Read-latency statistics
+  int added_sum;
+  int added_count;
+  int added_max;
+  int overhead_sum;
+  int overhead_count;
+  int overhead_max;
+  int reads_max;
+  int reason_seen[16];
+  int dropped_seen;
+  int abandoned;
+  int event_walks;
+  int event_reads;
+  int event_kills;
+  int ar_count;
+  int busy_max;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+  endfunction
+
+  // Page tables in memory, and the reference walk over them
+  class page_tables;
+    logic [63:0] memory[logic [PA_W-4:0]];
+    bit pmp_deny[logic [PA_W-13:0]];
+    logic [1:0] bus_error[logic [PA_W-4:0]];
+
+    zt_ppn_t next_free;
+    int model_reads;
+
+    function logic [63:0] read_word(input logic [PA_W-1:0] addr);
+      if (memory.exists(addr[PA_W-1:3])) return memory[addr[PA_W-1:3]];
+      return '0;
+    endfunction
+
+    function void write_word(input logic [PA_W-1:0] addr, input logic [63:0] data);
+      memory[addr[PA_W-1:3]] = data;
+    endfunction
+
+    function zt_ppn_t new_table();
+      zt_ppn_t ppn;
+      ppn = next_free;
+      next_free = next_free + 1;
+      return ppn;
+    endfunction
+
+    function logic [63:0] make_pte(input zt_ppn_t ppn, input logic [7:0] flags,
+                                   input logic [1:0] pbmt);
+      return {1'b0, pbmt, 7'd0, ppn, 2'b00, flags};
+    endfunction
+
+    function int levels_of(input logic [3:0] mode);
+      return (mode == MODE_SV48) ? 4 : 3;
+    endfunction
+
+    // A G-stage root is 16 KiB and takes two more index bits
+    function logic [PA_W-1:0] entry_address(input zt_ppn_t table_ppn, input zt_vpn_t vpn,
+                                            input int level, input bit wide);
+      longint unsigned index;
+      longint unsigned base;
+      index = (vpn >> (level * 9)) & (wide ? 64'h7ff : 64'h1ff);
+      base  = wide ? (longint'(table_ppn) & ~64'd3) : longint'(table_ppn);
+      return PA_W'(base * 4096 + index * 8);
+    endfunction
+
+    function regime_t regime_of(input zt_walk_req_t req);
+      regime_t regime;
+      regime.supported = 1;
+      regime.g_stage = 0;
+      regime.pbmte = req.ctx.menv_pbmte;
+      if (!req.virt) begin
+        regime.mode = req.ctx.satp.mode;
+        regime.root = req.ctx.satp.ppn;
+      end else if (req.ctx.vsatp.mode == MODE_BARE) begin
+        regime.g_stage = 1;
+        regime.mode = req.ctx.hgatp.mode;
+        regime.root = req.ctx.hgatp.ppn;
+      end else begin
+        regime.mode  = req.ctx.vsatp.mode;
+        regime.root  = req.ctx.vsatp.ppn;
+        regime.pbmte = req.ctx.henv_pbmte;
+        if (req.ctx.hgatp.mode != MODE_BARE) regime.supported = 0;
+      end
+      if (regime.mode != MODE_SV39 && regime.mode != MODE_SV48) regime.supported = 0;
+      return regime;
+    endfunction
+
+    // Guest table pages: host pages that the G stage maps at new GPAs
+    zt_ppn_t guest_host [zt_ppn_t];
+    zt_ppn_t next_guest;
+
+    function zt_ppn_t new_guest_table(input zt_ppn_t g_root, input logic [3:0] g_mode);
+      zt_ppn_t host;
+      zt_ppn_t guest;
+      host = new_table();
+      guest = next_guest;
+      next_guest = next_guest + 1;
+      void'(map_page(
+          g_root,
+          g_mode,
+          zt_vpn_t'(guest),
+          0,
+          make_pte(
+              host, PTE_V | PTE_R | PTE_W | PTE_U | PTE_A | PTE_D, 2'd0
+          ),
+          1
+      ));
+      guest_host[guest] = host;
+      return guest;
+    endfunction
+
+    // Map a VA in VS tables that live in guest memory
+    function bit vs_map_page(input zt_ppn_t vs_root, input logic [3:0] vs_mode, input zt_vpn_t vpn,
+                             input int level, input logic [63:0] leaf, input zt_ppn_t g_root,
+                             input logic [3:0] g_mode);
+      zt_ppn_t table_gpa;
+      logic [PA_W-1:0] addr;
+      logic [63:0] pte;
+      table_gpa = vs_root;
+      for (int i = levels_of(vs_mode) - 1; i > level; i--) begin
+        addr = entry_address(guest_host[table_gpa], vpn, i, 0);
+        pte  = read_word(addr);
+        if (pte[0] == 1'b0) begin
+          pte = make_pte(new_guest_table(g_root, g_mode), PTE_V, 2'd0);
+          write_word(addr, pte);
+        end else if (pte[3:1] != 3'b000) begin
+          return 0;
+        end
+        table_gpa = pte[53:10];
+      end
+      addr = entry_address(guest_host[table_gpa], vpn, level, 0);
+      if (read_word(addr) [0]) return 0;
+      write_word(addr, leaf);
+      return 1;
+    endfunction
+
+    // Map vpn at the given level; returns the address of the leaf PTE, or 0 on a clash
+    function logic [PA_W-1:0] map_page(input zt_ppn_t root, input logic [3:0] mode,
+                                       input zt_vpn_t vpn, input int level, input logic [63:0] leaf,
+                                       input bit wide = 0);
+      zt_ppn_t table_ppn;
+      logic [PA_W-1:0] addr;
+      logic [63:0] pte;
+      table_ppn = root;
+      for (int i = levels_of(mode) - 1; i > level; i--) begin
+        addr = entry_address(table_ppn, vpn, i, wide && (i == levels_of(mode) - 1));
+        pte  = read_word(addr);
+        if (pte[0] == 1'b0) begin
+          pte = make_pte(new_table(), 8'h01, 2'd0);
+          write_word(addr, pte);
+        end else if (pte[3:1] != 3'b000) begin
+          return '0;
+        end
+        table_ppn = pte[53:10];
+      end
+      addr = entry_address(table_ppn, vpn, level, wide && (level == levels_of(mode) - 1));
+      if (read_word(addr) [0]) return '0;
+      write_word(addr, leaf);
+      return addr;
+    endfunction
+
+    // Address of the PTE read at a level, or 0 when the walk stops above it
+    function logic [PA_W-1:0] path_address(input zt_ppn_t root, input logic [3:0] mode,
+                                           input zt_vpn_t vpn, input int level, input bit wide = 0);
+      zt_ppn_t table_ppn;
+      logic [63:0] pte;
+      table_ppn = root;
+      for (int i = levels_of(mode) - 1; i > level; i--) begin
+        pte = read_word(entry_address(table_ppn, vpn, i, wide && (i == levels_of(mode) - 1)));
+        if (pte[0] == 1'b0 || pte[3:1] != 3'b000) return '0;
+        table_ppn = pte[53:10];
+      end
+      return entry_address(table_ppn, vpn, level, wide && (level == levels_of(mode) - 1));
+    endfunction
+
+    // Reference walk, written from the privileged architecture's walk steps
+    function expect_t model_walk(input zt_walk_req_t req);
+      expect_t result;
+      if (req.virt && req.ctx.vsatp.mode != MODE_BARE && req.ctx.hgatp.mode != MODE_BARE) begin
+        return model_nested(req);
+      end
+      return model_single(req);
+    endfunction
+
+    // A GPA must fit the G-stage mode
+    function bit gpa_fits(input logic [PA_W-1:0] gpa, input logic [3:0] mode);
+      return (mode == MODE_SV39) ? (gpa >> 41) == 0 : (gpa >> 50) == 0;
+    endfunction
+
+    // G-stage translation of one GPA, as a walk with vsatp Bare
+    function expect_t g_translate(input zt_walk_req_t req, input logic [PA_W-1:0] gpa);
+      zt_walk_req_t g_req;
+      g_req = req;
+      g_req.ctx.vsatp = '0;
+      g_req.vpn = gpa[GPA_W-1:12];
+      return model_single(g_req);
+    endfunction
+
+    // Nested walk: every VS PTE address and the final GPA go through the G stage
+    function expect_t model_nested(input zt_walk_req_t req);
+      expect_t result;
+      expect_t g;
+      zt_ppn_t table_ppn;
+      logic [PA_W-1:0] pte_gpa;
+      logic [PA_W-1:0] addr;
+      logic [PA_W-1:0] final_gpa;
+      logic [63:0] pte;
+      logic glob;
+      int levels;
+      int total_reads;
+      result = '0;
+      total_reads = 0;
+      if ((req.ctx.vsatp.mode != MODE_SV39 && req.ctx.vsatp.mode != MODE_SV48) ||
+          (req.ctx.hgatp.mode != MODE_SV39 && req.ctx.hgatp.mode != MODE_SV48)) begin
+        result.exc  = EXC_ACCESS;
+        model_reads = 0;
+        return result;
+      end
+      levels = levels_of(req.ctx.vsatp.mode);
+      for (int bit_index = 9 * levels; bit_index < VPN_W; bit_index++) begin
+        if (req.vpn[bit_index] != req.vpn[9*levels-1]) begin
+          result.exc = EXC_PAGE;
+          result.reason = RSN_NONCANONICAL;
+          model_reads = 0;
+          return result;
+        end
+      end
+      table_ppn = req.ctx.vsatp.ppn;
+      glob = 0;
+      for (int level = levels - 1; level >= 0; level--) begin
+        bit leaf;
+        zt_reason_e reason;
+        pte_gpa = entry_address(table_ppn, req.vpn, level, 0);
+        result.exc = EXC_GUEST_PAGE;
+        result.fault_gpa = GPA_W'(pte_gpa);
+        result.implicit = 1;
+        if (!gpa_fits(pte_gpa, req.ctx.hgatp.mode)) begin
+          result.reason = RSN_GPA_RANGE;
+          model_reads   = total_reads;
+          return result;
+        end
+        g = g_translate(req, pte_gpa);
+        total_reads += model_reads;
+        if (g.exc == EXC_ACCESS) begin
+          result = g;
+          model_reads = total_reads;
+          return result;
+        end
+        if (g.exc != EXC_NONE) begin
+          result.reason = g.reason;
+          model_reads   = total_reads;
+          return result;
+        end
+        if (!g.perm_g.r || !g.perm_g.u) begin
+          result.reason = RSN_PERMISSION;
+          model_reads   = total_reads;
+          return result;
+        end
+        result.fault_gpa = '0;
+        result.implicit = 0;
+        addr = {g.ppn, pte_gpa[11:0]};
+        result.exc = EXC_ACCESS;
+        if (pmp_deny.exists(addr[PA_W-1:12])) begin
+          result.reason = RSN_PMP;
+          model_reads   = total_reads;
+          return result;
+        end
+        total_reads++;
+        if (bus_error.exists(addr[PA_W-1:3])) begin
+          result.reason = RSN_BUS_ERROR;
+          model_reads   = total_reads;
+          return result;
+        end
+        pte = read_word(addr);
+        reason = pte_reason(pte, level, req.ctx.henv_pbmte, leaf);
+        if (reason != RSN_NONE) begin
+          result.exc = EXC_PAGE;
+          result.reason = reason;
+          model_reads = total_reads;
+          return result;
+        end
+        glob = glob | pte[5];
+        if (!leaf) begin
+          table_ppn = pte[53:10];
+          continue;
+        end
+
+        // Final GPA, filled from the VA below a superpage
+        final_gpa = {pte[53:10], 12'd0};
+        for (int low = 0; low < 9 * level; low++) final_gpa[12+low] = req.vpn[low];
+        result.exc = EXC_GUEST_PAGE;
+        result.fault_gpa = GPA_W'(final_gpa);
+        if (!gpa_fits(final_gpa, req.ctx.hgatp.mode)) begin
+          result.reason = RSN_GPA_RANGE;
+          result.perm_vs = zt_perm_t'(pte[7:1]);
+          result.vs_size = zt_size_e'(level);
+          model_reads = total_reads;
+          return result;
+        end
+        g = g_translate(req, final_gpa);
+        total_reads += model_reads;
+        model_reads = total_reads;
+        result.perm_vs = zt_perm_t'(pte[7:1]);
+        result.vs_size = zt_size_e'(level);
+        if (g.exc == EXC_ACCESS) begin
+          result.exc = EXC_ACCESS;
+          result.reason = g.reason;
+          result.fault_gpa = '0;
+          return result;
+        end
+        if (g.exc != EXC_NONE) begin
+          result.reason = g.reason;
+          return result;
+        end
+        result = g;
+        result.size = (g.size < zt_size_e'(level)) ? g.size : zt_size_e'(level);
+        result.perm_vs = zt_perm_t'(pte[7:1]);
+        result.pbmt = (pte[62:61] != 0) ? pte[62:61] : g.pbmt;
+        result.glob = glob;
+        result.s1_bare = 0;
+        result.g_bare = 0;
+        result.gpa = GPA_W'(final_gpa);
+        result.vs_size = zt_size_e'(level);
+        return result;
+      end
+      model_reads = total_reads;
+      return result;
+    endfunction
+
+    // Encoding checks of one PTE in the walker's order
+    function zt_reason_e pte_reason(input logic [63:0] pte, input int level, input logic pbmte,
+                                    output bit leaf);
+      bit v, r, w, x;
+      {x, w, r, v} = pte[3:0];
+      leaf = r || x;
+      if (!v) return RSN_INVALID;
+      if (w && !r) return RSN_RESERVED_ENC;
+      if (pte[60:54] != 0 || pte[63]) return RSN_RESERVED_BITS;
+      if (!leaf) begin
+        if (pte[7] || pte[6] || pte[4] || pte[62:61] != 0) return RSN_RESERVED_BITS;
+        if (level == 0) return RSN_NONLEAF_LAST;
+        return RSN_NONE;
+      end
+      if (pte[62:61] == 2'd3 || (pte[62:61] != 0 && !pbmte)) return RSN_PBMT;
+      for (int low = 0; low < 9 * level; low++) if (pte[10+low]) return RSN_MISALIGNED;
+      if (!pte[6]) return RSN_A_CLEAR;
+      return RSN_NONE;
+    endfunction
+
+    function expect_t model_single(input zt_walk_req_t req);
+      expect_t result;
+      regime_t regime;
+      zt_ppn_t table_ppn;
+      logic [63:0] pte;
+      logic [PA_W-1:0] addr;
+      logic glob;
+      int levels;
+      int top_bit;
+      bit v, r, w, x, u, g, a, d, n;
+      logic [1:0] pbmt;
+      zt_ppn_t ppn;
+      zt_exc_e page_exc;
+      result = '0;
+      model_reads = 0;
+      regime = regime_of(req);
+      if (!regime.supported) begin
+        result.exc = EXC_ACCESS;
+        result.reason = RSN_NONE;
+        return result;
+      end
+      levels   = levels_of(regime.mode);
+      page_exc = regime.g_stage ? EXC_GUEST_PAGE : EXC_PAGE;
+      if (regime.g_stage) result.fault_gpa = {req.vpn, 12'd0};
+
+      // A G-stage walk checks the GPA range, a first-stage walk the sign extension
+      top_bit = 9 * levels - 1;
+      if (regime.g_stage) begin
+        if (regime.mode == MODE_SV39 && (req.vpn >> 29) != 0) begin
+          result.exc = EXC_GUEST_PAGE;
+          result.reason = RSN_GPA_RANGE;
+          return result;
+        end
+      end else begin
+        for (int bit_index = top_bit + 1; bit_index < VPN_W; bit_index++) begin
+          if (req.vpn[bit_index] != req.vpn[top_bit]) begin
+            result.exc = EXC_PAGE;
+            result.reason = RSN_NONCANONICAL;
+            return result;
+          end
+        end
+      end
+
+      table_ppn = regime.root;
+      glob = 1'b0;
+      for (int level = levels - 1; level >= 0; level--) begin
+        addr = entry_address(table_ppn, req.vpn, level, regime.g_stage && (level == levels - 1));
+        result.exc = EXC_ACCESS;
+        if (pmp_deny.exists(addr[PA_W-1:12])) begin
+          result.reason = RSN_PMP;
+          result.fault_gpa = '0;
+          return result;
+        end
+        model_reads++;
+        if (bus_error.exists(addr[PA_W-1:3])) begin
+          result.reason = RSN_BUS_ERROR;
+          result.fault_gpa = '0;
+          return result;
+        end
+        pte = read_word(addr);
+        {d, a, g, u, x, w, r, v} = pte[7:0];
+        n = pte[63];
+        pbmt = pte[62:61];
+        ppn = pte[53:10];
+        result.exc = page_exc;
+        if (!v) begin
+          result.reason = RSN_INVALID;
+          return result;
+        end
+        if (w && !r) begin
+          result.reason = RSN_RESERVED_ENC;
+          return result;
+        end
+        if (pte[60:54] != 0 || n) begin
+          result.reason = RSN_RESERVED_BITS;
+          return result;
+        end
+        if (!r && !x) begin
+          if (d || a || u || pbmt != 0) begin
+            result.reason = RSN_RESERVED_BITS;
+            return result;
+          end
+          if (level == 0) begin
+            result.reason = RSN_NONLEAF_LAST;
+            return result;
+          end
+          glob = glob | g;
+          table_ppn = ppn;
+          continue;
+        end
+        if (pbmt == 2'd3 || (pbmt != 0 && !regime.pbmte)) begin
+          result.reason = RSN_PBMT;
+          return result;
+        end
+        for (int low = 0; low < 9 * level; low++) begin
+          if (ppn[low]) begin
+            result.reason = RSN_MISALIGNED;
+            return result;
+          end
+        end
+        if (!a) begin
+          result.reason = RSN_A_CLEAR;
+          return result;
+        end
+
+        // Translation: the walked stage's permissions, the other stage all ones
+        result.exc = EXC_NONE;
+        result.reason = RSN_NONE;
+        result.fault_gpa = '0;
+        for (int low = 0; low < 9 * level; low++) ppn[low] = req.vpn[low];
+        result.ppn = ppn;
+        result.size = zt_size_e'(level);
+        result.vs_size = zt_size_e'(level);
+        result.perm_vs = regime.g_stage ? 7'h7f : zt_perm_t'(pte[7:1]);
+        result.perm_g = regime.g_stage ? zt_perm_t'(pte[7:1]) : 7'h7f;
+        result.pbmt = pbmt;
+        result.glob = regime.g_stage ? 1'b0 : (glob | g);
+        result.s1_bare = regime.g_stage;
+        result.g_bare = !regime.g_stage;
+        if (req.virt) result.gpa = regime.g_stage ? {req.vpn, 12'd0} : GPA_W'({ppn, 12'd0});
+        return result;
+      end
+      result.exc = page_exc;
+      result.reason = RSN_NONLEAF_LAST;
+      return result;
+    endfunction
+
+
+    // Random canonical VPN for a mode
+    function zt_vpn_t random_vpn(input logic [3:0] mode);
+      zt_vpn_t vpn;
+      int top_bit;
+      vpn = {$urandom(), $urandom()};
+      top_bit = (mode == MODE_SV48) ? 35 : 26;
+      for (int i = top_bit + 1; i < VPN_W; i++) vpn[i] = vpn[top_bit];
+      return vpn;
+    endfunction
+
+    // Random guest-physical page in range for an x4 mode
+    function zt_vpn_t random_gpa_vpn(input logic [3:0] mode);
+      zt_vpn_t vpn;
+      vpn = {$urandom(), $urandom()};
+      if (mode == MODE_SV39) vpn[VPN_W-1:29] = '0;
+      return vpn;
+    endfunction
+
+    function zt_vpn_t space_vpn(input int kind, input logic [3:0] mode);
+      return (kind == KIND_G) ? random_gpa_vpn(mode) : random_vpn(mode);
+    endfunction
+
+    function zt_ctx_t make_space_ctx(input int kind, input logic [3:0] mode, input zt_ppn_t root,
+                                     input zt_asid_t asid, input zt_vmid_t vmid, input logic pbmte);
+      zt_ctx_t ctx;
+      ctx = '0;
+      unique case (kind)
+        KIND_HOST: ctx = make_ctx(mode, root, asid, pbmte);
+        KIND_VS: begin
+          ctx.vsatp.mode = mode;
+          ctx.vsatp.asid = asid;
+          ctx.vsatp.ppn  = root;
+          ctx.hgatp.vmid = vmid;
+          ctx.henv_pbmte = pbmte;
+          ctx.menv_pbmte = 1'b1;
+        end
+        default: begin
+          ctx.vsatp.asid = asid;
+          ctx.hgatp.mode = mode;
+          ctx.hgatp.vmid = vmid;
+          ctx.hgatp.ppn  = root;
+          ctx.menv_pbmte = pbmte;
+        end
+      endcase
+      return ctx;
+    endfunction
+
+    function zt_ctx_t make_ctx(input logic [3:0] mode, input zt_ppn_t root, input zt_asid_t asid,
+                               input logic pbmte);
+      zt_ctx_t ctx;
+      ctx = '0;
+      ctx.satp.mode = mode;
+      ctx.satp.asid = asid;
+      ctx.satp.ppn = root;
+      ctx.menv_pbmte = pbmte;
+      return ctx;
+    endfunction
+
+    function zt_ppn_t random_ppn(input int level);
+      zt_ppn_t ppn;
+      ppn = {$urandom(), $urandom()};
+      ppn[PPN_W-1] = 1'b0;
+      for (int i = 0; i < 9 * level; i++) ppn[i] = 1'b0;
+      return ppn;
+    endfunction
+
+    function logic [7:0] random_flags();
+      logic [7:0] flags;
+      flags = PTE_V | PTE_A | 8'($urandom() & (PTE_U | PTE_G | PTE_D));
+      unique case ($urandom_range(
+          4, 0
+      ))
+        0: flags |= PTE_R;
+        1: flags |= PTE_R | PTE_W;
+        2: flags |= PTE_X;
+        3: flags |= PTE_R | PTE_X;
+        default: flags |= PTE_R | PTE_W | PTE_X;
+      endcase
+      return flags;
+    endfunction
+
+  endclass
+
+  page_tables tables;
+
+  // Requests
+  function automatic int free_mshr();
+    bit used[MSHR_COUNT];
+    foreach (pending[i]) used[pending[i].mshr] = 1'b1;
+    for (int m = 0; m < MSHR_COUNT; m++) begin
+      if (!track[m].active && !used[m]) return m;
+    end
+    return -1;
+  endfunction
+
+
+  function automatic void send(input zt_ctx_t ctx, input zt_vpn_t vpn, input bit prefetch,
+                               input bit nofill, input bit virt);
+    zt_walk_req_t req;
+    int mshr;
+    mshr = free_mshr();
+    if (mshr < 0) begin
+      fail("no free MSHR in the testbench");
+      return;
+    end
+    req = '0;
+    req.valid = 1'b1;
+    req.mshr = zt_mshr_id_t'(mshr);
+    req.vpn = vpn;
+    req.virt = virt;
+    req.ctx = ctx;
+    req.prefetch = prefetch;
+    req.nofill = nofill;
+    pending.push_back(req);
+    walks_sent++;
+  endfunction
+
+  function automatic int active_count();
+    int count;
+    count = 0;
+    for (int m = 0; m < MSHR_COUNT; m++) count += track[m].active;
+    return count;
+  endfunction
+
+  // Compare one response with the reference walk
+  function automatic void check_response(input zt_walk_rsp_t rsp);
+    track_t  t;
+    expect_t e;
+    t = track[rsp.mshr];
+    if (!t.active) begin
+      fail($sformatf("response for MSHR %0d with no walk", rsp.mshr));
+      return;
+    end
+    track[rsp.mshr].active = 0;
+    walks_done++;
+    if (rsp.nofill !== (t.req.nofill || t.killed)) begin
+      fail($sformatf(
+           "MSHR %0d nofill %0b, expected %0b", rsp.mshr, rsp.nofill, t.req.nofill || t.killed));
+    end
+    if (t.killed_prefetch) begin
+      if (rsp.fault.exc !== EXC_ACCESS || rsp.fault.reason !== RSN_NONE) begin
+        fail($sformatf("killed prefetch MSHR %0d not dropped", rsp.mshr));
+      end
+      dropped_seen++;
+      return;
+    end
+    e = tables.model_walk(t.req);
+    reason_seen[rsp.fault.reason]++;
+    if (!t.killed && jitter == 0 && arready_percent == 100) begin
+      int overhead;
+      overhead = cycle - t.accept_cycle - tables.model_reads * MEM_LATENCY;
+      overhead_sum += overhead;
+      overhead_count++;
+      if (overhead > overhead_max) overhead_max = overhead;
+    end
+    if (rsp.fault.exc !== e.exc || rsp.fault.reason !== e.reason ||
+        rsp.fault.gpa !== e.fault_gpa) begin
+      fail($sformatf(
+           "MSHR %0d vpn %h fault %s/%s gpa %h, expected %s/%s gpa %h",
+           rsp.mshr,
+           t.req.vpn,
+           rsp.fault.exc.name(),
+           rsp.fault.reason.name(),
+           rsp.fault.gpa,
+           e.exc.name(),
+           e.reason.name(),
+           e.fault_gpa
+           ));
+      return;
+    end
+    if (rsp.fault.implicit !== e.implicit || rsp.gpa !== e.gpa) begin
+      fail($sformatf(
+           "MSHR %0d gpa %h implicit %0b, expected gpa %h",
+           rsp.mshr,
+           rsp.gpa,
+           rsp.fault.implicit,
+           e.gpa
+           ));
+    end
+    if (rsp.entry.tag.virt !== t.req.virt || rsp.entry.tag.vpn !== t.req.vpn ||
+        rsp.entry.tag.asid !== zt_ctx_asid(
+            t.req.ctx, t.req.virt
+        ) || rsp.entry.tag.vmid !== zt_ctx_vmid(
+            t.req.ctx, t.req.virt
+        )) begin
+      fail($sformatf("MSHR %0d tag identity wrong", rsp.mshr));
+    end
+    if (e.exc != EXC_NONE) begin
+      if (rsp.entry.leaf.perm_vs !== e.perm_vs || rsp.entry.leaf.vs_size !== e.vs_size) begin
+        fail($sformatf(
+             "MSHR %0d fault keeps VS leaf %h size %0d, expected %h size %0d",
+             rsp.mshr,
+             rsp.entry.leaf.perm_vs,
+             int'(rsp.entry.leaf.vs_size),
+             e.perm_vs,
+             int'(e.vs_size)
+             ));
+      end
+      return;
+    end
+    if (rsp.entry.leaf.ppn !== e.ppn || rsp.entry.tag.size !== e.size ||
+        rsp.entry.leaf.vs_size !== e.vs_size || rsp.entry.leaf.perm_vs !== e.perm_vs ||
+        rsp.entry.leaf.perm_g !== e.perm_g || rsp.entry.leaf.pbmt !== e.pbmt ||
+        rsp.entry.tag.glob !== e.glob || rsp.entry.tag.s1_bare !== e.s1_bare ||
+        rsp.entry.tag.g_bare !== e.g_bare) begin
+      fail($sformatf(
+           {
+             "MSHR %0d vpn %h: ppn %h size %0d perm %h/%h pbmt %0d glob %0b bare %0b%0b,",
+             " expected ppn %h size %0d perm %h/%h pbmt %0d glob %0b bare %0b%0b"
+           },
+           rsp.mshr,
+           t.req.vpn,
+           rsp.entry.leaf.ppn,
+           int'(rsp.entry.tag.size),
+           rsp.entry.leaf.perm_vs,
+           rsp.entry.leaf.perm_g,
+           rsp.entry.leaf.pbmt,
+           rsp.entry.tag.glob,
+           rsp.entry.tag.s1_bare,
+           rsp.entry.tag.g_bare,
+           e.ppn,
+           int'(e.size),
+           e.perm_vs,
+           e.perm_g,
+           e.pbmt,
+           e.glob,
+           e.s1_bare,
+           e.g_bare
+           ));
+    end
+  endfunction
+
+  // Kill every active walk the fence covers
+  function automatic void apply_kill(input zt_fence_t fence);
+    for (int m = 0; m < MSHR_COUNT; m++) begin
+      if (track[m].active && zt_fence_hits_ctx(
+              fence,
+              track[m].req.virt,
+              zt_ctx_vmid(
+                  track[m].req.ctx, track[m].req.virt
+              ),
+              zt_ctx_asid(
+                  track[m].req.ctx, track[m].req.virt)
+          )) begin
+        if (!track[m].killed && track[m].prefetch) track[m].killed_prefetch = 1;
+        track[m].killed = 1;
+      end
+    end
+  endfunction
+
+  // Memory, PMP and L2 models, one edge at a time
+  zt_fence_t kill_fence;
+  bit kill_now;
+  int promote_mshr;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+
+      // check and retire responses
+      if (ptw_l2_rsp.valid && !slice_clamp) check_response(ptw_l2_rsp);
+
+      // accept requests
+      if (l2_ptw_req.valid && (l2_ptw_req.prefetch ? ptw_l2_pref_ready : ptw_l2_ready) &&
+          walker_rst_n) begin
+        track[l2_ptw_req.mshr].req = l2_ptw_req;
+        track[l2_ptw_req.mshr].active = 1;
+        track[l2_ptw_req.mshr].killed = 0;
+        track[l2_ptw_req.mshr].killed_prefetch = 0;
+        track[l2_ptw_req.mshr].promoted = 0;
+        track[l2_ptw_req.mshr].prefetch = l2_ptw_req.prefetch;
+        track[l2_ptw_req.mshr].accept_cycle = cycle;
+        void'(pending.pop_front());
+      end
+
+      if (fence_ptw_kill.valid) apply_kill(fence_ptw_kill.fence);
+      if (l2_ptw_promote.valid) begin
+        track[l2_ptw_promote.mshr].prefetch = 0;
+        track[l2_ptw_promote.mshr].promoted = 1;
+      end
+
+      if (active_count() > busy_max) busy_max = active_count();
+      if (reads.size() > reads_max) reads_max = reads.size();
+      for (int m = 0; m < MSHR_COUNT; m++) begin
+        if (ptw_idle && track[m].active && track[m].accept_cycle < cycle - 1) begin
+          fail($sformatf("ptw_idle with MSHR %0d walking", m));
+        end
+      end
+      event_walks += event_demand_walk + event_prefetch_walk;
+      event_reads += event_demand_read + event_prefetch_read;
+      event_kills += event_killed;
+
+      // present the next request, never while the slice is clamped
+      if (pending.size() > 0 && !slice_clamp) l2_ptw_req <= pending[0];
+      else l2_ptw_req <= '0;
+      fence_ptw_kill <= '0;
+      if (kill_now) begin
+        fence_ptw_kill.valid <= 1'b1;
+        fence_ptw_kill.fence <= kill_fence;
+        kill_now = 0;
+      end
+      l2_ptw_promote <= '0;
+      if (promote_mshr >= 0) begin
+        l2_ptw_promote.valid <= 1'b1;
+        l2_ptw_promote.mshr  <= zt_mshr_id_t'(promote_mshr);
+        promote_mshr = -1;
+      end
+
+      // PMP answers one cycle later; a denied read must never reach AR
+      pmp_ptw_rsp.valid <= ptw_pmp_req.valid;
+      pmp_ptw_rsp.allow <= !tables.pmp_deny.exists(ptw_pmp_req.addr[PA_W-1:12]);
+      if (ptw_guard_arvalid && guard_ptw_arready) begin
+        int m;
+        if (tables.pmp_deny.exists(ptw_guard_ar.addr[PA_W-1:12])) begin
+          fail($sformatf("read of denied address %h issued", ptw_guard_ar.addr));
+        end
+        if (ptw_guard_ar.len !== 8'd0 || ptw_guard_ar.size !== 3'd3 ||
+            ptw_guard_ar.burst !== 2'b01) begin
+          fail("AR is not a single 64-bit INCR beat");
+        end
+        ar_count++;
+        m = owner_of(ptw_guard_ar.addr);
+        ar_order_mshr.push_back(m);
+        ar_order_prefetch.push_back((m >= 0) ? int'(track[m].prefetch) : -1);
+      end
+
+      // take AR with random back-pressure; data is read at acceptance
+      if (guard_mem_arvalid && mem_guard_arready) begin
+        read_t rd;
+        rd.id = guard_mem_ar.id;
+        rd.addr = guard_mem_ar.addr;
+        rd.data = tables.read_word(guard_mem_ar.addr);
+        rd.resp = tables.bus_error.exists(guard_mem_ar.addr[PA_W-1:3]) ?
+            tables.bus_error[guard_mem_ar.addr[PA_W-1:3]] : AXI_RESP_OKAY;
+        rd.due = cycle + MEM_LATENCY + ((jitter > 0) ? $urandom_range(jitter, 0) : 0);
+        foreach (reads[i]) begin
+          if (reads[i].id == rd.id) fail($sformatf("second read on ID %0d", rd.id));
+        end
+        reads.push_back(rd);
+        note_ar(rd.id);
+      end
+      mem_guard_arready <= ($urandom_range(99, 0) < arready_percent);
+
+      // return one due read, chosen at random among the due ones
+      mem_guard_rvalid  <= 1'b0;
+      begin
+        int due[$];
+        due.delete();
+        foreach (reads[i]) if (reads[i].due <= cycle + 1) due.push_back(i);
+        if (due.size() > 0) begin
+          int pick;
+          pick = due[$urandom_range(due.size()-1, 0)];
+          mem_guard_rvalid <= 1'b1;
+          mem_guard_r.id   <= reads[pick].id;
+          mem_guard_r.data <= reads[pick].data;
+          mem_guard_r.resp <= reads[pick].resp;
+          mem_guard_r.last <= 1'b1;
+          note_r(reads[pick], cycle + 1);
+          reads.delete(pick);
+        end
+      end
+
+      if (cycle > max_cycles) begin
+        $error("cycle watchdog expired with %0d walks open", active_count());
+        $finish;
+      end
+    end
+  end
+
+  // Follow each ID: a beat holding a pointer is continued by the next AR on that ID
+  int id_r_cycle  [8];
+  bit id_continues[8];
+
+  function automatic void note_ar(input logic [AXI_ID_W-1:0] id);
+    int added;
+    if (!id_continues[id]) return;
+    id_continues[id] = 0;
+    added = cycle - id_r_cycle[id];
+    added_sum += added;
+    added_count++;
+    if (added > added_max) added_max = added;
+  endfunction
+
+  function automatic void note_r(input read_t rd, input int when);
+    id_r_cycle[rd.id]   = when;
+    id_continues[rd.id] = (rd.resp == AXI_RESP_OKAY) && rd.data[0] && (rd.data[3:1] == 3'b000);
+  endfunction
+
+  // Owner of an AR, found by its PTE address on the walk's path
+  function automatic int owner_of(input logic [PA_W-1:0] addr);
+    for (int m = 0; m < MSHR_COUNT; m++) begin
+      regime_t regime;
+      regime = tables.regime_of(track[m].req);
+      if (track[m].active && regime.supported) begin
+        for (int level = 0; level < tables.levels_of(regime.mode); level++) begin
+          if (tables.path_address(
+                  regime.root, regime.mode, track[m].req.vpn, level, regime.g_stage
+              ) == addr) begin
+            return m;
+          end
+        end
+      end
+    end
+    return -1;
+  endfunction
+
+  // Tests
+
+  zt_ppn_t space_root[4];
+  logic [3:0] space_mode[4];
+  int space_kind[4];
+  zt_vpn_t space_base[4];
+  zt_vpn_t mapped_vpn[4][$];
+  int mapped_level[4][$];
+
+
+
+
+  // Root of a G-stage table: 16 KiB, aligned
+  function automatic zt_ppn_t new_root(input int kind);
+    zt_ppn_t root;
+    if (kind != KIND_G) return tables.new_table();
+    tables.next_free = (tables.next_free + 3) & ~zt_ppn_t'(3);
+    root = tables.next_free;
+    tables.next_free = tables.next_free + 4;
+    return root;
+  endfunction
+
+
+
+
+  task automatic step_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Wait for every walk to answer
+  task automatic drain();
+    int start;
+    start = cycle;
+    while (pending.size() > 0 || active_count() > 0) @(posedge clk);
+    step_cycles(4);
+    $display("[%0d] drained after %0d cycles", cycle, cycle - start);
+  endtask
+
+  // Keep at most limit walks queued or open
+  task automatic throttle(input int limit);
+    while (pending.size() + active_count() >= limit) @(posedge clk);
+  endtask
+
+  // Page sizes of Sv39 and Sv48
+  task automatic test_sizes();
+    for (int space = 0; space < 2; space++) begin
+      logic [3:0] mode;
+      zt_ppn_t root;
+      mode = (space == 0) ? MODE_SV39 : MODE_SV48;
+      root = tables.new_table();
+      for (int level = 0; level < tables.levels_of(mode); level++) begin
+        for (int count = 0; count < 4; count++) begin
+          zt_vpn_t vpn;
+          logic [PA_W-1:0] addr;
+          logic [1:0] pbmt;
+          vpn = tables.random_vpn(mode);
+          pbmt = 2'($urandom_range(2, 0));
+          addr = tables.map_page(
+              root,
+              mode,
+              vpn,
+              level,
+              tables.make_pte(
+                  tables.random_ppn(level), tables.random_flags(), pbmt)
+          );
+          if (addr == '0) continue;
+          send(tables.make_ctx(mode, root, 16'(space + 1), 1'b1), vpn, 1'b0, 1'b0, 1'b0);
+          vpn[8:0] = 9'($urandom());
+          if (level > 1) vpn[17:9] = 9'($urandom());
+          send(tables.make_ctx(mode, root, 16'(space + 1), 1'b1), vpn, 1'b0, 1'b0, 1'b0);
+          throttle(8);
+        end
+      end
+      $display("[%0d] %s walks sent", cycle, (mode == MODE_SV48) ? "Sv48" : "Sv39");
+    end
+    drain();
+    if (reason_seen[RSN_NONE] == 0) fail("no translation returned");
+  endtask
+
+  // One walk whose leaf, or whose PTE at a level, is the given value
+  task automatic fault_case(input string label, input logic [3:0] mode, input int level,
+                            input int bad_level, input logic [63:0] bad_pte, input bit pbmte);
+    zt_ppn_t root;
+    zt_vpn_t vpn;
+    logic [PA_W-1:0] addr;
+    root = tables.new_table();
+    vpn = tables.random_vpn(mode);
+    addr = tables.map_page(root, mode, vpn, level,
+                           tables.make_pte(tables.random_ppn(level), PTE_RWXAD, 2'd0));
+    if (bad_level >= 0) tables.write_word(tables.path_address(root, mode, vpn, bad_level), bad_pte);
+    send(tables.make_ctx(mode, root, 16'h7, pbmte), vpn, 1'b0, 1'b0, 1'b0);
+    $display("[%0d] fault case %s", cycle, label);
+    throttle(8);
+  endtask
+
+  task automatic test_faults();
+    zt_ppn_t table_ppn;
+    table_ppn = 44'h123400;
+    for (int space = 0; space < 2; space++) begin
+      logic [3:0] mode;
+      int top;
+      mode = (space == 0) ? MODE_SV39 : MODE_SV48;
+      top  = tables.levels_of(mode) - 1;
+      fault_case("invalid root", mode, 0, top, 64'h0, 1'b1);
+      fault_case("invalid leaf", mode, 0, 0, tables.make_pte(table_ppn, PTE_RWXAD & ~PTE_V, 0),
+                 1'b1);
+      fault_case("W without R", mode, 0, 0, tables.make_pte(table_ppn, PTE_V | PTE_W | PTE_A, 0),
+                 1'b1);
+      fault_case("W without R, X", mode, 1, 1, tables.make_pte(
+                 table_ppn << 9, PTE_V | PTE_W | PTE_X | PTE_A, 0), 1'b1);
+      fault_case("reserved bit 54", mode, 0, 0, tables.make_pte(table_ppn, PTE_RWXAD, 0
+                 ) | (64'd1 << 54), 1'b1);
+      fault_case("reserved bit 60", mode, 0, 1, tables.make_pte(table_ppn, PTE_V, 0
+                 ) | (64'd1 << 60), 1'b1);
+      fault_case("N set", mode, 0, 0, tables.make_pte(table_ppn, PTE_RWXAD, 0) | (64'd1 << 63),
+                 1'b1);
+      fault_case("pointer with A", mode, 0, 1, tables.make_pte(table_ppn, PTE_V | PTE_A, 0), 1'b1);
+      fault_case("pointer with D", mode, 0, top, tables.make_pte(table_ppn, PTE_V | PTE_D, 0),
+                 1'b1);
+      fault_case("pointer with U", mode, 0, 1, tables.make_pte(table_ppn, PTE_V | PTE_U, 0), 1'b1);
+      fault_case("pointer with PBMT", mode, 0, 1, tables.make_pte(table_ppn, PTE_V, 2'd1), 1'b1);
+      fault_case("PBMT 3", mode, 0, 0, tables.make_pte(table_ppn, PTE_RWXAD, 2'd3), 1'b1);
+      fault_case("PBMT without PBMTE", mode, 0, 0, tables.make_pte(table_ppn, PTE_RWXAD, 2'd2),
+                 1'b0);
+      fault_case("PBMT with PBMTE", mode, 0, 0, tables.make_pte(table_ppn, PTE_RWXAD, 2'd2), 1'b1);
+      fault_case("pointer at level 0", mode, 0, 0, tables.make_pte(table_ppn, PTE_V, 0), 1'b1);
+      fault_case("misaligned 2 MiB", mode, 1, 1, tables.make_pte(table_ppn | 1, PTE_RWXAD, 0),
+                 1'b1);
+      fault_case("misaligned 1 GiB", mode, 2, 2, tables.make_pte(table_ppn | 44'h200, PTE_RWXAD, 0),
+                 1'b1);
+      fault_case("A clear", mode, 0, 0, tables.make_pte(table_ppn, PTE_RWXAD & ~PTE_A, 0), 1'b1);
+      fault_case("D clear", mode, 0, 0, tables.make_pte(table_ppn, PTE_RWXAD & ~PTE_D, 0), 1'b1);
+      fault_case("invalid with W", mode, 0, 0, tables.make_pte(table_ppn, PTE_W, 0), 1'b1);
+      fault_case("W without R and reserved", mode, 0, 0, tables.make_pte(table_ppn, PTE_V | PTE_W, 0
+                 ) | (64'd1 << 55), 1'b1);
+      fault_case("reserved and PBMT 3", mode, 0, 0, tables.make_pte(table_ppn, PTE_RWXAD, 2'd3
+                 ) | (64'd1 << 56), 1'b1);
+      fault_case("PBMT 3 and misaligned", mode, 1, 1, tables.make_pte(table_ppn | 3, PTE_RWXAD, 2'd3
+                 ), 1'b1);
+      fault_case("misaligned and A clear", mode, 1, 1, tables.make_pte(
+                 table_ppn | 5, PTE_RWXAD & ~PTE_A, 0), 1'b1);
+      throttle(4);
+    end
+
+    // Non-canonical VPNs and unsupported modes
+    begin
+      zt_vpn_t vpn;
+      vpn = tables.random_vpn(MODE_SV39);
+      vpn[30] = !vpn[26];
+      send(tables.make_ctx(MODE_SV39, tables.new_table(), 16'h3, 1'b1), vpn, 1'b0, 1'b0, 1'b0);
+      vpn = tables.random_vpn(MODE_SV48);
+      vpn[36] = !vpn[35];
+      send(tables.make_ctx(MODE_SV48, tables.new_table(), 16'h3, 1'b1), vpn, 1'b1, 1'b0, 1'b0);
+      send(tables.make_ctx(MODE_BARE, tables.new_table(), 16'h3, 1'b1), vpn, 1'b0, 1'b0, 1'b0);
+      send(tables.make_ctx(MODE_SV39, tables.new_table(), 16'h3, 1'b1), tables.random_vpn(MODE_SV39
+           ), 1'b0, 1'b0, 1'b1);
+      $display("[%0d] non-canonical and unsupported walks sent", cycle);
+    end
+    drain();
+    for (int reason = RSN_INVALID; reason <= RSN_NONCANONICAL; reason++) begin
+      if (reason == RSN_PERMISSION || reason == RSN_D_CLEAR) continue;
+      if (reason_seen[reason] == 0) begin
+        fail($sformatf("reason %s never returned", zt_reason_e'(reason)));
+      end
+    end
+  endtask
+
+  // PMP denial at each level, and bus errors
+  task automatic test_access();
+    for (int space = 0; space < 2; space++) begin
+      logic [3:0] mode;
+      mode = (space == 0) ? MODE_SV39 : MODE_SV48;
+      for (int level = 0; level < tables.levels_of(mode); level++) begin
+        zt_ppn_t root;
+        zt_vpn_t vpn;
+        logic [PA_W-1:0] addr;
+        root = tables.new_table();
+        vpn  = tables.random_vpn(mode);
+        void'(tables.map_page(
+            root, mode, vpn, 0, tables.make_pte(tables.random_ppn(0), PTE_RWXAD, 2'd0)
+        ));
+        addr = tables.path_address(root, mode, vpn, level);
+        tables.pmp_deny[addr[PA_W-1:12]] = 1'b1;
+        send(tables.make_ctx(mode, root, 16'h9, 1'b1), vpn, 1'b0, 1'b0, 1'b0);
+        root = tables.new_table();
+        vpn  = tables.random_vpn(mode);
+        void'(tables.map_page(
+            root, mode, vpn, 0, tables.make_pte(tables.random_ppn(0), PTE_RWXAD, 2'd0)
+        ));
+        addr = tables.path_address(root, mode, vpn, level);
+        tables.bus_error[addr[PA_W-1:3]] = (level % 2 == 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+        send(tables.make_ctx(mode, root, 16'h9, 1'b1), vpn, 1'b0, 1'b0, 1'b0);
+        throttle(6);
+      end
+      $display("[%0d] %s denial and bus-error walks sent", cycle,
+               (mode == MODE_SV48) ? "Sv48" : "Sv39");
+    end
+    drain();
+    if (reason_seen[RSN_PMP] != 7 || reason_seen[RSN_BUS_ERROR] != 7) begin
+      fail($sformatf(
+           "saw %0d PMP and %0d bus-error faults, expected 7 each",
+           reason_seen[RSN_PMP],
+           reason_seen[RSN_BUS_ERROR]
+           ));
+    end
+  endtask
+
+  // Address spaces with random mappings, corrupted PTEs, denials and errors
+  task automatic build_spaces(input int mappings);
+    for (int space = 0; space < 4; space++) begin
+      space_kind[space] = (space == 0) ? KIND_HOST : $urandom_range(2, 0);
+      space_mode[space] = ($urandom_range(1, 0) == 0) ? MODE_SV39 : MODE_SV48;
+      space_root[space] = new_root(space_kind[space]);
+      space_base[space] = tables.space_vpn(space_kind[space], space_mode[space]);
+      for (int count = 0; count < mappings; count++) begin
+        zt_vpn_t vpn;
+        int level;
+        logic [7:0] flags;
+        logic [1:0] pbmt;
+        vpn = space_base[space];
+        vpn[20:0] = 21'($urandom());
+        level = $urandom_range(9, 0);
+        level = (level < 6) ? 0 : (level < 8) ? 1 : (level < 9) ? 2 : 3;
+        if (level >= tables.levels_of(space_mode[space])) level = 0;
+        flags = tables.random_flags();
+        pbmt  = ($urandom_range(9, 0) == 0) ? 2'($urandom()) : 2'd0;
+        if (tables.map_page(
+                space_root[space],
+                space_mode[space],
+                vpn,
+                level,
+                tables.make_pte(
+                    tables.random_ppn(level), flags, pbmt
+                ),
+                space_kind[space] == KIND_G
+            ) != '0) begin
+          for (int i = 0; i < 9 * level; i++) vpn[i] = 1'b0;
+          mapped_vpn[space].push_back(vpn);
+          mapped_level[space].push_back(level);
+        end
+      end
+    end
+
+    // Corrupt a few PTEs on the paths
+    for (int count = 0; count < mappings / 4; count++) begin
+      int space;
+      zt_vpn_t vpn;
+      logic [PA_W-1:0] addr;
+      logic [63:0] pte;
+      space = $urandom_range(3, 0);
+      vpn = space_base[space];
+      vpn[20:0] = 21'($urandom());
+      addr = tables.path_address(
+          space_root[space],
+          space_mode[space],
+          vpn,
+          $urandom_range(
+              2, 0
+          ),
+          space_kind[space] == KIND_G
+      );
+      if (addr == '0) continue;
+      pte = tables.read_word(addr);
+      unique case ($urandom_range(
+          7, 0
+      ))
+        0: pte[0] = 1'b0;
+        1: pte[7:1] = pte[7:1] ^ 7'($urandom());
+        2: pte[60:54] = 7'($urandom());
+        3: pte[63] = 1'b1;
+        4: pte[62:61] = 2'($urandom());
+        5: pte[10] = 1'b1;
+        6: pte[6] = 1'b0;
+        default: pte[5] = 1'b1;
+      endcase
+      tables.write_word(addr, pte);
+    end
+
+    // Deny two table pages and fail two PTE reads
+    for (int count = 0; count < 2; count++) begin
+      int space;
+      zt_vpn_t vpn;
+      logic [PA_W-1:0] addr;
+      space = $urandom_range(3, 0);
+      vpn = space_base[space];
+      vpn[20:0] = 21'($urandom());
+      addr = tables.path_address(
+          space_root[space],
+          space_mode[space],
+          vpn,
+          $urandom_range(
+              1, 0
+          ),
+          space_kind[space] == KIND_G
+      );
+      if (addr != '0) tables.pmp_deny[addr[PA_W-1:12]] = 1'b1;
+      vpn[20:0] = 21'($urandom());
+      addr = tables.path_address(
+          space_root[space],
+          space_mode[space],
+          vpn,
+          $urandom_range(
+              2, 0
+          ),
+          space_kind[space] == KIND_G
+      );
+      if (addr != '0) tables.bus_error[addr[PA_W-1:3]] = 2'($urandom_range(3, 2));
+    end
+    $display("[%0d] built 4 address spaces with %0d mappings each", cycle, mappings);
+  endtask
+
+  task automatic random_walk(input int space, input int prefetch_percent);
+    zt_vpn_t vpn;
+    zt_ctx_t ctx;
+    vpn = path_vpn(space);
+    ctx = tables.make_space_ctx(
+        space_kind[space],
+        space_mode[space],
+        space_root[space],
+        16'(space + 16'h10),
+        14'(space),
+        1'($urandom_range(
+            3, 0) != 0)
+    );
+    // Now and then a nested walk, which is answered without a walk
+    if ($urandom_range(99, 0) == 0) begin
+      ctx.vsatp.mode = MODE_SV39;
+      ctx.hgatp.mode = MODE_SV48;
+    end
+    send(ctx, vpn, ($urandom_range(99, 0) < prefetch_percent), ($urandom_range(9, 0) == 0),
+         space_kind[space] != KIND_HOST);
+  endtask
+
+  // Mostly VPNs near the mapped ones, sometimes anywhere
+  function automatic zt_vpn_t path_vpn(input int space);
+    zt_vpn_t vpn;
+    int choice;
+    vpn = tables.space_vpn(space_kind[space], space_mode[space]);
+    choice = $urandom_range(9, 0);
+    if (choice < 7 && mapped_vpn[space].size() > 0) begin
+      int pick;
+      pick = $urandom_range(mapped_vpn[space].size() - 1, 0);
+      vpn  = mapped_vpn[space][pick];
+      for (int i = 0; i < 9 * mapped_level[space][pick]; i++) vpn[i] = 1'($urandom());
+    end else if (choice < 9) begin
+      vpn = space_base[space];
+      vpn[20:0] = 21'($urandom());
+    end
+    if ($urandom_range(49, 0) == 0) vpn[VPN_W-1] = !vpn[VPN_W-1];
+    if (space_kind[space] == KIND_G && space_mode[space] == MODE_SV48) vpn[VPN_W-1] = 1'b0;
+    return vpn;
+  endfunction
+
+  task automatic test_random(input int walks, input bit with_kills);
+    int prefetch_percent;
+    prefetch_percent = (WALK_CTX > 2) ? 30 : 0;
+    build_spaces(200);
+    for (int count = 0; count < walks; count++) begin
+      throttle(MSHR_COUNT - 2);
+      random_walk($urandom_range(3, 0), prefetch_percent);
+      if (with_kills && $urandom_range(19, 0) == 0) begin
+        kill_fence = '0;
+        kill_fence.kind = zt_fence_kind_e'($urandom_range(3, 0));
+        kill_fence.has_asid = $urandom_range(1, 0);
+        kill_fence.asid = 16'h10 + 16'($urandom_range(3, 0));
+        kill_fence.has_vmid = $urandom_range(1, 0);
+        kill_fence.vmid = 14'($urandom_range(3, 0));
+        kill_now = 1;
+      end
+      if (with_kills && $urandom_range(9, 0) == 0) begin
+        int m;
+        m = $urandom_range(MSHR_COUNT - 1, 0);
+        if (track[m].active && track[m].prefetch) promote_mshr = m;
+      end
+      step_cycles($urandom_range(3, 0));
+      if (count % 500 == 499) $display("[%0d] %0d walks sent", cycle, count + 1);
+    end
+    drain();
+  endtask
+
+  // Demand reads leave before prefetch reads that wait with them
+  task automatic test_priority();
+    int order[$];
+    int demand_seen;
+    arready_percent = 0;
+    for (int count = 0; count < 5; count++) begin
+      zt_ppn_t root;
+      zt_vpn_t vpn;
+      root = tables.new_table();
+      vpn  = tables.random_vpn(MODE_SV39);
+      void'(tables.map_page(
+          root, MODE_SV39, vpn, 0, tables.make_pte(tables.random_ppn(0), PTE_RWXAD, 2'd0)
+      ));
+      send(tables.make_ctx(MODE_SV39, root, 16'h5, 1'b1), vpn, (count < 3), 1'b0, 1'b0);
+    end
+    step_cycles(30);
+    $display("[%0d] three prefetch and two demand walks wait on AR", cycle);
+    arready_percent = 100;
+    step_cycles(8);
+    arready_percent = 0;
+    step_cycles(30);
+    arready_percent = 100;
+    // AR order: two prefetches held in the registers, then both demands, then the last prefetch
+    demand_seen = 0;
+    for (int i = 0; i < ar_order_prefetch.size() && i < 5; i++) begin
+      $display("[%0d] AR %0d from MSHR %0d, %s", cycle, i, ar_order_mshr[i],
+               ar_order_prefetch[i] ? "prefetch" : "demand");
+      if (ar_order_prefetch[i] == 0) demand_seen++;
+      if (i >= 2 && i < 4 && ar_order_prefetch[i] != 0) fail("prefetch read before demand read");
+    end
+    drain();
+  endtask
+
+  // A promoted prefetch is served as demand and restarts when killed
+  task automatic test_promote();
+    zt_ppn_t root;
+    arready_percent = 0;
+    root = tables.new_table();
+    for (int count = 0; count < 4; count++) begin
+      zt_vpn_t vpn;
+      vpn = tables.random_vpn(MODE_SV48);
+      void'(tables.map_page(
+          root, MODE_SV48, vpn, 0, tables.make_pte(tables.random_ppn(0), PTE_RWXAD, 2'd0)
+      ));
+      send(tables.make_ctx(MODE_SV48, root, 16'h21, 1'b1), vpn, 1'b1, 1'b0, 1'b0);
+    end
+    step_cycles(20);
+    promote_mshr = 3;
+    step_cycles(2);
+    $display("[%0d] MSHR 3 promoted", cycle);
+    kill_fence = '0;
+    kill_fence.kind = FENCE_SFENCE_VMA;
+    kill_now = 1;
+    step_cycles(2);
+    arready_percent = 100;
+    drain();
+    if (reason_seen[RSN_NONE] != 1 || dropped_seen != 3) begin
+      fail("expected three dropped prefetches and one translation");
+    end
+  endtask
+
+  // A fence while the victim waits on its last PTE
+  task automatic test_kill_last();
+    zt_ppn_t root;
+    zt_vpn_t vpn;
+    zt_vpn_t other_vpn;
+    logic [PA_W-1:0] leaf_addr;
+    logic [PA_W-1:0] other_leaf;
+    int kills_before;
+    root = tables.new_table();
+    vpn = tables.random_vpn(MODE_SV39);
+    leaf_addr =
+        tables.map_page(root, MODE_SV39, vpn, 0, tables.make_pte(44'h11111, PTE_RWXAD, 2'd0));
+    other_vpn = tables.random_vpn(MODE_SV39);
+    other_leaf =
+        tables.map_page(root, MODE_SV39, other_vpn, 0, tables.make_pte(44'h22222, PTE_RWXAD, 2'd0));
+    send(tables.make_ctx(MODE_SV39, root, 16'h31, 1'b1), vpn, 1'b0, 1'b0, 1'b0);
+    send(tables.make_ctx(MODE_SV39, root, 16'h32, 1'b1), other_vpn, 1'b0, 1'b0, 1'b0);
+    while (!(guard_mem_arvalid && mem_guard_arready && guard_mem_ar.addr == leaf_addr)) begin
+      @(posedge clk);
+    end
+    step_cycles(10);
+    tables.write_word(leaf_addr, tables.make_pte(44'h33333, PTE_RWXAD, 2'd0));
+    kill_fence = '0;
+    kill_fence.kind = FENCE_SFENCE_VMA;
+    kill_fence.has_asid = 1'b1;
+    kill_fence.asid = 16'h31;
+    kill_now = 1;
+    kills_before = event_kills;
+    $display("[%0d] leaf rewritten and fence sent while the last read is out", cycle);
+    step_cycles(3);
+    if (!track[0].killed || track[1].killed) fail("fence covered the wrong walks");
+    drain();
+    if (event_kills != kills_before + 1) fail("no kill event");
+  endtask
+
+  // Killed prefetches are dropped; uncovered ones finish
+  task automatic test_kill_prefetch();
+    zt_ppn_t root;
+    root = tables.new_table();
+    for (int count = 0; count < 4; count++) begin
+      zt_vpn_t vpn;
+      vpn = tables.random_vpn(MODE_SV39);
+      void'(tables.map_page(
+          root, MODE_SV39, vpn, 0, tables.make_pte(tables.random_ppn(0), PTE_RWXAD, 2'd0)
+      ));
+      send(tables.make_ctx(MODE_SV39, root, 16'h40 + 16'(count % 2), 1'b1), vpn, (count < 3), 1'b0,
+           1'b0);
+    end
+    step_cycles(60);
+    kill_fence = '0;
+    kill_fence.kind = FENCE_SFENCE_VMA;
+    kill_fence.has_asid = 1'b1;
+    kill_fence.asid = 16'h40;
+    kill_now = 1;
+    $display("[%0d] fence for ASID 0x40 sent", cycle);
+    drain();
+  endtask
+
+  task automatic test_nofill();
+    zt_ppn_t root;
+    root = tables.new_table();
+    for (int count = 0; count < 6; count++) begin
+      zt_vpn_t vpn;
+      vpn = tables.random_vpn(MODE_SV48);
+      void'(tables.map_page(
+          root,
+          MODE_SV48,
+          vpn,
+          count % 3,
+          tables.make_pte(
+              tables.random_ppn(count % 3), PTE_RWXAD, 2'd0)
+      ));
+      send(tables.make_ctx(MODE_SV48, root, 16'h50, 1'b1), vpn, 1'b0, (count % 2 == 0), 1'b0);
+    end
+    drain();
+  endtask
+
+  // First-stage-only and G-stage-only walks with V=1
+  task automatic test_virt();
+    for (int kind = KIND_VS; kind <= KIND_G; kind++) begin
+      for (int space = 0; space < 2; space++) begin
+        logic [3:0] mode;
+        zt_ppn_t root;
+        mode = (space == 0) ? MODE_SV39 : MODE_SV48;
+        root = new_root(kind);
+        for (int level = 0; level < tables.levels_of(mode); level++) begin
+          for (int count = 0; count < 3; count++) begin
+            zt_vpn_t vpn;
+            logic [1:0] pbmt;
+            logic [PA_W-1:0] addr;
+            vpn = tables.space_vpn(kind, mode);
+            pbmt = 2'($urandom_range(2, 0));
+            addr = tables.map_page(
+                root,
+                mode,
+                vpn,
+                level,
+                tables.make_pte(
+                    tables.random_ppn(level), tables.random_flags() | PTE_U, pbmt
+                ),
+                kind == KIND_G
+            );
+            if (addr == '0) continue;
+            send(tables.make_space_ctx(kind, mode, root, 16'h70, 14'h5, 1'(count != 0)), vpn, 1'b0,
+                 1'b0, 1'b1);
+            vpn[8:0] = ~vpn[8:0];
+            send(tables.make_space_ctx(kind, mode, root, 16'h70, 14'h5, 1'b1), vpn, 1'b0, 1'b0,
+                 1'b1);
+            throttle(8);
+          end
+        end
+        $display("[%0d] %s %s walks sent", cycle, (kind == KIND_G) ? "G-stage" : "VS-stage",
+                 (mode == MODE_SV48) ? "Sv48" : "Sv39");
+      end
+    end
+
+    // GPA out of range for Sv39x4, and a nested walk
+    begin
+      zt_vpn_t vpn;
+      zt_ctx_t ctx;
+      vpn = tables.random_gpa_vpn(MODE_SV39);
+      vpn[30] = 1'b1;
+      send(tables.make_space_ctx(KIND_G, MODE_SV39, new_root(KIND_G), 16'h70, 14'h5, 1'b1), vpn,
+           1'b0, 1'b0, 1'b1);
+      ctx = tables.make_space_ctx(KIND_VS, MODE_SV39, tables.new_table(), 16'h70, 14'h5, 1'b1);
+      ctx.hgatp.mode = MODE_SV39;
+      send(ctx, tables.random_vpn(MODE_SV39), 1'b0, 1'b0, 1'b1);
+      $display("[%0d] out-of-range GPA and nested walk sent", cycle);
+    end
+    drain();
+    if (reason_seen[RSN_GPA_RANGE] != 1) fail("no GPA range fault");
+    if (reason_seen[RSN_PBMT] == 0) fail("no PBMT fault");
+  endtask
+
+  // Nested walks over every pair of modes, with G-stage faults on the way
+  task automatic test_nested();
+    for (int pair = 0; pair < 4; pair++) begin
+      logic [3:0] vs_mode;
+      logic [3:0] g_mode;
+      zt_ppn_t g_root;
+      zt_ppn_t vs_root;
+      zt_ctx_t ctx;
+      vs_mode = (pair % 2 == 0) ? MODE_SV39 : MODE_SV48;
+      g_mode = (pair < 2) ? MODE_SV39 : MODE_SV48;
+      g_root = new_root(KIND_G);
+      vs_root = tables.new_guest_table(g_root, g_mode);
+      ctx = '0;
+      ctx.vsatp.mode = vs_mode;
+      ctx.vsatp.asid = 16'ha0;
+      ctx.vsatp.ppn = vs_root;
+      ctx.hgatp.mode = g_mode;
+      ctx.hgatp.vmid = 14'h9;
+      ctx.hgatp.ppn = g_root;
+      ctx.henv_pbmte = 1'b1;
+      ctx.menv_pbmte = 1'b1;
+      for (int count = 0; count < 12; count++) begin
+        zt_vpn_t vpn;
+        zt_vpn_t final_vpn;
+        zt_ppn_t guest_ppn;
+        int vs_level;
+        int g_level;
+        vpn = tables.random_vpn(vs_mode);
+        vs_level = $urandom_range(tables.levels_of(vs_mode) - 1, 0);
+        if (vs_level == 3) vs_level = 2;
+        guest_ppn = zt_ppn_t'($urandom_range(32'h0fff_ffff, 32'h0010_0000));
+        for (int i = 0; i < 9 * vs_level; i++) guest_ppn[i] = 1'b0;
+        if (!tables.vs_map_page(
+                vs_root,
+                vs_mode,
+                vpn,
+                vs_level,
+                tables.make_pte(
+                    guest_ppn, tables.random_flags(), 2'($urandom_range(2, 0))
+                ),
+                g_root,
+                g_mode
+            )) begin
+          continue;
+        end
+        final_vpn = zt_vpn_t'(guest_ppn);
+        for (int i = 0; i < 9 * vs_level; i++) final_vpn[i] = vpn[i];
+        g_level = $urandom_range(2, 0);
+        if (count % 6 != 5) begin
+          void'(tables.map_page(
+              g_root,
+              g_mode,
+              final_vpn,
+              g_level,
+              tables.make_pte(
+                  tables.random_ppn(
+                      g_level
+                  ),
+                  tables.random_flags() | PTE_U,
+                  2'($urandom_range(
+                      2, 0))
+              ),
+              1
+          ));
+        end
+        send(ctx, vpn, (count % 4 == 3) && (WALK_CTX > 2), 1'b0, 1'b1);
+        if (count == 7) begin
+          while (pending.size() > 0) @(posedge clk);
+          step_cycles(30 * pair);
+          kill_fence = '0;
+          kill_fence.kind = FENCE_HFENCE_VVMA;
+          kill_fence.vmid = 14'h9;
+          kill_fence.has_asid = (pair % 2 == 0);
+          kill_fence.asid = 16'ha0;
+          kill_now = 1;
+        end
+        throttle(8);
+      end
+      $display("[%0d] nested %s over %s walks sent", cycle,
+               (vs_mode == MODE_SV48) ? "Sv48" : "Sv39",
+               (g_mode == MODE_SV48) ? "Sv48x4" : "Sv39x4");
+
+      // Take U away from the G leaf of the VS root, so reading it is a guest-page fault
+      drain();
+      begin
+        logic [PA_W-1:0] addr;
+        addr = tables.path_address(g_root, g_mode, zt_vpn_t'(vs_root), 0, 1);
+        tables.write_word(addr, tables.read_word(addr) & ~64'(PTE_U));
+        send(ctx, tables.random_vpn(vs_mode), 1'b0, 1'b0, 1'b1);
+        send(ctx, tables.random_vpn(vs_mode), WALK_CTX > 2, 1'b0, 1'b1);
+      end
+      drain();
+    end
+    if (reason_seen[RSN_PERMISSION] == 0) fail("no implicit G-stage permission fault");
+  endtask
+
+  // A fence at every offset from the start of a demand and a prefetch walk
+  task automatic test_kill_sweep();
+    zt_ppn_t root;
+    root = tables.new_table();
+    arready_percent = 60;
+    for (int offset = 0; offset < 120; offset += 2) begin
+      zt_vpn_t vpn;
+      vpn = tables.random_vpn(MODE_SV39);
+      void'(tables.map_page(
+          root,
+          MODE_SV39,
+          vpn,
+          offset % 3,
+          tables.make_pte(
+              tables.random_ppn(offset % 3), PTE_RWXAD, 2'd0)
+      ));
+      send(tables.make_ctx(MODE_SV39, root, 16'h80, 1'b1), vpn, 1'b0, 1'b0, 1'b0);
+      send(tables.make_ctx(MODE_SV39, root, 16'h80, 1'b1), vpn, 1'b1, 1'b0, 1'b0);
+      while (pending.size() > 0) @(posedge clk);
+      step_cycles(offset);
+      kill_fence = '0;
+      kill_fence.kind = (offset % 4 == 0) ? FENCE_FLUSH_ALL : FENCE_SFENCE_VMA;
+      kill_fence.has_asid = (offset % 8 == 2);
+      kill_fence.asid = 16'h80;
+      kill_now = 1;
+      drain();
+    end
+    $display("[%0d] fences swept over 120 cycles of walks, %0d prefetches dropped", cycle,
+             dropped_seen);
+  endtask
+
+  // Slice reset with reads outstanding and an AR stalled, then walks in the first cycle after
+  task automatic test_slice_reset();
+    zt_ppn_t old_root;
+    zt_ppn_t new_root;
+    zt_vpn_t vpn[8];
+    old_root = tables.new_table();
+    new_root = tables.new_table();
+    for (int i = 0; i < 8; i++) begin
+      vpn[i] = tables.random_vpn(MODE_SV39);
+      void'(tables.map_page(
+          old_root, MODE_SV39, vpn[i], 0, tables.make_pte(44'h1000 + 44'(i), PTE_RWXAD, 2'd0)
+      ));
+      void'(tables.map_page(
+          new_root, MODE_SV39, vpn[i], 0, tables.make_pte(44'h2000 + 44'(i), PTE_RWXAD, 2'd0)
+      ));
+    end
+    for (int round = 0; round < 6; round++) begin
+      arready_percent = 100;
+      for (int i = 0; i < WALK_CTX; i++) begin
+        send(tables.make_ctx(MODE_SV39, old_root, 16'h90, 1'b1), vpn[i], 1'b0, 1'b0, 1'b0);
+      end
+      step_cycles(20 + 25 * round);
+      arready_percent = 0;
+      step_cycles(3);
+      $display("[%0d] round %0d: slice reset with %0d reads out and AR %s", cycle, round,
+               reads.size(), guard_mem_arvalid ? "stalled" : "idle");
+      slice_clamp <= 1'b1;
+      step_cycles(2);
+      slice_rst_n <= 1'b0;
+      step_cycles(1);
+      abandoned += active_count() + pending.size();
+      event_walks += pending.size();
+      for (int m = 0; m < MSHR_COUNT; m++) track[m].active = 0;
+      pending.delete();
+      step_cycles(3);
+      arready_percent = 100;
+      step_cycles(5);
+      slice_rst_n <= 1'b1;
+      step_cycles(2);
+      for (int i = 0; i < WALK_CTX; i++) begin
+        send(tables.make_ctx(MODE_SV39, new_root, 16'h91, 1'b1), vpn[i], 1'b0, 1'b0, 1'b0);
+      end
+
+      // Open at a falling edge, so that the first open cycle already carries a walk
+      @(negedge clk);
+      slice_clamp = 1'b0;
+      l2_ptw_req  = pending[0];
+      if (!ptw_l2_ready) fail("walker not ready in the first cycle after the clamp");
+      drain();
+      if (!guard_discard) fail("guard discarded no beat");
+    end
+  endtask
+
+  // Added cycles per read with eight Sv48 walks in flight
+  task automatic test_latency();
+    zt_ppn_t root;
+    root = tables.new_table();
+    for (int round = 0; round < 4; round++) begin
+      for (int count = 0; count < WALK_CTX; count++) begin
+        zt_vpn_t vpn;
+        vpn = tables.random_vpn(MODE_SV48);
+        void'(tables.map_page(
+            root, MODE_SV48, vpn, 0, tables.make_pte(tables.random_ppn(0), PTE_RWXAD, 2'd0)
+        ));
+        send(tables.make_ctx(MODE_SV48, root, 16'h60, 1'b1), vpn, 1'b0, 1'b0, 1'b0);
+      end
+      drain();
+    end
+    $display("[%0d] added cycles per read: mean %0d.%02d, max %0d over %0d reads", cycle,
+             added_sum / added_count, (added_sum * 100 / added_count) % 100, added_max,
+             added_count);
+    $display("[%0d] walk overhead beyond memory: mean %0d.%02d, max %0d cycles over %0d walks",
+             cycle, overhead_sum / overhead_count, (overhead_sum * 100 / overhead_count) % 100,
+             overhead_max, overhead_count);
+    $display("[%0d] most walks open %0d, most reads outstanding %0d", cycle, busy_max, reads_max);
+    if (added_max > 6) fail("a read added more than 6 cycles");
+    if (reads_max < WALK_CTX) fail("the walker did not keep every context reading");
+  endtask
+
+  initial begin
+    int walks;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "sizes";
+    if (!$value$plusargs("walks=%d", walks)) walks = 2000;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    arready_percent = 100;
+    jitter = 0;
+    promote_mshr = -1;
+    kill_now = 0;
+    errors = 0;
+    cycle = 0;
+    tables = new();
+    tables.next_free = TABLE_BASE[PA_W-1:12];
+    tables.next_guest = 44'h100;
+    l2_ptw_req = '0;
+    fence_ptw_kill = '0;
+    l2_ptw_promote = '0;
+    pmp_ptw_rsp = '0;
+    mem_guard_arready = 1'b0;
+    mem_guard_rvalid = 1'b0;
+    mem_guard_r = '0;
+    for (int m = 0; m < MSHR_COUNT; m++) track[m].active = 0;
+    for (int i = 0; i < 8; i++) id_continues[i] = 0;
+    slice_rst_n = 1'b1;
+    slice_clamp = 1'b0;
+    rst_n = 1'b0;
+    step_cycles(5);
+    rst_n <= 1'b1;
+    step_cycles(2);
+    $display("[%0d] test %s, WALK_CTX %0d", cycle, test_name, WALK_CTX);
+    if (!ptw_l2_ready || !ptw_idle) fail("walker not ready and idle after reset");
+    unique case (test_name)
+      "sizes": test_sizes();
+      "faults": test_faults();
+      "access": test_access();
+      "random": begin
+        jitter = 24;
+        arready_percent = 70;
+        test_random(walks, 1'b0);
+      end
+      "random_kill": begin
+        jitter = 24;
+        arready_percent = 70;
+        test_random(walks, 1'b1);
+      end
+      "priority": test_priority();
+      "promote": test_promote();
+      "kill_last": test_kill_last();
+      "kill_prefetch": test_kill_prefetch();
+      "nofill": test_nofill();
+      "kill_sweep": test_kill_sweep();
+      "slice_reset": test_slice_reset();
+      "virt": test_virt();
+      "nested": test_nested();
+      "latency": test_latency();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    step_cycles(4);
+    if (!ptw_idle) fail("walker not idle at the end");
+    if (walks_done + abandoned != walks_sent)
+      fail($sformatf("%0d of %0d walks answered", walks_done, walks_sent));
+    if (event_walks != walks_sent)
+      fail($sformatf("%0d walk events for %0d walks", event_walks, walks_sent));
+    if (event_reads != ar_count)
+      fail($sformatf("%0d read events for %0d reads", event_reads, ar_count));
+    $display("[%0d] %0d walks, %0d reads, %0d kill events, %0d prefetches dropped", cycle,
+             walks_done, ar_count, event_kills, dropped_seen);
+    if (abandoned > 0) $display("[%0d] %0d walks lost to slice resets", cycle, abandoned);
+    for (int reason = 0; reason < 16; reason++) begin
+      if (reason_seen[reason] > 0) begin
+        $display("[%0d] %0d results with reason %s", cycle, reason_seen[reason],
+                 zt_reason_e'(reason));
+      end
+    end
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s with %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,139 @@
+// Walker protocol checker
+
+module zt_ptw_checker
+  import zt_pkg::*;
+#(
+    parameter int unsigned WALK_CTX = WALK_CTX_DEFAULT
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input zt_walk_req_t l2_ptw_req,
+    input logic         ptw_l2_ready,
+    input logic         ptw_l2_pref_ready,
+    input zt_walk_rsp_t ptw_l2_rsp,
+    input zt_pmp_req_t  ptw_pmp_req,
+    input logic         ptw_mem_arvalid,
+    input logic         mem_ptw_arready,
+    input zt_axi_ar_t   ptw_mem_ar,
+    input logic         mem_ptw_rvalid,
+    input logic         ptw_mem_rready,
+    input zt_axi_r_t    mem_ptw_r,
+    input logic         ptw_idle,
+    input logic         ptw_event_demand_walk,
+    input logic         ptw_event_prefetch_walk
+);
+
+  localparam int unsigned IDS = 2 ** AXI_ID_W;
+
+  // Random start values mean nothing until a reset has been seen, because a reset held from
+  // time zero gives no falling edge. The checker alone uses an initial value for this.
+  /* verilator lint_off PROCASSINIT */
+  bit reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+  localparam int unsigned MSHRS = 2 ** MSHR_W;
+
+  logic [IDS-1:0] read_open_q;
+  logic [MSHRS-1:0] walk_open_q;
+  logic ar_handshake;
+  logic req_accept;
+
+  assign ar_handshake = ptw_mem_arvalid && mem_ptw_arready;
+  assign req_accept = l2_ptw_req.valid && (l2_ptw_req.prefetch ? ptw_l2_pref_ready : ptw_l2_ready);
+
+  // Track open reads by ID and open walks by MSHR
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_open_q <= '0;
+      walk_open_q <= '0;
+    end else begin
+      if (ar_handshake) read_open_q[ptw_mem_ar.id] <= 1'b1;
+      if (mem_ptw_rvalid) read_open_q[mem_ptw_r.id] <= 1'b0;
+      if (req_accept) walk_open_q[l2_ptw_req.mshr] <= 1'b1;
+      if (ptw_l2_rsp.valid) walk_open_q[ptw_l2_rsp.mshr] <= 1'b0;
+    end
+  end
+
+  // AR handshake
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ptw_mem_arvalid && !mem_ptw_arready |=> ptw_mem_arvalid && $stable(
+      ptw_mem_ar
+  ));
+
+  a_ar_single_beat :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ptw_mem_arvalid |-> ptw_mem_ar.len == 8'd0 && ptw_mem_ar.size == 3'd3 &&
+          ptw_mem_ar.burst == 2'b01);
+
+  a_ar_id_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ptw_mem_arvalid |-> int'(ptw_mem_ar.id) < WALK_CTX);
+
+  // One read per ID, and every beat answers an open read
+  a_one_read_per_id :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ar_handshake |-> !read_open_q[ptw_mem_ar.id]);
+
+  a_beat_has_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      mem_ptw_rvalid |-> read_open_q[mem_ptw_r.id] && mem_ptw_r.last);
+
+  a_rready_high :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
+      rst_n
+  ) |-> ptw_mem_rready);
+
+  a_pmp_address_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ptw_pmp_req.valid |-> ptw_pmp_req.addr[2:0] == 3'd0);
+
+  // One response per accepted walk
+  a_walk_unique :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      req_accept |-> !walk_open_q[l2_ptw_req.mshr]);
+
+  a_response_has_walk :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ptw_l2_rsp.valid |-> walk_open_q[ptw_l2_rsp.mshr]);
+
+  a_idle_means_empty :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ptw_idle |-> walk_open_q == '0 && !ptw_l2_rsp.valid && read_open_q == '0);
+
+  a_no_prefetch_below_three :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      WALK_CTX < 3 |-> !ptw_l2_pref_ready);
+
+  a_pref_ready_implies_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ptw_l2_pref_ready |-> ptw_l2_ready);
+
+  a_walk_event_class :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !(ptw_event_demand_walk && ptw_event_prefetch_walk));
+
+endmodule
+
+bind zt_ptw zt_ptw_checker #(
+    .WALK_CTX(WALK_CTX)
+) u_ptw_checker (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .l2_ptw_req             (l2_ptw_req),
+    .ptw_l2_ready           (ptw_l2_ready),
+    .ptw_l2_pref_ready      (ptw_l2_pref_ready),
+    .ptw_l2_rsp             (ptw_l2_rsp),
+    .ptw_pmp_req            (ptw_pmp_req),
+    .ptw_mem_arvalid        (ptw_mem_arvalid),
+    .mem_ptw_arready        (mem_ptw_arready),
+    .ptw_mem_ar             (ptw_mem_ar),
+    .mem_ptw_rvalid         (mem_ptw_rvalid),
+    .ptw_mem_rready         (ptw_mem_rready),
+    .mem_ptw_r              (mem_ptw_r),
+    .ptw_idle               (ptw_idle),
+    .ptw_event_demand_walk  (ptw_event_demand_walk),
+    .ptw_event_prefetch_walk(ptw_event_prefetch_walk)
+);
