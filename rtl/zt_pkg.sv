@@ -565,14 +565,15 @@ package zt_pkg;
     endcase
   endfunction
 
-  // Fence coverage of a held entry; addresses match at the first-stage leaf size
+  // Fence coverage of a held entry; addresses match at the first-stage leaf size, and
+  // an ASID filter never covers a global entry
   function automatic logic zt_fence_hits_entry(input zt_fence_t fence, input zt_etag_t tag,
                                                input zt_size_e vs_size);
     logic asid_ok;
     logic addr_ok;
     zt_vpn_t mask;
     mask = zt_size_mask(vs_size);
-    asid_ok = !fence.has_asid || tag.glob || (tag.asid == fence.asid);
+    asid_ok = !fence.has_asid || (!tag.glob && (tag.asid == fence.asid));
     addr_ok = !fence.has_addr || ((tag.vpn & mask) == (zt_va_vpn(fence.addr) & mask));
     unique case (fence.kind)
       FENCE_SFENCE_VMA: return !tag.virt && asid_ok && addr_ok;
