@@ -947,15 +947,17 @@ slice's outputs into the always-on region and the PMP port at 0.
      - Has no effect unless ``core_rst_n[c]`` is also asserted. During a slice reset it also resets
        the retention flops.
 
-A slice reset is sequenced from the always-on region, and both of its edges are synchronized. The
-clamp rises and every retention write is frozen three cycles after ``core_rst_n`` falls, two of
-them in the synchronizer. The slice reset, and the retention reset if ``core_ret_rst_n`` was also
+A slice reset is sequenced from the always-on region, and both of its edges are synchronized. A
+reset pulse of any width is caught. The core's lookup and fence ports of that slice close at once
+when ``core_rst_n`` falls (ready drops and requests are ignored), so no request is taken by a slice
+that is about to be reset. The clamp rises and every retention write is frozen three cycles after
+``core_rst_n`` falls. The slice reset, and the retention reset if ``core_ret_rst_n`` was also
 asserted, follow three cycles after the clamp. Release runs in reverse. The slice resets are
-released three cycles after ``core_rst_n`` rises, and the clamp and the freeze drop three cycles
-later. Because the freeze comes first, no retention flop is caught part-way through a write. After
-``rst_n`` the slices leave reset in the same way, three cycles after the cluster. A slice that has
-left reset invalidates its L1s once and only then raises ready on its lookup ports, so a lookup
-presented in the first cycle after a reset is not taken until ready rises.
+released five cycles after ``core_rst_n`` rises, and the clamp, the freeze and the port gate drop
+three cycles later. Because the freeze comes first, no retention flop is caught part-way through a
+write. After ``rst_n`` the slices leave reset in the same way. A slice that has left reset
+invalidates its L1s once and only then raises ready on its lookup ports, so a lookup presented in
+the first cycle after a reset is not taken until ready rises.
 
 .. include:: registers.inc.rst
 

@@ -85,6 +85,13 @@ module zt_cluster
   logic [CORES-1:0] slice_ret_rst_n;
   logic [CORES-1:0] slice_clamp;
   logic [CORES-1:0] slice_ret_hold;
+  logic [CORES-1:0] slice_ports_open;
+  zt_lookup_req_t [CORES-1:0][DTLB_PORTS-1:0] lsu_dtlb_req_open;
+  logic [CORES-1:0][DTLB_PORTS-1:0] dtlb_lsu_ready_slice;
+  zt_lookup_req_t [CORES-1:0] ifu_itlb_req_open;
+  logic [CORES-1:0] itlb_ifu_ready_slice;
+  zt_fence_req_t [CORES-1:0] core_fence_req_open;
+  logic [CORES-1:0] fence_core_ready_slice;
   zt_core_state_e [CORES-1:0] pwr_hub_state;
   logic [CORES-1:0] guard_hub_discard;
   logic [CORES-1:0] hub_guard_discard_clear;
@@ -114,8 +121,25 @@ module zt_cluster
         .slice_rst_n    (slice_rst_n[core]),
         .slice_ret_rst_n(slice_ret_rst_n[core]),
         .slice_clamp    (slice_clamp[core]),
-        .slice_ret_hold (slice_ret_hold[core])
+        .slice_ret_hold (slice_ret_hold[core]),
+        .slice_ports_open(slice_ports_open[core])
     );
+
+    // Gate the core's requests and readies while its slice is being reset
+    always_comb begin
+      lsu_dtlb_req_open[core] = lsu_dtlb_req[core];
+      for (int port = 0; port < DTLB_PORTS; port++) begin
+        lsu_dtlb_req_open[core][port].valid = lsu_dtlb_req[core][port].valid && slice_ports_open[core];
+      end
+      ifu_itlb_req_open[core] = ifu_itlb_req[core];
+      ifu_itlb_req_open[core].valid = ifu_itlb_req[core].valid && slice_ports_open[core];
+      core_fence_req_open[core] = core_fence_req[core];
+      core_fence_req_open[core].valid = core_fence_req[core].valid && slice_ports_open[core];
+    end
+
+    assign dtlb_lsu_ready[core] = slice_ports_open[core] ? dtlb_lsu_ready_slice[core] : '0;
+    assign itlb_ifu_ready[core] = itlb_ifu_ready_slice[core] && slice_ports_open[core];
+    assign fence_core_ready[core] = fence_core_ready_slice[core] && slice_ports_open[core];
 
     zt_slice #(
         .DTLB_ENTRIES(DTLB_ENTRIES),
@@ -125,17 +149,17 @@ module zt_cluster
         .rst_n            (slice_rst_n[core]),
         .ret_rst_n        (slice_ret_rst_n[core]),
         .ret_hold         (slice_ret_hold[core]),
-        .lsu_dtlb_req     (lsu_dtlb_req[core]),
-        .dtlb_lsu_ready   (dtlb_lsu_ready[core]),
+        .lsu_dtlb_req     (lsu_dtlb_req_open[core]),
+        .dtlb_lsu_ready   (dtlb_lsu_ready_slice[core]),
         .dtlb_lsu_rsp     (dtlb_lsu_rsp[core]),
         .dtlb_lsu_miss_rsp(dtlb_lsu_miss_rsp[core]),
-        .ifu_itlb_req     (ifu_itlb_req[core]),
-        .itlb_ifu_ready   (itlb_ifu_ready[core]),
+        .ifu_itlb_req     (ifu_itlb_req_open[core]),
+        .itlb_ifu_ready   (itlb_ifu_ready_slice[core]),
         .itlb_ifu_rsp     (itlb_ifu_rsp[core]),
         .itlb_ifu_miss_rsp(itlb_ifu_miss_rsp[core]),
         .core_tlb_ctx     (core_tlb_ctx[core]),
-        .core_fence_req   (core_fence_req[core]),
-        .fence_core_ready (fence_core_ready[core]),
+        .core_fence_req   (core_fence_req_open[core]),
+        .fence_core_ready (fence_core_ready_slice[core]),
         .fence_core_done  (fence_core_done[core]),
         .slice_hub_bcast  (slice_hub_bcast[core]),
         .hub_slice_sync   (hub_slice_sync[core]),

@@ -10,7 +10,8 @@ module zt_slice_rst
     output logic slice_rst_n,
     output logic slice_ret_rst_n,
     output logic slice_clamp,
-    output logic slice_ret_hold
+    output logic slice_ret_hold,
+    output logic slice_ports_open
 );
 
   // Cycles between the clamp and the reset, on entry and on exit
@@ -30,17 +31,31 @@ module zt_slice_rst
   logic [COUNT_W-1:0] count_d;
   logic core_rst_req;
   logic core_ret_req;
+  logic core_rst_n_held;
+  logic core_ret_rst_n_held;
   logic core_rst_n_sync;
   logic core_ret_rst_n_sync;
   logic ret_req_q;
 
-  // Synchronize both edges of the core resets
+  // Catch reset pulses of any width, then synchronize both edges for the sequencer
+  zt_rst_sync u_hold_core (
+      .clk        (clk),
+      .rst_n_async(core_rst_n && rst_n),
+      .rst_n_sync (core_rst_n_held)
+  );
+
+  zt_rst_sync u_hold_ret (
+      .clk        (clk),
+      .rst_n_async(core_ret_rst_n && rst_n),
+      .rst_n_sync (core_ret_rst_n_held)
+  );
+
   zt_sync #(
       .RESET_VALUE(1'b0)
   ) u_sync_core (
       .clk       (clk),
       .rst_n     (rst_n),
-      .data_async(core_rst_n),
+      .data_async(core_rst_n_held),
       .data_sync (core_rst_n_sync)
   );
 
@@ -49,7 +64,7 @@ module zt_slice_rst
   ) u_sync_ret (
       .clk       (clk),
       .rst_n     (rst_n),
-      .data_async(core_ret_rst_n),
+      .data_async(core_ret_rst_n_held),
       .data_sync (core_ret_rst_n_sync)
   );
 
@@ -105,6 +120,12 @@ module zt_slice_rst
       slice_clamp <= (state_d != SEQ_RUN);
       slice_ret_hold <= (state_d != SEQ_RUN);
     end
+  end
+
+  // Close the core's ports at once on a reset, because the slice resets only later
+  always_ff @(posedge clk or negedge core_rst_n_held) begin
+    if (!core_rst_n_held) slice_ports_open <= 1'b0;
+    else slice_ports_open <= (state_d == SEQ_RUN);
   end
 
 endmodule
