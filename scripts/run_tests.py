@@ -23,6 +23,7 @@ VERILATOR_FLAGS = [
     "-Wno-fatal",
     "--x-assign", "unique",
     "--x-initial", "unique",
+    "--output-groups", "0",
 ]
 
 SHARED_PACKAGES = [
@@ -340,10 +341,11 @@ def main():
     say(f"{len(tests)} tests in {len(builds)} builds, {args.jobs} jobs")
 
     # Build in parallel, then run each build's tests as soon as it is ready
-    # Give each build at least two compile jobs, because a few large files set its length
-    jobs_per_build = min(args.jobs, max(2, args.jobs // max(1, len(builds))))
+    # Run a few builds at a time, each with every core, so the large cluster builds are not
+    # starved and the compilers stay within memory
+    jobs_per_build = args.jobs
     counter = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as build_pool, \
+    with concurrent.futures.ThreadPoolExecutor(max_workers=3) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as test_pool:
         # Start the cluster testbench builds first, because they take longest
         order = sorted(builds.values(), key=lambda build: not build.dir.startswith("dv/tb"))
