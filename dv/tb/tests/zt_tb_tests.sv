@@ -1,0 +1,670 @@
+// Zaragoza-TLB top-level tests
+
+package zt_tb_tests;
+  import zt_pkg::*;
+  import zt_ref_pkg::*;
+  import zt_tb_pkg::*;
+
+  function automatic bit per_mille(int unsigned rate);
+    return $urandom_range(999) < rate;
+  endfunction
+
+  // Random traffic with page-table edits, fences, context switches and power requests
+  class zt_test_random extends zt_test_base;
+    int unsigned cycles = 20000;
+    int unsigned edit_rate = 8;
+    int unsigned fence_after_edit_pct = 85;
+    int unsigned fence_rate = 2;
+    int unsigned ctx_rate = 3;
+    int unsigned pwr_rate = 1;
+    int unsigned apb_rate = 2;
+    int unsigned rate_pct = 40;
+    longint unsigned edits;
+
+    virtual function string name();
+      return "random";
+    endfunction
+
+    static function zt_test_base make();
+      zt_test_random test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual function void build();
+      void'($value$plusargs("cycles=%d", cycles));
+      void'($value$plusargs("fence_after_edit_pct=%d", fence_after_edit_pct));
+      void'($value$plusargs("rate_pct=%d", rate_pct));
+      world.build(4, 30);
+      void'(world.add_space(MODE_BARE, '0));
+      for (int c = 0; c < cfg.cores; c++) set_space(c, $urandom_range(world.spaces.size() - 2));
+    endfunction
+
+    // Cover an edit with a fence most of the time, broadcast or local on every core
+    function void cover_edit(zt_space space, zt_page page, bit glob);
+      zt_fence_t fence;
+      bit has_asid;
+      has_asid = !glob && chance(40);
+      fence = make_fence(FENCE_SFENCE_VMA, chance(60), chance(60), page.random_va(), has_asid,
+                         space.satp.asid);
+      if (chance(5)) fence = make_fence(FENCE_SFENCE_VMA, chance(60));
+      if (fence.broadcast) begin
+        send_fence($urandom_range(cfg.cores - 1), fence);
+      end else begin
+        for (int c = 0; c < cfg.cores; c++) send_fence(c, fence);
+      end
+    endfunction
+
+    function void random_edit();
+      zt_space space;
+      zt_page page;
+      bit glob;
+      glob = chance(10);
+      do space = world.spaces[$urandom_range(world.spaces.size() - 1)];
+      while (space.pages.size() == 0);
+
+      // edit a page some core has just used, so that the old translation is likely held
+      if (!glob && chance(60)) begin
+        zt_lsu_driver lsu = env.lsu[$urandom_range(cfg.cores - 1)];
+        if (lsu.space != null && lsu.space.pages.size() != 0 && lsu.recent.size() != 0) begin
+          logic [63:0] va = lsu.recent[$urandom_range(lsu.recent.size() - 1)];
+          foreach (lsu.space.pages[i]) begin
+            zt_page candidate = lsu.space.pages[i];
+            if (va >= candidate.va && va - candidate.va < size_bytes(candidate.size)) begin
+              space = lsu.space;
+              page = candidate;
+            end
+          end
+        end
+      end
+      if (page != null) begin
+        edit_page(space, page);
+      end else if (glob) begin
+        page = world.globals[$urandom_range(world.globals.size() - 1)];
+        edit_global(page);
+      end else begin
+        page = space.pages[$urandom_range(space.pages.size() - 1)];
+        edit_page(space, page);
+      end
+      edits++;
+      if (chance(fence_after_edit_pct)) cover_edit(space, page, glob);
+    endfunction
+
+    // Fences that no edit asked for, of every kind
+    function void random_fence(int unsigned core);
+      zt_fence_kind_e kind;
+      zt_space space;
+      int unsigned pick;
+      pick = $urandom_range(9);
+      kind = (pick < 6) ? FENCE_SFENCE_VMA : (pick < 8) ? FENCE_HFENCE_VVMA : FENCE_HFENCE_GVMA;
+      space = world.spaces[$urandom_range(world.spaces.size() - 1)];
+      send_fence(core, make_fence(kind, chance(50), chance(50), world.random_va(space), chance(50),
+                                  space.satp.asid, chance(50), env.ctx[core].hgatp.vmid));
+    endfunction
+
+    function void random_ctx(int unsigned core);
+      if (chance(70)) begin
+        set_space(core, $urandom_range(world.spaces.size() - 1));
+      end else begin
+        env.ctx[core].sum = chance(50);
+        env.ctx[core].mxr = chance(30);
+      end
+    endfunction
+
+    // Hook for subclasses, called once a cycle
+    virtual task at_cycle(int unsigned cycle);
+    endtask
+
+    virtual task run();
+      int unsigned core;
+      traffic(1'b1, rate_pct);
+      for (int unsigned cycle = 1; cycle <= cycles; cycle++) begin
+        wait_cycles(1);
+        if (per_mille(edit_rate)) random_edit();
+        core = $urandom_range(cfg.cores - 1);
+        if (per_mille(fence_rate) && env.fence[core].idle()) random_fence(core);
+        if (per_mille(ctx_rate)) random_ctx($urandom_range(cfg.cores - 1));
+        if (per_mille(pwr_rate) && env.pwr[core].idle())
+          env.pwr[core].queue.push_back(zt_pwr_state_e'($urandom_range(2)));
+        if (per_mille(apb_rate)) env.apb.read(APB_ADDR_W'($urandom_range(1023) * 4));
+        at_cycle(cycle);
+        if (cycle % 5000 == 0)
+          zt_info($sformatf("%0d of %0d cycles, edits=%0d %s", cycle, cycles, edits,
+                            env.sb.summary()));
+      end
+    endtask
+  endclass
+
+  // A very short reset from the random start state
+  class zt_test_random_init extends zt_test_random;
+    virtual function string name();
+      return "random_init";
+    endfunction
+
+    static function zt_test_base make();
+      zt_test_random_init test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    function new();
+      reset_from_start = 1'b1;
+    endfunction
+
+    virtual function void build();
+      super.build();
+      cycles = 6000;
+      env.cluster_hold = 2;
+    endfunction
+  endclass
+
+  // Walker reads under AR back-pressure, late and reordered data, bus errors and PMP denials
+  class zt_test_errors extends zt_test_random;
+    virtual function string name();
+      return "errors";
+    endfunction
+
+    static function zt_test_base make();
+      zt_test_errors test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual function void build();
+      logic [PA_W-1:0] addr;
+      zt_page page;
+      super.build();
+      cfg.mem_jitter = 24;
+      for (int c = 0; c < cfg.cores; c++) env.axi[c].ready_pct = 35;
+
+      // fail some leaf and pointer reads of every paged space
+      foreach (world.spaces[i]) begin
+        if (world.spaces[i].pages.size() == 0) continue;
+        for (int k = 0; k < 4; k++) begin
+          page = world.spaces[i].pages[$urandom_range(world.spaces[i].pages.size() - 1)];
+          addr = world.mem.pte_addr(world.spaces[i].satp.ppn, world.spaces[i].satp.mode, page.va,
+                                    int'(page.size));
+          unique case (k)
+            0: world.mem.add_bus_error(addr, addr + 7, AXI_RESP_SLVERR);
+            1: world.mem.add_bus_error(addr, addr + 7, AXI_RESP_DECERR);
+            2: world.mem.add_pmp_deny(addr, addr + 7);
+            default: begin
+              if (page.size == SIZE_4K) begin
+                addr = world.mem.pte_addr(world.spaces[i].satp.ppn, world.spaces[i].satp.mode,
+                                          page.va, 1);
+                world.mem.add_pmp_deny(addr, addr + 7);
+              end
+            end
+          endcase
+        end
+      end
+    endfunction
+  endclass
+
+  // Instruction fetch only, to exercise next-page hints
+  class zt_test_fetch extends zt_test_random;
+    virtual function string name();
+      return "fetch";
+    endfunction
+
+    static function zt_test_base make();
+      zt_test_fetch test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual task run();
+      for (int c = 0; c < cfg.cores; c++) env.lsu[c].data_enable = 1'b0;
+      super.run();
+    endtask
+
+    virtual function void build();
+      super.build();
+      rate_pct = 90;
+    endfunction
+  endclass
+
+  // Reset of the whole cluster in mid-traffic
+  class zt_test_reset_cluster extends zt_test_random;
+    virtual function string name();
+      return "reset_cluster";
+    endfunction
+
+    static function zt_test_base make();
+      zt_test_reset_cluster test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual function void build();
+      super.build();
+      cycles = 15000;
+    endfunction
+
+    virtual task at_cycle(int unsigned cycle);
+      if (cycle % 4000 == 1000) reset_cluster($urandom_range(3, 40));
+    endtask
+  endclass
+
+  // Reset of one slice alone, keeping or losing its retention flops
+  class zt_test_reset_core extends zt_test_random;
+    bit ret_lost;
+
+    virtual function string name();
+      return "reset_core";
+    endfunction
+
+    static function zt_test_base make();
+      zt_test_reset_core test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual function void build();
+      super.build();
+      cycles = 15000;
+    endfunction
+
+    // A read that returns well inside the reset must be discarded and flagged
+    virtual task at_cycle(int unsigned cycle);
+      int unsigned core;
+      int unsigned hold;
+      bit expect_discard;
+      logic [APB_DATA_W-1:0] status;
+      bit error;
+      if (cycle % 3000 != 700) return;
+      core = $urandom_range(cfg.cores - 1);
+      hold = $urandom_range(3, 60);
+      expect_discard = 1'b0;
+      for (int id = 0; id < (1 << AXI_ID_W); id++)
+        if (env.axi[core].outstanding[id] && env.axi[core].due[id] > zt_cycle + RESET_SETTLE &&
+            env.axi[core].due[id] + RESET_SETTLE < zt_cycle + hold)
+          expect_discard = 1'b1;
+      apb_write(16'h000C, 32'hFF, error);
+      reset_core(core, hold, ret_lost);
+      wait_cycles(60);
+      apb_read(16'h000C, status, error);
+      zt_info($sformatf("ERROR_STATUS %h after the reset of core %0d (discard expected: %0d)", status,
+                        core, expect_discard));
+      if (expect_discard && !status[core])
+        zt_error($sformatf("core %0d: read data returned during its reset, but ERROR_STATUS.DISCARD is clear",
+                           core));
+    endtask
+  endclass
+
+  class zt_test_reset_core_ret extends zt_test_reset_core;
+    virtual function string name();
+      return "reset_core_ret";
+    endfunction
+
+    static function zt_test_base make();
+      zt_test_reset_core_ret test = new();
+      test.ret_lost = 1'b1;
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+  endclass
+
+  // Three DTLB hits a cycle on every core for 1,000 cycles
+  class zt_test_dtlb_hit_rate extends zt_test_base;
+    localparam int unsigned WINDOW = 1000;
+    zt_space space;
+
+    virtual function string name();
+      return "dtlb_hit_rate";
+    endfunction
+
+    static function zt_test_base make();
+      zt_test_dtlb_hit_rate test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual function void build();
+      zt_page page;
+      space = new();
+      space.satp = world.mem.new_root(MODE_SV39, 16'h0042);
+      world.spaces.push_back(space);
+      for (int i = 0; i < 16; i++) begin
+        page = new(64'h10_0000_0000 + 64'(i) * 64'h3000, SIZE_4K);
+        page.ppn = PPN_W'(32'h20_0000 + i * 7);
+        page.flags = 8'hCF;
+        page.pbmt = 2'd0;
+        space.pages.push_back(page);
+        world.write_leaf(space, page);
+      end
+      for (int c = 0; c < cfg.cores; c++) begin
+        env.lsu[c].space = space;
+        env.ctx[c] = world.make_ctx(space);
+      end
+    endfunction
+
+    virtual task run();
+      int unsigned full_cycles[CORES_MAX];
+      int unsigned hits[CORES_MAX];
+      int unsigned worst;
+      int unsigned count;
+
+      // warm every page through the load and store ports
+      foreach (space.pages[i])
+        for (int c = 0; c < cfg.cores; c++) begin
+          lookup(c, 0, space.pages[i].va, ACC_LOAD);
+          lookup(c, 2, space.pages[i].va + 8, ACC_STORE);
+        end
+      wait_idle();
+
+      // queue one lookup per port per cycle
+      for (int c = 0; c < cfg.cores; c++)
+        for (int n = 0; n < WINDOW + 4; n++)
+          for (int p = 0; p < DTLB_PORTS; p++)
+            lookup(c, p, space.pages[$urandom_range(space.pages.size() - 1)].random_va(),
+                   (p == 2) ? ACC_STORE : ACC_LOAD);
+
+      // skip to the first answer, then count
+      wait_cycles(3);
+      for (int n = 0; n < WINDOW; n++) begin
+        for (int c = 0; c < cfg.cores; c++) begin
+          count = 0;
+          for (int p = 0; p < DTLB_PORTS; p++)
+            if (env.last_rsp[c][p].valid && env.last_rsp[c][p].kind == RSP_HIT) count++;
+          hits[c] += count;
+          if (count == DTLB_PORTS) full_cycles[c]++;
+        end
+        wait_cycles(1);
+      end
+      worst = WINDOW * DTLB_PORTS;
+      for (int c = 0; c < cfg.cores; c++) begin
+        zt_info($sformatf("core %0d DTLB hits %0d in %0d cycles, %0d.%03d a cycle, %0d cycles with three hits",
+                          c, hits[c], WINDOW, hits[c] / WINDOW, (hits[c] % WINDOW), full_cycles[c]));
+        if (hits[c] < worst) worst = hits[c];
+        if (full_cycles[c] != WINDOW)
+          zt_error($sformatf("core %0d: %0d of %0d cycles had fewer than three hits (target 3 a cycle, no bubble)",
+                             c, WINDOW - full_cycles[c], WINDOW));
+      end
+      $display("FIGURE dtlb_hits_per_cycle %0d.%03d target 3.000", worst / WINDOW, worst % WINDOW);
+    endtask
+  endclass
+
+  // Single-address broadcast from request to sync done, four cores awake
+  class zt_test_bcast_latency extends zt_test_base;
+    localparam int unsigned TARGET = 40;
+
+    virtual function string name();
+      return "bcast_latency";
+    endfunction
+
+    static function zt_test_base make();
+      zt_test_bcast_latency test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual task run();
+      zt_fence_kind_e kinds[3] = '{FENCE_SFENCE_VMA, FENCE_HFENCE_VVMA, FENCE_HFENCE_GVMA};
+      longint unsigned worst;
+      longint unsigned latency;
+      zt_fence_t fence;
+      if (cfg.cores != 4) zt_error($sformatf("the target is for four cores, this build has %0d", cfg.cores));
+
+      // warm some translations so that the fences have entries to find
+      traffic(1'b1, 30);
+      wait_cycles(2000);
+      traffic(1'b0);
+      wait_idle();
+      foreach (kinds[k]) begin
+        worst = 0;
+        for (int c = 0; c < cfg.cores; c++) begin
+          for (int n = 0; n < 3; n++) begin
+            fence = make_fence(kinds[k], 1'b1, 1'b1,
+                               world.random_va(world.spaces[$urandom_range(world.spaces.size() - 1)]),
+                               kinds[k] != FENCE_HFENCE_GVMA, zt_asid_t'($urandom),
+                               kinds[k] == FENCE_HFENCE_GVMA, env.ctx[c].hgatp.vmid);
+            if (kinds[k] == FENCE_HFENCE_GVMA) fence.addr[63:50] = '0;
+            fence_wait(c, fence);
+            latency = env.fence[c].last_latency;
+            if (latency > worst) worst = latency;
+            wait_cycles(10);
+          end
+        end
+        $display("FIGURE bcast_latency %s %0d cycles target %0d", kinds[k].name(), worst, TARGET);
+        if (worst > TARGET)
+          zt_error($sformatf("%s broadcast took %0d cycles to sync done, target %0d",
+                             kinds[k].name(), worst, TARGET));
+      end
+    endtask
+  endclass
+
+  // An edited page may answer old or new until a covering fence is done, then only new
+  class zt_test_fence_stale extends zt_test_base;
+    zt_space space;
+    zt_page pages[$];
+
+    virtual function string name();
+      return "fence_stale";
+    endfunction
+
+    static function zt_test_base make();
+      zt_test_fence_stale test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual function void build();
+      zt_page page;
+      world.build(2, 0);
+      space = world.spaces[0];
+      for (int i = 0; i < 8; i++) begin
+        page = new(64'h10_0040_0000 + 64'(i) * 64'h5000, SIZE_4K);
+        page.ppn = PPN_W'(32'h30_0000 + i * 16);
+        page.flags = 8'hCF;
+        page.pbmt = 2'd0;
+        space.pages.push_back(page);
+        pages.push_back(page);
+        world.write_leaf(space, page);
+      end
+      for (int c = 0; c < cfg.cores; c++) set_space(c, 0);
+    endfunction
+
+    // Give a page a new frame, recorded as an edit
+    function void remap(zt_page page);
+      if (!$test$plusargs("unrecorded_edits")) env.sb.snapshot(space, page);
+      page.ppn = page.ppn + 1;
+      world.write_leaf(space, page);
+    endfunction
+
+    task load(int unsigned core, zt_page page, output logic [PPN_W-1:0] ppn);
+      zt_lookup_rsp_t rsp;
+      zt_miss_rsp_t miss;
+      lookup_wait(core, 0, page.va + 64'h18, ACC_LOAD, PRIV_S, rsp, miss);
+      ppn = answer_page(rsp, miss);
+    endtask
+
+    virtual task run();
+      logic [PPN_W-1:0] cached_ppn;
+      logic [PPN_W-1:0] edited_ppn;
+      logic [PPN_W-1:0] fenced_ppn;
+      zt_fence_t fence;
+      int unsigned issuer;
+      int unsigned old_seen;
+
+      old_seen = 0;
+      foreach (pages[i]) begin
+        // cache the page on every core
+        for (int c = 0; c < cfg.cores; c++) begin
+          load(c, pages[i], cached_ppn);
+          load(c, pages[i], cached_ppn);
+        end
+
+        // edit without a fence; either frame is legal
+        remap(pages[i]);
+        for (int c = 0; c < cfg.cores; c++) begin
+          load(c, pages[i], edited_ppn);
+          if (edited_ppn == cached_ppn) old_seen++;
+        end
+
+        // cover it with one fence form per page
+        issuer = i % cfg.cores;
+        unique case (i % 4)
+          0: fence = make_fence(FENCE_SFENCE_VMA, 1'b1, 1'b1, pages[i].va);
+          1: fence = make_fence(FENCE_SFENCE_VMA, 1'b1, 1'b0, 0, 1'b1, space.satp.asid);
+          2: fence = make_fence(FENCE_SFENCE_VMA, 1'b1, 1'b1, pages[i].va, 1'b1, space.satp.asid);
+          default: fence = make_fence(FENCE_SFENCE_VMA, 1'b0, 1'b1, pages[i].va);
+        endcase
+        if (fence.broadcast) begin
+          fence_wait(issuer, fence);
+        end else begin
+          for (int c = 0; c < cfg.cores; c++) send_fence(c, fence);
+          wait_idle();
+        end
+        for (int c = 0; c < cfg.cores; c++) begin
+          load(c, pages[i], fenced_ppn);
+          if (fenced_ppn != pages[i].ppn)
+            zt_error($sformatf("core %0d page %h answered frame %h fenced_ppn %s, expected %h", c,
+                               pages[i].va, fenced_ppn, fence_text(fence), pages[i].ppn));
+        end
+        zt_info($sformatf("page %h: %s done, old frame seen on %0d lookups so far",
+                          pages[i].va, fence_text(fence), old_seen));
+      end
+      if (old_seen == 0) zt_info("no lookup returned an old frame; the stale window was not exercised");
+    endtask
+  endclass
+
+  // Register map, error answers and wait states of the APB4 port
+  class zt_test_apb_regs extends zt_test_base;
+    virtual function string name();
+      return "apb_regs";
+    endfunction
+
+    static function zt_test_base make();
+      zt_test_apb_regs test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    task expect_read(logic [APB_ADDR_W-1:0] addr, bit error_expected, logic [APB_DATA_W-1:0] value,
+                     logic [APB_DATA_W-1:0] mask);
+      logic [APB_DATA_W-1:0] data;
+      bit error;
+      apb_read(addr, data, error);
+      if (error != error_expected)
+        zt_error($sformatf("APB read of %h: PSLVERR %0d, expected %0d", addr, error, error_expected));
+      else if (error && data != 0)
+        zt_error($sformatf("APB read of %h with PSLVERR returned %h, expected 0", addr, data));
+      else if (!error && (data & mask) != (value & mask))
+        zt_error($sformatf("APB read of %h returned %h, expected %h under mask %h", addr, data, value,
+                           mask));
+      if (env.apb.wait_states != 0)
+        zt_error($sformatf("APB read of %h took %0d wait states, expected none", addr,
+                           env.apb.wait_states));
+    endtask
+
+    virtual task run();
+      logic [APB_DATA_W-1:0] config_value;
+      bit error;
+
+      // identification and build parameters
+      config_value = '0;
+      config_value[3:0] = 4'(cfg.cores);
+      config_value[15:8] = 8'(cfg.dtlb_entries);
+      config_value[19:16] = 4'(cfg.walk_ctx);
+      config_value[29:24] = 6'(cfg.sq_depth);
+      expect_read(16'h0000, 1'b0, 32'h5A54_0100, '1);
+      expect_read(16'h0004, 1'b0, config_value, '1);
+      expect_read(16'h0008, 1'b0, 32'h0, 32'h1);
+      expect_read(16'h000C, 1'b0, 32'h0, '1);
+
+      // every core awake and idle
+      for (int c = 0; c < cfg.cores; c++) expect_read(16'h0100 + 16'(4 * c), 1'b0, 32'h10, 32'h17);
+
+      // errors: unmapped, unaligned, missing cores, counter banks, read-only writes
+      expect_read(16'h0010, 1'b1, 0, 0);
+      expect_read(16'h0002, 1'b1, 0, 0);
+      expect_read(16'h0FFC, 1'b1, 0, 0);
+      if (cfg.cores < CORES_MAX) expect_read(16'h0100 + 16'(4 * cfg.cores), 1'b1, 0, 0);
+      expect_read(16'h1000, 1'b1, 0, 0);
+      expect_read(16'h17FC, 1'b1, 0, 0);
+      apb_write(16'h0000, 32'h1234_5678, error);
+      if (!error) zt_error("APB write of ID answered without PSLVERR");
+      expect_read(16'h0000, 1'b0, 32'h5A54_0100, '1);
+      apb_write(16'h000C, 32'hFFFF_FFFF, error);
+      if (error) zt_error("APB write of ERROR_STATUS answered PSLVERR");
+      expect_read(16'h000C, 1'b0, 32'h0, '1);
+
+      // the status registers while traffic and fences run
+      traffic(1'b1, 40);
+      for (int n = 0; n < 200; n++) begin
+        if (env.fence[n % cfg.cores].idle())
+          send_fence(n % cfg.cores, make_fence(FENCE_SFENCE_VMA, 1'b1));
+        expect_read(16'h0008, 1'b0, 0, 0);
+        expect_read(16'h0100 + 16'(4 * (n % cfg.cores)), 1'b0, 0, 0);
+      end
+      traffic(1'b0);
+    endtask
+  endclass
+
+  // Guest traffic through nested walks beside host traffic, with guest tables left unedited
+  class zt_test_nested extends zt_test_random;
+    zt_space guest;
+    zt_hgatp_t hgatp;
+
+    virtual function string name();
+      return "nested";
+    endfunction
+
+    static function zt_test_base make();
+      zt_test_nested test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    // G-stage leaf flags: mostly full user access, some read-only, A clear or D clear
+    function logic [7:0] g_flags();
+      int unsigned pick;
+      pick = $urandom_range(99);
+      if (pick < 80) return 8'hDF;
+      if (pick < 90) return 8'hD3;
+      if (pick < 95) return 8'h9F;
+      return 8'h5F;
+    endfunction
+
+    function void gmap_page(zt_page page);
+      logic [PPN_W-1:0] host;
+      zt_size_e size;
+      size = (page.size == SIZE_4K || chance(30)) ? page.size : SIZE_4K;
+      if (page.size == SIZE_512G) return;
+      if (size == page.size) begin
+        host = world.random_ppn(size);
+        world.mem.gmap(hgatp.ppn, hgatp.mode, {8'd0, page.ppn, 12'd0}, host, size, g_flags(), 2'd0);
+        return;
+      end
+
+      // back a superpage with a few 4 KiB G-stage pages, so that the entry is fractured
+      for (int i = 0; i < 4; i++)
+        world.mem.gmap(hgatp.ppn, hgatp.mode, {8'd0, page.ppn, 12'd0} + 64'(i) * 64'h1000,
+                       world.random_ppn(SIZE_4K), SIZE_4K, g_flags(), 2'd0);
+    endfunction
+
+    virtual function void build();
+      super.build();
+      edit_rate = 0;
+      hgatp = world.mem.new_groot(MODE_SV39, 14'h0155);
+      guest = world.add_space(MODE_SV39, 16'h0077);
+      void'(world.spaces.pop_back());
+      foreach (guest.pages[i]) gmap_page(guest.pages[i]);
+      foreach (world.globals[i]) gmap_page(world.globals[i]);
+      world.mem.gmap_pool(hgatp.ppn, hgatp.mode);
+      for (int c = 0; c < cfg.cores; c++) begin
+        env.lsu[c].guest = guest;
+        env.ctx[c] = adjust_ctx(env.ctx[c]);
+      end
+    endfunction
+
+    virtual function zt_ctx_t adjust_ctx(zt_ctx_t ctx);
+      if (guest == null) return ctx;
+      ctx.vsatp = guest.satp;
+      ctx.hgatp = hgatp;
+      return ctx;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,1501 @@
+// Zaragoza-TLB top-level testbench classes
+
+package zt_tb_pkg;
+  import zt_pkg::*;
+  import zt_ref_pkg::*;
+
+  localparam int unsigned LOOKUP_PORTS = DTLB_PORTS + 1;
+  localparam int unsigned ITLB_PORT = DTLB_PORTS;
+
+  // Edges after a reset input changes in which the design may still finish old work
+  localparam int unsigned RESET_SETTLE = 8;
+
+  typedef virtual zt_tb_if zt_vif_t;
+
+  // Run state shared by every class
+  longint unsigned zt_cycle;
+  int unsigned zt_errors;
+  int unsigned zt_max_errors = 20;
+
+  function automatic void zt_error(string message);
+    zt_errors++;
+    $display("ERROR [cycle %0d] %s", zt_cycle, message);
+    if (zt_errors >= zt_max_errors) $fatal(1, "stopping after %0d errors", zt_errors);
+  endfunction
+
+  function automatic void zt_info(string message);
+    $display("[cycle %0d] %s", zt_cycle, message);
+  endfunction
+
+  function automatic int unsigned chance(int unsigned percent);
+    return ($urandom_range(99) < percent) ? 1 : 0;
+  endfunction
+
+  function automatic logic [63:0] size_bytes(zt_size_e size);
+    unique case (size)
+      SIZE_4K: return 64'h1000;
+      SIZE_2M: return 64'h20_0000;
+      SIZE_1G: return 64'h4000_0000;
+      default: return 64'h80_0000_0000;
+    endcase
+  endfunction
+
+  function automatic string fence_text(zt_fence_t fence);
+    return $sformatf("%s%s addr=%s asid=%s vmid=%s", fence.kind.name(),
+                     fence.broadcast ? " broadcast" : "",
+                     fence.has_addr ? $sformatf("%h", fence.addr) : "-",
+                     fence.has_asid ? $sformatf("%h", fence.asid) : "-",
+                     fence.has_vmid ? $sformatf("%h", fence.vmid) : "-");
+  endfunction
+
+  class zt_tb_cfg;
+    int unsigned cores;
+    int unsigned dtlb_entries;
+    int unsigned walk_ctx;
+    int unsigned sq_depth;
+
+    // memory model
+    int unsigned mem_latency = 40;
+    int unsigned mem_jitter = 0;
+    int unsigned ar_ready_pct = 100;
+
+    // progress limits
+    int unsigned watchdog = 20000;
+    longint unsigned max_cycles = 400000;
+
+    // power controller, which denies every request in this build
+    bit pwr_expect_deny = 1'b1;
+
+    function new(int unsigned cores, int unsigned dtlb_entries, int unsigned walk_ctx,
+                 int unsigned sq_depth);
+      this.cores = cores;
+      this.dtlb_entries = dtlb_entries;
+      this.walk_ctx = walk_ctx;
+      this.sq_depth = sq_depth;
+      void'($value$plusargs("mem_latency=%d", mem_latency));
+      void'($value$plusargs("mem_jitter=%d", mem_jitter));
+      void'($value$plusargs("ar_ready_pct=%d", ar_ready_pct));
+      void'($value$plusargs("watchdog=%d", watchdog));
+    endfunction
+  endclass
+
+  // One mapped page of an address space
+  class zt_page;
+    logic [63:0] va;
+    zt_size_e size;
+    logic [PPN_W-1:0] ppn;
+    logic [7:0] flags;
+    logic [1:0] pbmt;
+
+    function new(logic [63:0] va, zt_size_e size);
+      this.va = va;
+      this.size = size;
+    endfunction
+
+    function logic [63:0] random_va();
+      return va + ({$urandom, $urandom} & (size_bytes(size) - 1));
+    endfunction
+  endclass
+
+  // One first-stage address space with its own root and ASID
+  class zt_space;
+    zt_satp_t satp;
+    zt_page pages[$];
+  endclass
+
+  // Page tables, address spaces and the reference model
+  class zt_world;
+    zt_mem_image mem;
+    zt_ref_model model;
+    zt_space spaces[$];
+    zt_page globals[$];
+    bit pbmte;
+
+    // page mix
+    int unsigned pages_4k = 40;
+    int unsigned pages_2m = 6;
+    int unsigned pages_1g = 2;
+    int unsigned pages_negative = 6;
+    int unsigned pages_global = 6;
+    int unsigned odd_flags_pct = 12;
+    int unsigned pbmt_pct = 10;
+
+    function new();
+      mem = new();
+      model = new(mem);
+      pbmte = 1'b1;
+      if ($test$plusargs("final_g_first")) model.final_g_first = 1'b1;
+    endfunction
+
+    // Mostly valid leaves, with a share of faulting encodings
+    function logic [7:0] random_flags(bit glob);
+      logic [7:0] flags;
+      int unsigned pick;
+      flags = 8'hC1;
+      pick = $urandom_range(9);
+      unique case (pick)
+        0, 1, 2: flags[3:1] = 3'b011;
+        3, 4: flags[3:1] = 3'b001;
+        5: flags[3:1] = 3'b101;
+        6, 7: flags[3:1] = 3'b111;
+        default: flags[3:1] = 3'b100;
+      endcase
+      flags[4] = chance(50);
+      flags[5] = glob;
+      if (chance(odd_flags_pct)) begin
+        pick = $urandom_range(3);
+        unique case (pick)
+          0: flags[6] = 1'b0;
+          1: flags[7] = 1'b0;
+          2: flags[0] = 1'b0;
+          default: flags[3:1] = 3'b010;
+        endcase
+      end
+      return flags;
+    endfunction
+
+    function logic [1:0] random_pbmt();
+      if (!chance(pbmt_pct)) return 2'd0;
+      if (chance(5)) return 2'd3;
+      return chance(50) ? 2'd1 : 2'd2;
+    endfunction
+
+    // Data pages sit far from the page-table pool; a few superpages are misaligned
+    function logic [PPN_W-1:0] random_ppn(zt_size_e size);
+      logic [PPN_W-1:0] ppn;
+      ppn = PPN_W'($urandom_range(32'h10_0000, 32'h8F_FFFF));
+      unique case (size)
+        SIZE_2M: ppn[8:0] = '0;
+        SIZE_1G: ppn[17:0] = '0;
+        SIZE_512G: ppn = PPN_W'($urandom_range(1, 3)) << 27;
+        default: ;
+      endcase
+      if (size != SIZE_4K && chance(4)) ppn[0] = 1'b1;
+      return ppn;
+    endfunction
+
+    function void randomize_leaf(zt_page page, bit glob);
+      page.ppn = random_ppn(page.size);
+      page.flags = random_flags(glob);
+      page.pbmt = random_pbmt();
+    endfunction
+
+    function void write_leaf(zt_space space, zt_page page);
+      mem.map(space.satp.ppn, space.satp.mode, page.va, page.ppn, page.size, page.flags,
+              page.pbmt);
+    endfunction
+
+    // Pick distinct slots in a region
+    function void add_pages(zt_space space, logic [63:0] base, zt_size_e size, int unsigned count,
+                            int unsigned slots);
+      bit used[int unsigned];
+      int unsigned slot;
+      zt_page page;
+      repeat (count) begin
+        do slot = $urandom_range(slots - 1); while (used.exists(slot));
+        used[slot] = 1'b1;
+        page = new(base + 64'(slot) * size_bytes(size), size);
+        randomize_leaf(page, 1'b0);
+        space.pages.push_back(page);
+      end
+    endfunction
+
+    // Global pages are mapped alike in every space, as the architecture requires
+    function void make_globals();
+      bit used[int unsigned];
+      int unsigned slot;
+      zt_page page;
+      repeat (pages_global) begin
+        do slot = $urandom_range(255); while (used.exists(slot));
+        used[slot] = 1'b1;
+        page = new(64'h38_0000_0000 + 64'(slot) * 64'h1000, SIZE_4K);
+        randomize_leaf(page, 1'b1);
+        globals.push_back(page);
+      end
+    endfunction
+
+    function zt_space add_space(logic [3:0] mode, zt_asid_t asid);
+      zt_space space;
+      space = new();
+      space.satp = mem.new_root(mode, asid);
+      if (mode == MODE_BARE) begin
+        spaces.push_back(space);
+        return space;
+      end
+      add_pages(space, 64'h10_0000_0000, SIZE_4K, pages_4k, 4096);
+      add_pages(space, 64'h20_0000_0000, SIZE_2M, pages_2m, 64);
+      add_pages(space, 64'h30_0000_0000, SIZE_1G, pages_1g, 4);
+      add_pages(space, 64'hFFFF_FFF0_0000_0000, SIZE_4K, pages_negative, 512);
+      if (mode == MODE_SV48) add_pages(space, 64'h0000_0100_0000_0000, SIZE_512G, 1, 1);
+      foreach (space.pages[i]) write_leaf(space, space.pages[i]);
+      foreach (globals[i]) write_leaf(space, globals[i]);
+      spaces.push_back(space);
+      return space;
+    endfunction
+
+    // Build a pool of spaces with distinct ASIDs
+    function void build(int unsigned count, int unsigned sv48_pct);
+      make_globals();
+      for (int unsigned i = 0; i < count; i++) begin
+        void'(add_space(chance(sv48_pct) ? MODE_SV48 : MODE_SV39, zt_asid_t'(16'h100 + i * 16'h11)));
+      end
+    endfunction
+
+    // A VA that the space maps, misses or cannot translate
+    function logic [63:0] random_va(zt_space space);
+      int unsigned pick;
+      pick = $urandom_range(99);
+      if (space.pages.size() == 0 || pick < 4) return {$urandom, $urandom};
+      if (pick < 74) return space.pages[$urandom_range(space.pages.size() - 1)].random_va();
+      if (pick < 84) return globals[$urandom_range(globals.size() - 1)].random_va();
+      if (pick < 94) return 64'h10_0000_0000 + 64'($urandom_range(8191)) * 64'h1000 +
+          64'($urandom_range(4095));
+      if (pick < 97) return 64'h0000_4000_0000_0000 | 64'($urandom) << 12;
+      return 64'h8000_0000_0000_0000 | 64'($urandom);
+    endfunction
+
+    function zt_ctx_t make_ctx(zt_space space);
+      zt_ctx_t ctx;
+      ctx = '0;
+      ctx.satp = space.satp;
+      ctx.vsatp.asid = zt_asid_t'($urandom);
+      ctx.hgatp.vmid = zt_vmid_t'($urandom);
+      ctx.sum = chance(50);
+      ctx.mxr = chance(30);
+      ctx.vsum = chance(50);
+      ctx.vmxr = chance(30);
+      ctx.menv_pbmte = pbmte;
+      ctx.henv_pbmte = pbmte;
+      return ctx;
+    endfunction
+  endclass
+
+  // One accepted lookup
+  class zt_lookup;
+    int unsigned core;
+    int unsigned port;
+    zt_lookup_req_t req;
+    zt_ctx_t ctx;
+    longint unsigned cycle;
+
+    function string text();
+      return $sformatf("core %0d port %0d %s va=%h virt=%0d priv=%s satp=%h asid=%h sum=%0d mxr=%0d",
+                       core, port, req.access.name(), req.va, req.virt, req.priv.name(),
+                       ctx.satp.ppn, ctx.satp.asid, ctx.sum, ctx.mxr);
+    endfunction
+  endclass
+
+  // An answer the design may still give from a translation made before a page-table edit
+  class zt_stale;
+    zt_ref_result_t result;
+    logic virt;
+    zt_vmid_t vmid;
+    zt_asid_t asid;
+    logic [3:0] mode;
+    logic [63:0] va;
+    logic [63:0] span;
+    longint unsigned seq;
+    longint signed removed_at;
+  endclass
+
+  // Expected outcome of one access
+  typedef struct packed {
+    logic fault;
+    zt_exc_e exc;
+    zt_reason_e reason;
+    logic [GPA_W-1:0] gpa;
+    logic [PA_W-1:0] pa;
+    logic [1:0] pbmt;
+  } zt_outcome_t;
+
+  // Lookup, miss and fence checks against the reference model
+  class zt_scoreboard;
+    zt_world world;
+    int unsigned cores;
+    zt_stale stale[CORES_MAX][$];
+    longint unsigned seq;
+
+    // open miss tags, per core and L1 (0 DTLB, 1 ITLB)
+    bit tag_open[CORES_MAX][2][DTLB_MQ_DEPTH];
+    longint unsigned tag_since[CORES_MAX][2][DTLB_MQ_DEPTH];
+    zt_lookup tag_waiters[CORES_MAX][2][DTLB_MQ_DEPTH][$];
+
+    // counts
+    longint unsigned hits;
+    longint unsigned faults;
+    longint unsigned misses;
+    longint unsigned retries;
+    longint unsigned miss_rsps;
+    longint unsigned stale_accepted;
+    longint unsigned fences_done;
+
+    function new(zt_world world, int unsigned cores);
+      this.world = world;
+      this.cores = cores;
+    endfunction
+
+    function zt_outcome_t from_model(zt_ref_result_t result);
+      zt_outcome_t outcome;
+      outcome.fault = (result.fault.exc != EXC_NONE);
+      outcome.exc = result.fault.exc;
+      outcome.reason = result.fault.reason;
+      outcome.gpa = result.fault.gpa;
+      outcome.pa = result.pa;
+      outcome.pbmt = result.pbmt;
+      return outcome;
+    endfunction
+
+    // Answer a stale translation gives now for this access, or 0 when it does not apply
+    function bit from_stale(zt_stale item, zt_lookup lookup, output zt_outcome_t outcome);
+      zt_regime_t regime;
+      zt_check_t check;
+      logic [63:0] mask;
+      regime = zt_regime(lookup.ctx, lookup.req.virt, lookup.req.priv);
+      outcome = '0;
+      if (item.result.entry_valid) begin
+        if (!zt_entry_match(item.result.entry.tag, zt_va_vpn(lookup.req.va), lookup.req.virt,
+                            zt_ctx_vmid(lookup.ctx, lookup.req.virt),
+                            zt_ctx_asid(lookup.ctx, lookup.req.virt), regime))
+          return 1'b0;
+        check = zt_perm_check(item.result.entry.leaf, lookup.req.virt, regime.s1_bare,
+                              regime.g_bare, lookup.req.access, lookup.req.priv, lookup.ctx);
+        if (check.exc != EXC_NONE) begin
+          outcome.fault = 1'b1;
+          outcome.exc = check.exc;
+          outcome.reason = check.reason;
+          outcome.gpa = item.result.gpa;
+          return 1'b1;
+        end
+        mask = size_bytes(item.result.entry.tag.size) - 1;
+        outcome.pa = PA_W'(({item.result.entry.leaf.ppn, 12'd0} & ~mask) | (lookup.req.va & mask));
+        outcome.pbmt = item.result.entry.leaf.pbmt;
+        return 1'b1;
+      end
+      if (item.virt != lookup.req.virt || item.asid != zt_ctx_asid(lookup.ctx, lookup.req.virt) ||
+          (item.virt && item.vmid != zt_ctx_vmid(lookup.ctx, lookup.req.virt)) ||
+          ((item.va ^ lookup.req.va) & ~(item.span - 1)) != 0)
+        return 1'b0;
+      outcome = from_model(item.result);
+      return 1'b1;
+    endfunction
+
+    // Compare an answer, where miss responses carry the 4 KiB page and the guest-fault GPA
+    function bit same(zt_outcome_t seen, zt_outcome_t expected, bit miss_rsp);
+      if (seen.fault != expected.fault) return 1'b0;
+      if (seen.fault) begin
+        if (seen.exc != expected.exc || seen.reason != expected.reason) return 1'b0;
+        if (miss_rsp && seen.exc == EXC_GUEST_PAGE && seen.gpa != expected.gpa) return 1'b0;
+        return 1'b1;
+      end
+      if (miss_rsp) return (seen.pa[PA_W-1:12] == expected.pa[PA_W-1:12]) &&
+          (seen.pbmt == expected.pbmt);
+      return (seen.pa == expected.pa) && (seen.pbmt == expected.pbmt);
+    endfunction
+
+    function string outcome_text(zt_outcome_t outcome);
+      if (outcome.fault)
+        return $sformatf("fault %s %s gpa=%h", outcome.exc.name(), outcome.reason.name(), outcome.gpa);
+      return $sformatf("pa=%h pbmt=%0d", outcome.pa, outcome.pbmt);
+    endfunction
+
+    // Accept the model's answer now, or an old one no covering fence has removed yet
+    function void check(zt_lookup lookup, zt_outcome_t seen, bit miss_rsp, string what);
+      zt_ref_result_t result;
+      zt_outcome_t expected;
+      zt_outcome_t old;
+      result = world.model.translate(lookup.ctx, lookup.req.virt, lookup.req.priv,
+                                     lookup.req.access, lookup.req.va);
+      expected = from_model(result);
+      if (same(seen, expected, miss_rsp)) return;
+      foreach (stale[lookup.core][i]) begin
+        zt_stale item = stale[lookup.core][i];
+        if (item.removed_at >= 0 &&
+            longint'(miss_rsp ? zt_cycle - 1 : lookup.cycle) > item.removed_at)
+          continue;
+        if (!from_stale(item, lookup, old)) continue;
+        if (same(seen, old, miss_rsp)) begin
+          stale_accepted++;
+          return;
+        end
+      end
+      zt_error($sformatf("%s mismatch for %s: seen %s, model %s", what, lookup.text(),
+                         outcome_text(seen), world.model.describe(result)));
+    endfunction
+
+    // Check one lookup response
+    function void lookup_rsp(zt_lookup lookup, zt_lookup_rsp_t rsp);
+      zt_outcome_t seen;
+      zt_ref_result_t result;
+      int unsigned l1;
+      l1 = (lookup.port == ITLB_PORT) ? 1 : 0;
+      seen = '0;
+      unique case (rsp.kind)
+        RSP_HIT: begin
+          hits++;
+          seen.pa = rsp.pa;
+          seen.pbmt = rsp.pbmt;
+          check(lookup, seen, 1'b0, "hit");
+        end
+        RSP_FAULT: begin
+          faults++;
+          seen.fault = 1'b1;
+          seen.exc = rsp.fault.exc;
+          seen.reason = rsp.fault.reason;
+          seen.gpa = rsp.fault.gpa;
+          check(lookup, seen, 1'b0, "fault");
+        end
+        default: begin
+          result = world.model.translate(lookup.ctx, lookup.req.virt, lookup.req.priv,
+                                         lookup.req.access, lookup.req.va);
+          if (result.bare)
+            zt_error($sformatf("%s answered for a Bare translation, %s", rsp.kind.name(),
+                               lookup.text()));
+          if (rsp.kind == RSP_RETRY) begin
+            retries++;
+          end else begin
+            misses++;
+            if (l1 == 1 && rsp.tag >= ITLB_MQ_DEPTH)
+              zt_error($sformatf("ITLB miss tag %0d out of range, %s", rsp.tag, lookup.text()));
+            if (!tag_open[lookup.core][l1][rsp.tag]) begin
+              tag_open[lookup.core][l1][rsp.tag] = 1'b1;
+              tag_since[lookup.core][l1][rsp.tag] = zt_cycle;
+            end
+            tag_waiters[lookup.core][l1][rsp.tag].push_back(lookup);
+          end
+        end
+      endcase
+    endfunction
+
+    // Check one miss response against every lookup waiting on its tag
+    function void miss_rsp(int unsigned core, int unsigned l1, zt_miss_rsp_t rsp);
+      zt_outcome_t seen;
+      miss_rsps++;
+      if (!tag_open[core][l1][rsp.tag]) begin
+        zt_error($sformatf("core %0d %s miss response for tag %0d, which no lookup is waiting on",
+                           core, l1 ? "ITLB" : "DTLB", rsp.tag));
+        return;
+      end
+      seen = '0;
+      seen.fault = (rsp.fault.exc != EXC_NONE);
+      seen.exc = rsp.fault.exc;
+      seen.reason = rsp.fault.reason;
+      seen.gpa = rsp.fault.gpa;
+      seen.pa = {rsp.ppn, 12'd0};
+      seen.pbmt = rsp.pbmt;
+      foreach (tag_waiters[core][l1][rsp.tag][i])
+        check(tag_waiters[core][l1][rsp.tag][i], seen, 1'b1, "miss response");
+      tag_open[core][l1][rsp.tag] = 1'b0;
+      tag_waiters[core][l1][rsp.tag].delete();
+    endfunction
+
+    function int unsigned open_tags();
+      int unsigned count;
+      count = 0;
+      for (int c = 0; c < cores; c++)
+        for (int l1 = 0; l1 < 2; l1++)
+          for (int t = 0; t < DTLB_MQ_DEPTH; t++) count += tag_open[c][l1][t];
+      return count;
+    endfunction
+
+    // Fail a tag that has waited past the watchdog
+    function void check_ages(int unsigned limit);
+      for (int c = 0; c < cores; c++)
+        for (int l1 = 0; l1 < 2; l1++)
+          for (int t = 0; t < DTLB_MQ_DEPTH; t++)
+            if (tag_open[c][l1][t] && zt_cycle - tag_since[c][l1][t] == limit)
+              zt_error($sformatf("core %0d %s miss tag %0d got no response in %0d cycles, first %s",
+                                 c, l1 ? "ITLB" : "DTLB", t, limit,
+                                 tag_waiters[c][l1][t][0].text()));
+    endfunction
+
+    // A reset of the core drops what its LSU and IFU were waiting for
+    function void core_reset(int unsigned core);
+      for (int l1 = 0; l1 < 2; l1++)
+        for (int t = 0; t < DTLB_MQ_DEPTH; t++) begin
+          tag_open[core][l1][t] = 1'b0;
+          tag_waiters[core][l1][t].delete();
+        end
+    endfunction
+
+    function void cluster_reset();
+      for (int c = 0; c < cores; c++) begin
+        core_reset(c);
+        stale[c].delete();
+      end
+    endfunction
+
+    // Record what every core may still hold for a page before it is edited
+    function void snapshot(zt_space space, zt_page page);
+      zt_ctx_t ctx;
+      zt_ref_result_t result;
+      zt_stale item;
+      ctx = world.make_ctx(space);
+      result = world.model.translate(ctx, 1'b0, PRIV_S, ACC_LOAD, page.va);
+      seq++;
+      for (int c = 0; c < cores; c++) begin
+        item = new();
+        item.result = result;
+        item.virt = 1'b0;
+        item.vmid = '0;
+        item.asid = space.satp.asid;
+        item.mode = space.satp.mode;
+        item.va = page.va;
+        item.span = size_bytes(page.size);
+        item.seq = seq;
+        item.removed_at = -1;
+        stale[c].push_back(item);
+      end
+    endfunction
+
+    function longint unsigned next_seq();
+      seq++;
+      return seq;
+    endfunction
+
+    // A fence done removes what it covers from the given cores
+    function void fence_done(zt_fence_t fence, longint unsigned fence_seq, bit all_cores,
+                             int unsigned core);
+      bit covered;
+      fences_done++;
+      for (int c = 0; c < cores; c++) begin
+        if (!all_cores && c != core) continue;
+        foreach (stale[c][i]) begin
+          zt_stale item = stale[c][i];
+          if (item.seq >= fence_seq || item.removed_at >= 0) continue;
+          if (item.result.entry_valid)
+            covered = zt_fence_hits_entry(fence, item.result.entry.tag,
+                                          item.result.entry.leaf.vs_size);
+          else covered = zt_fence_hits_ctx(fence, item.virt, item.vmid, item.asid);
+          if (covered) item.removed_at = longint'(zt_cycle);
+        end
+      end
+    endfunction
+
+    // Drop removed items once no answer in flight can use them
+    function void purge();
+      for (int c = 0; c < cores; c++) begin
+        for (int i = stale[c].size() - 1; i >= 0; i--)
+          if (stale[c][i].removed_at >= 0 && longint'(zt_cycle) > stale[c][i].removed_at + 4)
+            stale[c].delete(i);
+      end
+    endfunction
+
+    function string summary();
+      return $sformatf("hits=%0d faults=%0d misses=%0d retries=%0d miss_rsps=%0d stale_ok=%0d fences=%0d",
+                       hits, faults, misses, retries, miss_rsps, stale_accepted, fences_done);
+    endfunction
+  endclass
+
+  // LSU and IFU of one core: three DTLB ports and the ITLB port
+  class zt_lsu_driver;
+    zt_vif_t vif;
+    zt_world world;
+    int unsigned core;
+
+    // traffic knobs
+    bit enable;
+    int unsigned rate_pct = 70;
+    int unsigned virt_pct = 4;
+    int unsigned machine_pct = 3;
+    bit fetch_enable = 1'b1;
+    bit data_enable = 1'b1;
+    zt_space space;
+    zt_space guest;
+    int unsigned guest_pct = 40;
+
+    // per-port state
+    zt_lookup_req_t driven[LOOKUP_PORTS];
+    bit taken[LOOKUP_PORTS];
+    zt_lookup_req_t retry_queue[LOOKUP_PORTS][$];
+    zt_lookup_req_t directed[LOOKUP_PORTS][$];
+    logic [63:0] fetch_pc;
+    logic [63:0] recent[$];
+    int unsigned reuse_pct = 95;
+
+    function new(zt_vif_t vif, zt_world world, int unsigned core);
+      this.vif = vif;
+      this.world = world;
+      this.core = core;
+      for (int p = 0; p < LOOKUP_PORTS; p++) begin
+        driven[p] = '0;
+        taken[p] = 1'b1;
+      end
+    endfunction
+
+    function zt_priv_e random_priv();
+      if (chance(machine_pct)) return PRIV_M;
+      return chance(50) ? PRIV_U : PRIV_S;
+    endfunction
+
+    function zt_lookup_req_t random_req(int unsigned port);
+      zt_lookup_req_t req;
+      req.valid = 1'b1;
+      req.virt = chance(virt_pct);
+      req.priv = random_priv();
+
+      // guest accesses go through both stages
+      if (guest != null && chance(guest_pct)) begin
+        req.virt = 1'b1;
+        req.va = world.random_va(guest);
+        req.access = (port == ITLB_PORT) ? ACC_FETCH : (port == 2) ? ACC_STORE :
+            chance(10) ? ACC_HLVX : ACC_LOAD;
+        if (req.priv == PRIV_M) req.priv = PRIV_S;
+        return req;
+      end
+
+      if (port == ITLB_PORT) begin
+        req.access = ACC_FETCH;
+        if (chance(10) || space == null) begin
+          fetch_pc = (space == null) ? {$urandom, $urandom} : world.random_va(space);
+          if (chance(40)) fetch_pc[11:0] = 12'hFC0 | 12'($urandom_range(63));
+        end else begin
+          fetch_pc += 16;
+        end
+        req.va = fetch_pc;
+        return req;
+      end
+      req.access = (port == 2) ? ACC_STORE : (req.virt && chance(20)) ? ACC_HLVX : ACC_LOAD;
+      if (space == null || req.virt) begin
+        req.va = {$urandom, $urandom};
+      end else if (recent.size() != 0 && chance(reuse_pct)) begin
+        req.va = {recent[$urandom_range(recent.size() - 1)][63:12], 12'($urandom)};
+      end else begin
+        req.va = world.random_va(space);
+        recent.push_back(req.va);
+        if (recent.size() > 16) void'(recent.pop_front());
+      end
+      return req;
+    endfunction
+
+    // Keep an untaken request on the port, so one is waiting when ready rises after reset
+    function void drive();
+      for (int p = 0; p < LOOKUP_PORTS; p++) begin
+        if (taken[p]) begin
+          driven[p] = '0;
+          if (retry_queue[p].size() != 0) driven[p] = retry_queue[p].pop_front();
+          else if (directed[p].size() != 0) driven[p] = directed[p].pop_front();
+          else if (enable && ((p == ITLB_PORT) ? fetch_enable : data_enable) && chance(rate_pct))
+            driven[p] = random_req(p);
+          taken[p] = !driven[p].valid;
+        end
+        if (p == ITLB_PORT) vif.ifu_itlb_req[core] = driven[p];
+        else vif.lsu_dtlb_req[core][p] = driven[p];
+      end
+    endfunction
+
+    function bit idle();
+      for (int p = 0; p < LOOKUP_PORTS; p++)
+        if (!taken[p] || retry_queue[p].size() != 0 || directed[p].size() != 0) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function void core_reset();
+      for (int p = 0; p < LOOKUP_PORTS; p++) retry_queue[p].delete();
+    endfunction
+  endclass
+
+  // AXI4 read memory of one core: fixed latency, out-of-order return, AR back-pressure
+  class zt_axi_mem;
+    zt_vif_t vif;
+    zt_world world;
+    zt_tb_cfg cfg;
+    int unsigned core;
+
+    bit outstanding[1 << AXI_ID_W];
+    logic [PA_W-1:0] addr[1 << AXI_ID_W];
+    longint unsigned due[1 << AXI_ID_W];
+    bit held;
+    zt_axi_ar_t held_ar;
+    bit rvalid;
+    zt_axi_r_t beat;
+    longint unsigned reads;
+    longint unsigned errors_returned;
+    int unsigned ready_pct;
+
+    function new(zt_vif_t vif, zt_world world, zt_tb_cfg cfg, int unsigned core);
+      this.vif = vif;
+      this.world = world;
+      this.cfg = cfg;
+      this.core = core;
+      ready_pct = cfg.ar_ready_pct;
+    endfunction
+
+    function void sample();
+      zt_axi_ar_t ar;
+      if (!vif.rst_n) begin
+        reset();
+        return;
+      end
+
+      // check R
+      if (vif.mem_ptw_rvalid[core] && !vif.ptw_mem_rready[core])
+        zt_error($sformatf("core %0d RREADY low while RVALID is high", core));
+
+      // check and take AR
+      ar = vif.ptw_mem_ar[core];
+      if (held && (!vif.ptw_mem_arvalid[core] || ar != held_ar))
+        zt_error($sformatf("core %0d AR changed or dropped before it was accepted (was id %0d addr %h)",
+                           core, held_ar.id, held_ar.addr));
+      held = 1'b0;
+      if (vif.ptw_mem_arvalid[core]) begin
+        if (vif.mem_ptw_arready[core]) begin
+          if (outstanding[ar.id])
+            zt_error($sformatf("core %0d AR id %0d issued while its read of %h is outstanding",
+                               core, ar.id, addr[ar.id]));
+          if (ar.id >= cfg.walk_ctx)
+            zt_error($sformatf("core %0d AR id %0d is not a walker context (WALK_CTX=%0d)", core,
+                               ar.id, cfg.walk_ctx));
+          if (ar.len != 0 || ar.size != 3'd3 || ar.addr[2:0] != 0)
+            zt_error($sformatf("core %0d AR is not one aligned 64-bit beat: addr %h len %0d size %0d",
+                               core, ar.addr, ar.len, ar.size));
+          outstanding[ar.id] = 1'b1;
+          addr[ar.id] = ar.addr;
+          due[ar.id] = zt_cycle + cfg.mem_latency +
+              ((cfg.mem_jitter != 0) ? $urandom_range(cfg.mem_jitter) : 0);
+          reads++;
+        end else begin
+          held = 1'b1;
+          held_ar = ar;
+        end
+      end
+    endfunction
+
+    // Return one due read, chosen at random among those due
+    function void drive();
+      int unsigned ids[$];
+      int unsigned id;
+      rvalid = 1'b0;
+      beat = '0;
+      for (int i = 0; i < (1 << AXI_ID_W); i++)
+        if (outstanding[i] && due[i] <= zt_cycle + 1) ids.push_back(i);
+      if (ids.size() != 0 && vif.rst_n) begin
+        id = ids[$urandom_range(ids.size() - 1)];
+        rvalid = 1'b1;
+        beat.id = AXI_ID_W'(id);
+        beat.resp = world.mem.bus_resp(addr[id]);
+        beat.data = (beat.resp[1]) ? {$urandom, $urandom} : world.mem.read64(addr[id]);
+        beat.last = 1'b1;
+        if (beat.resp[1]) errors_returned++;
+        outstanding[id] = 1'b0;
+      end
+      vif.mem_ptw_rvalid[core] = rvalid;
+      vif.mem_ptw_r[core] = beat;
+      vif.mem_ptw_arready[core] = chance(ready_pct);
+    endfunction
+
+    function void reset();
+      for (int i = 0; i < (1 << AXI_ID_W); i++) outstanding[i] = 1'b0;
+      held = 1'b0;
+    endfunction
+
+    function bit idle();
+      for (int i = 0; i < (1 << AXI_ID_W); i++) if (outstanding[i]) return 1'b0;
+      return 1'b1;
+    endfunction
+  endclass
+
+  // PMP/PMA check of walker reads, answered one cycle after the request
+  class zt_pmp_model;
+    zt_vif_t vif;
+    zt_world world;
+    int unsigned core;
+    zt_pmp_rsp_t answer;
+    longint unsigned denials;
+
+    function new(zt_vif_t vif, zt_world world, int unsigned core);
+      this.vif = vif;
+      this.world = world;
+      this.core = core;
+      answer = '0;
+    endfunction
+
+    function void sample();
+      answer = '0;
+      if (vif.rst_n && vif.ptw_pmp_req[core].valid) begin
+        answer.valid = 1'b1;
+        answer.allow = world.mem.pmp_allow(vif.ptw_pmp_req[core].addr);
+        if (!answer.allow) denials++;
+      end
+    endfunction
+
+    function void drive();
+      vif.pmp_ptw_rsp[core] = answer;
+    endfunction
+  endclass
+
+  // Fence port of one core
+  class zt_fence_driver;
+    zt_vif_t vif;
+    zt_scoreboard sb;
+    int unsigned core;
+
+    zt_fence_t queue[$];
+    bit busy;
+    bit driving;
+    zt_fence_t active;
+    longint unsigned active_seq;
+    longint unsigned started;
+    longint unsigned last_latency;
+    longint unsigned max_latency;
+    longint unsigned done_count;
+
+    function new(zt_vif_t vif, zt_scoreboard sb, int unsigned core);
+      this.vif = vif;
+      this.sb = sb;
+      this.core = core;
+    endfunction
+
+    function void sample(bit settling);
+      // done first: ready may rise in the cycle of the done pulse
+      if (vif.fence_core_done[core]) begin
+        if (!busy) begin
+          if (!settling) zt_error($sformatf("core %0d fence done with no fence in flight", core));
+        end else begin
+          busy = 1'b0;
+          done_count++;
+          last_latency = zt_cycle - started;
+          if (last_latency > max_latency) max_latency = last_latency;
+          sb.fence_done(active, active_seq, active.broadcast, core);
+        end
+      end
+      if (driving && vif.core_fence_req[core].valid && vif.fence_core_ready[core]) begin
+        active = queue.pop_front();
+        active_seq = sb.next_seq();
+        busy = 1'b1;
+        driving = 1'b0;
+        started = zt_cycle;
+      end else if (busy && vif.fence_core_ready[core] && !settling) begin
+        zt_error($sformatf("core %0d fence port ready %0d cycles after it took %s, still in flight",
+                           core, zt_cycle - started, fence_text(active)));
+      end
+    endfunction
+
+    function void drive();
+      zt_fence_req_t req;
+      req = '0;
+      driving = !busy && queue.size() != 0;
+      if (driving) begin
+        req.valid = 1'b1;
+        req.fence = queue[0];
+      end
+      vif.core_fence_req[core] = req;
+    endfunction
+
+    function void core_reset();
+      busy = 1'b0;
+    endfunction
+
+    function bit idle();
+      return !busy && queue.size() == 0;
+    endfunction
+  endclass
+
+  // Four-phase power handshake of one core
+  class zt_pwr_driver;
+    zt_vif_t vif;
+    zt_tb_cfg cfg;
+    int unsigned core;
+
+    zt_pwr_state_e queue[$];
+    int unsigned phase;
+    zt_pwr_state_e state;
+    longint unsigned since;
+    longint unsigned denied;
+    longint unsigned accepted;
+
+    function new(zt_vif_t vif, zt_tb_cfg cfg, int unsigned core);
+      this.vif = vif;
+      this.cfg = cfg;
+      this.core = core;
+    endfunction
+
+    function void sample();
+      zt_pwr_rsp_t rsp;
+      rsp = vif.pwr_pctl_rsp[core];
+      if (!vif.rst_n) begin
+        phase = 0;
+        return;
+      end
+      if (rsp.accept && rsp.deny) zt_error($sformatf("core %0d power accept and deny together", core));
+      unique case (phase)
+        1: begin
+          if (rsp.accept || rsp.deny) begin
+            if (rsp.accept) accepted++;
+            else denied++;
+            if (rsp.accept && cfg.pwr_expect_deny)
+              zt_error($sformatf("core %0d power request %s accepted, every request is denied in this build",
+                                 core, state.name()));
+            phase = 2;
+          end else if (zt_cycle - since > cfg.watchdog) begin
+            zt_error($sformatf("core %0d power request %s got no answer", core, state.name()));
+            phase = 2;
+          end
+        end
+        2: if (!rsp.accept && !rsp.deny) phase = 0;
+        default: if (rsp.accept || rsp.deny)
+            zt_error($sformatf("core %0d power answer with no request", core));
+      endcase
+    endfunction
+
+    function void drive();
+      zt_pwr_req_t req;
+      if (phase == 0 && queue.size() != 0) begin
+        state = queue.pop_front();
+        phase = 1;
+        since = zt_cycle;
+      end
+      req.req = (phase == 1);
+      req.state = state;
+      vif.pctl_pwr_req[core] = req;
+    endfunction
+
+    function bit idle();
+      return phase == 0 && queue.size() == 0;
+    endfunction
+  endclass
+
+  // APB4 master
+  class zt_apb_driver;
+    zt_vif_t vif;
+    zt_tb_cfg cfg;
+
+    typedef struct {
+      bit write;
+      logic [APB_ADDR_W-1:0] addr;
+      logic [APB_DATA_W-1:0] data;
+    } zt_apb_op_t;
+
+    zt_apb_op_t queue[$];
+    zt_apb_op_t op;
+    int unsigned phase;
+    longint unsigned since;
+    logic [APB_DATA_W-1:0] last_data;
+    bit last_error;
+    longint unsigned wait_states;
+    longint unsigned transfers;
+
+    function new(zt_vif_t vif, zt_tb_cfg cfg);
+      this.vif = vif;
+      this.cfg = cfg;
+    endfunction
+
+    function void sample();
+      if (!vif.rst_n) begin
+        phase = 0;
+        return;
+      end
+      if (phase == 2 && vif.hub_apb_rsp.pready) begin
+        last_data = vif.hub_apb_rsp.prdata;
+        last_error = vif.hub_apb_rsp.pslverr;
+        wait_states = zt_cycle - since - 2;
+        transfers++;
+        phase = 0;
+      end else if (phase == 2 && zt_cycle - since > 256) begin
+        zt_error($sformatf("APB transfer to %h got no PREADY in 256 cycles", op.addr));
+        phase = 0;
+      end else if (phase == 1) begin
+        phase = 2;
+      end
+    endfunction
+
+    function void drive();
+      zt_apb_req_t req;
+      if (phase == 0 && queue.size() != 0 && vif.rst_n) begin
+        op = queue.pop_front();
+        phase = 1;
+        since = zt_cycle;
+      end
+      req = '0;
+      if (phase != 0) begin
+        req.psel = 1'b1;
+        req.penable = (phase == 2);
+        req.pwrite = op.write;
+        req.paddr = op.addr;
+        req.pwdata = op.data;
+        req.pstrb = op.write ? '1 : '0;
+      end
+      vif.apb_hub_req = req;
+    endfunction
+
+    function void read(logic [APB_ADDR_W-1:0] addr);
+      zt_apb_op_t read_op;
+      read_op.write = 1'b0;
+      read_op.addr = addr;
+      read_op.data = '0;
+      queue.push_back(read_op);
+    endfunction
+
+    function void write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);
+      zt_apb_op_t write_op;
+      write_op.write = 1'b1;
+      write_op.addr = addr;
+      write_op.data = data;
+      queue.push_back(write_op);
+    endfunction
+
+    function bit idle();
+      return phase == 0 && queue.size() == 0;
+    endfunction
+  endclass
+
+  // Everything the testbench drives and checks
+  class zt_env;
+    zt_vif_t vif;
+    zt_tb_cfg cfg;
+    zt_world world;
+    zt_scoreboard sb;
+    zt_lsu_driver lsu[CORES_MAX];
+    zt_axi_mem axi[CORES_MAX];
+    zt_pmp_model pmp[CORES_MAX];
+    zt_fence_driver fence[CORES_MAX];
+    zt_pwr_driver pwr[CORES_MAX];
+    zt_apb_driver apb;
+
+    // context of each core
+    zt_ctx_t ctx[CORES_MAX];
+
+    // reset requests, in cycles still to hold
+    int unsigned cluster_hold;
+    int unsigned core_hold[CORES_MAX];
+    bit core_ret_lost[CORES_MAX];
+    int unsigned settle[CORES_MAX];
+    bit core_in_reset[CORES_MAX];
+
+    // lookups accepted at the last edge, answered at this one
+    zt_lookup pending[CORES_MAX][LOOKUP_PORTS];
+
+    // hooks a test may observe
+    zt_lookup_rsp_t last_rsp[CORES_MAX][LOOKUP_PORTS];
+    zt_lookup_rsp_t answered[CORES_MAX][LOOKUP_PORTS];
+    longint unsigned answers[CORES_MAX][LOOKUP_PORTS];
+    zt_miss_rsp_t last_miss_rsp[CORES_MAX][2];
+    bit miss_rsp_now[CORES_MAX][2][DTLB_MQ_DEPTH];
+    bit first_accept_after_reset[CORES_MAX];
+    longint unsigned released_at[CORES_MAX];
+    longint unsigned last_progress;
+
+    function new(zt_vif_t vif, zt_tb_cfg cfg);
+      this.vif = vif;
+      this.cfg = cfg;
+      world = new();
+      sb = new(world, cfg.cores);
+      for (int c = 0; c < cfg.cores; c++) begin
+        lsu[c] = new(vif, world, c);
+        axi[c] = new(vif, world, cfg, c);
+        pmp[c] = new(vif, world, c);
+        fence[c] = new(vif, sb, c);
+        pwr[c] = new(vif, cfg, c);
+        ctx[c] = '0;
+        settle[c] = RESET_SETTLE;
+      end
+      apb = new(vif, cfg);
+      cluster_hold = 10;
+    endfunction
+
+    static function void idle_inputs(zt_vif_t vif);
+      vif.rst_n = 1'b0;
+      vif.core_rst_n = '0;
+      vif.core_ret_rst_n = '0;
+      vif.lsu_dtlb_req = '0;
+      vif.ifu_itlb_req = '0;
+      vif.core_tlb_ctx = '0;
+      vif.core_fence_req = '0;
+      vif.mem_ptw_arready = '0;
+      vif.mem_ptw_rvalid = '0;
+      vif.mem_ptw_r = '0;
+      vif.pmp_ptw_rsp = '0;
+      vif.pctl_pwr_req = '0;
+      vif.apb_hub_req = '0;
+    endfunction
+
+    // Check one lookup port at this edge
+    function void sample_port(int unsigned c, int unsigned p);
+      zt_lookup_req_t req;
+      zt_lookup_rsp_t rsp;
+      bit ready;
+      zt_lookup lookup;
+      req = (p == ITLB_PORT) ? vif.ifu_itlb_req[c] : vif.lsu_dtlb_req[c][p];
+      rsp = (p == ITLB_PORT) ? vif.itlb_ifu_rsp[c] : vif.dtlb_lsu_rsp[c][p];
+      ready = (p == ITLB_PORT) ? vif.itlb_ifu_ready[c] : vif.dtlb_lsu_ready[c][p];
+      last_rsp[c][p] = rsp;
+
+      // answer of the lookup taken at the last edge
+      if (rsp.valid) begin
+        if (pending[c][p] == null) begin
+          if (settle[c] == RESET_SETTLE)
+            zt_error($sformatf("core %0d port %0d response with no lookup one cycle earlier", c, p));
+        end else begin
+          if (rsp.kind == RSP_MISS && miss_rsp_now[c][(p == ITLB_PORT) ? 1 : 0][rsp.tag])
+            zt_error($sformatf("MISS with tag %0d in the cycle of that tag's miss response, %s",
+                               rsp.tag, pending[c][p].text()));
+          sb.lookup_rsp(pending[c][p], rsp);
+          answered[c][p] = rsp;
+          answers[c][p]++;
+          if (rsp.kind == RSP_RETRY) lsu[c].retry_queue[p].push_back(pending[c][p].req);
+          if (rsp.kind != RSP_MISS && rsp.kind != RSP_RETRY) last_progress = zt_cycle;
+        end
+      end else if (pending[c][p] != null && settle[c] == RESET_SETTLE) begin
+        zt_error($sformatf("no response one cycle after the lookup, %s", pending[c][p].text()));
+      end
+      pending[c][p] = null;
+
+      // no port takes a transfer while its slice has been in reset for a while
+      if (ready && core_in_reset[c] && settle[c] == RESET_SETTLE)
+        zt_error($sformatf("core %0d port %0d ready while the slice is in reset", c, p));
+
+      // lookup taken now
+      if (req.valid && ready) begin
+        lookup = new();
+        lookup.core = c;
+        lookup.port = p;
+        lookup.req = req;
+        lookup.ctx = vif.core_tlb_ctx[c];
+        lookup.cycle = zt_cycle;
+        pending[c][p] = lookup;
+        lsu[c].taken[p] = 1'b1;
+        if (first_accept_after_reset[c]) begin
+          first_accept_after_reset[c] = 1'b0;
+          zt_info($sformatf("core %0d first lookup after reset taken %0d cycles after release", c,
+                            zt_cycle - released_at[c]));
+        end
+      end
+    endfunction
+
+    function void sample();
+      bit in_reset;
+      zt_cycle++;
+      if (!vif.rst_n) begin
+        sb.cluster_reset();
+      end
+      for (int c = 0; c < cfg.cores; c++) begin
+        in_reset = !vif.rst_n || !vif.core_rst_n[c];
+        if (in_reset && !core_in_reset[c]) begin
+          sb.core_reset(c);
+          lsu[c].core_reset();
+          fence[c].core_reset();
+          for (int p = 0; p < LOOKUP_PORTS; p++) pending[c][p] = null;
+        end
+        if (!in_reset && core_in_reset[c]) begin
+          first_accept_after_reset[c] = 1'b1;
+          released_at[c] = zt_cycle;
+        end
+        if (in_reset != core_in_reset[c]) settle[c] = 0;
+        else if (settle[c] < RESET_SETTLE) settle[c]++;
+        core_in_reset[c] = in_reset;
+        if (in_reset) begin
+          sb.core_reset(c);
+          for (int p = 0; p < LOOKUP_PORTS; p++) pending[c][p] = null;
+        end
+
+        // miss responses before lookups, so that a same-cycle tag is caught
+        miss_rsp_now[c] = '{default: '0};
+        if (vif.dtlb_lsu_miss_rsp[c].valid) miss_rsp_seen(c, 0, vif.dtlb_lsu_miss_rsp[c]);
+        if (vif.itlb_ifu_miss_rsp[c].valid) miss_rsp_seen(c, 1, vif.itlb_ifu_miss_rsp[c]);
+        for (int p = 0; p < LOOKUP_PORTS; p++) sample_port(c, p);
+
+        axi[c].sample();
+        pmp[c].sample();
+        fence[c].sample(settle[c] != RESET_SETTLE || core_in_reset[c]);
+        pwr[c].sample();
+        if (vif.fence_core_done[c]) last_progress = zt_cycle;
+      end
+      apb.sample();
+      sb.check_ages(cfg.watchdog);
+      sb.purge();
+      watchdog();
+    endfunction
+
+    function void miss_rsp_seen(int unsigned c, int unsigned l1, zt_miss_rsp_t rsp);
+      last_progress = zt_cycle;
+      last_miss_rsp[c][l1] = rsp;
+      miss_rsp_now[c][l1][rsp.tag] = 1'b1;
+      if (core_in_reset[c] || settle[c] != RESET_SETTLE) begin
+        if (!sb.tag_open[c][l1][rsp.tag]) return;
+      end
+      sb.miss_rsp(c, l1, rsp);
+    endfunction
+
+    // Fail when work is waiting and nothing has moved
+    function void watchdog();
+      if (busy() && zt_cycle - last_progress > cfg.watchdog)
+        $fatal(1, "watchdog: no progress for %0d cycles with work outstanding (open tags %0d)",
+               cfg.watchdog, sb.open_tags());
+      if (!busy()) last_progress = zt_cycle;
+      if (zt_cycle > cfg.max_cycles) $fatal(1, "watchdog: test ran past %0d cycles", cfg.max_cycles);
+    endfunction
+
+    function bit busy();
+      if (sb.open_tags() != 0) return 1'b1;
+      for (int c = 0; c < cfg.cores; c++)
+        if (!fence[c].idle() || !pwr[c].idle() || !lsu[c].idle()) return 1'b1;
+      return !apb.idle();
+    endfunction
+
+    function void drive();
+      // resets
+      if (cluster_hold != 0) cluster_hold--;
+      vif.rst_n = (cluster_hold == 0);
+      for (int c = 0; c < cfg.cores; c++) begin
+        if (core_hold[c] != 0) core_hold[c]--;
+        vif.core_rst_n[c] = (core_hold[c] == 0);
+        vif.core_ret_rst_n[c] = (core_hold[c] == 0) || !core_ret_lost[c];
+        if (cluster_hold != 0) vif.core_ret_rst_n[c] = 1'b0;
+        vif.core_tlb_ctx[c] = ctx[c];
+        lsu[c].drive();
+        axi[c].drive();
+        pmp[c].drive();
+        fence[c].drive();
+        pwr[c].drive();
+      end
+      apb.drive();
+    endfunction
+
+    function bit idle();
+      if (sb.open_tags() != 0) return 1'b0;
+      for (int c = 0; c < cfg.cores; c++) begin
+        if (!lsu[c].idle() || !fence[c].idle() || !pwr[c].idle()) return 1'b0;
+        for (int p = 0; p < LOOKUP_PORTS; p++) if (pending[c][p] != null) return 1'b0;
+      end
+      return apb.idle();
+    endfunction
+
+    function bit ports_ready(int unsigned c);
+      for (int p = 0; p < DTLB_PORTS; p++) if (!vif.dtlb_lsu_ready[c][p]) return 1'b0;
+      return vif.itlb_ifu_ready[c] && vif.fence_core_ready[c];
+    endfunction
+  endclass
+
+  // Base of every test, registered by name with zt_test_registry::add
+  virtual class zt_test_base;
+    zt_env env;
+    zt_tb_cfg cfg;
+    zt_world world;
+
+    bit reset_from_start;
+
+    pure virtual function string name();
+
+    function void attach(zt_env env);
+      this.env = env;
+      this.cfg = env.cfg;
+      this.world = env.world;
+    endfunction
+
+    // Build page tables and set knobs before reset ends
+    virtual function void build();
+      world.build(4, 30);
+      for (int c = 0; c < cfg.cores; c++) set_space(c, $urandom_range(world.spaces.size() - 1));
+    endfunction
+
+    // Leave reset and wait until every port is open
+    virtual task start_up();
+      wait_cycles(12);
+      wait_ready();
+      zt_info("every port is ready");
+    endtask
+
+    pure virtual task run();
+
+    // Stop traffic, let every miss and fence finish, and report
+    virtual task finish();
+      traffic(1'b0);
+      wait_idle();
+      zt_info(env.sb.summary());
+      for (int c = 0; c < cfg.cores; c++)
+        zt_info($sformatf("core %0d: axi reads=%0d errors=%0d pmp denials=%0d fences=%0d max fence latency=%0d",
+                          c, env.axi[c].reads, env.axi[c].errors_returned, env.pmp[c].denials,
+                          env.fence[c].done_count, env.fence[c].max_latency));
+    endtask
+
+    // Steps run after the sampling edge, between the model's sample and drive
+    task wait_cycles(int unsigned count);
+      repeat (count) @(posedge env.vif.clk);
+      #1;
+    endtask
+
+    task wait_ready();
+      longint unsigned limit;
+      limit = zt_cycle + cfg.watchdog;
+      for (int c = 0; c < cfg.cores; c++) begin
+        while (!env.ports_ready(c)) begin
+          if (zt_cycle > limit) $fatal(1, "watchdog: core %0d ports never became ready", c);
+          wait_cycles(1);
+        end
+      end
+    endtask
+
+    task wait_idle();
+      longint unsigned limit;
+      limit = zt_cycle + cfg.watchdog;
+      wait_cycles(2);
+      while (!env.idle()) begin
+        if (zt_cycle > limit)
+          $fatal(1, "watchdog: testbench not idle after %0d cycles (open tags %0d)", cfg.watchdog,
+                 env.sb.open_tags());
+        wait_cycles(1);
+      end
+      wait_cycles(2);
+    endtask
+
+    // Traffic and context
+    function void traffic(bit on, int unsigned rate_pct = 70);
+      for (int c = 0; c < cfg.cores; c++) begin
+        env.lsu[c].enable = on;
+        env.lsu[c].rate_pct = rate_pct;
+      end
+    endfunction
+
+    function void set_space(int unsigned core, int unsigned index);
+      env.lsu[core].space = world.spaces[index];
+      env.lsu[core].recent.delete();
+      env.ctx[core] = adjust_ctx(world.make_ctx(world.spaces[index]));
+    endfunction
+
+    // Hook for tests that run a guest beside the host spaces
+    virtual function zt_ctx_t adjust_ctx(zt_ctx_t ctx);
+      return ctx;
+    endfunction
+
+    function void set_ctx(int unsigned core, zt_ctx_t ctx);
+      env.ctx[core] = ctx;
+    endfunction
+
+    // Queue one lookup on a port; port 3 is the ITLB
+    function void lookup(int unsigned core, int unsigned port, logic [63:0] va, zt_access_e access,
+                         zt_priv_e priv = PRIV_S, logic virt = 1'b0);
+      zt_lookup_req_t req;
+      req.valid = 1'b1;
+      req.va = va;
+      req.access = access;
+      req.priv = priv;
+      req.virt = virt;
+      env.lsu[core].directed[port].push_back(req);
+    endfunction
+
+    // Run one lookup to its end: the answer, and for a miss the miss response
+    task lookup_wait(int unsigned core, int unsigned port, logic [63:0] va, zt_access_e access,
+                     zt_priv_e priv, output zt_lookup_rsp_t rsp, output zt_miss_rsp_t miss);
+      longint unsigned count;
+      int unsigned l1;
+      l1 = (port == ITLB_PORT) ? 1 : 0;
+      miss = '0;
+      do begin
+        count = env.answers[core][port];
+        lookup(core, port, va, access, priv);
+        while (env.answers[core][port] == count) wait_cycles(1);
+        rsp = env.answered[core][port];
+      end while (rsp.kind == RSP_RETRY);
+      if (rsp.kind == RSP_MISS) begin
+        while (env.sb.tag_open[core][l1][rsp.tag]) wait_cycles(1);
+        miss = env.last_miss_rsp[core][l1];
+      end
+    endtask
+
+    // Physical page an answer names, or all ones for a fault
+    function logic [PPN_W-1:0] answer_page(zt_lookup_rsp_t rsp, zt_miss_rsp_t miss);
+      if (rsp.kind == RSP_HIT) return rsp.pa[PA_W-1:12];
+      if (rsp.kind == RSP_MISS && miss.fault.exc == EXC_NONE) return miss.ppn;
+      return '1;
+    endfunction
+
+    // Fences
+    function zt_fence_t make_fence(zt_fence_kind_e kind, bit broadcast, bit has_addr = 0,
+                                   logic [63:0] addr = 0, bit has_asid = 0, zt_asid_t asid = 0,
+                                   bit has_vmid = 0, zt_vmid_t vmid = 0);
+      zt_fence_t fence;
+      fence = '0;
+      fence.kind = kind;
+      fence.broadcast = broadcast;
+      fence.has_addr = has_addr;
+      fence.addr = addr;
+      fence.has_asid = has_asid;
+      fence.asid = asid;
+      fence.has_vmid = has_vmid || (kind == FENCE_HFENCE_VVMA);
+      fence.vmid = vmid;
+      return fence;
+    endfunction
+
+    function void send_fence(int unsigned core, zt_fence_t fence);
+      env.fence[core].queue.push_back(fence);
+    endfunction
+
+    task fence_wait(int unsigned core, zt_fence_t fence);
+      longint unsigned count;
+      count = env.fence[core].done_count;
+      send_fence(core, fence);
+      while (env.fence[core].done_count == count) wait_cycles(1);
+    endtask
+
+    // Record what the cores may hold, then edit the page table
+    function void edit_page(zt_space space, zt_page page);
+      if (!$test$plusargs("unrecorded_edits")) env.sb.snapshot(space, page);
+      world.randomize_leaf(page, 1'b0);
+      world.write_leaf(space, page);
+    endfunction
+
+    function void edit_global(zt_page page);
+      foreach (world.spaces[i]) if (world.spaces[i].pages.size() != 0)
+        env.sb.snapshot(world.spaces[i], page);
+      world.randomize_leaf(page, 1'b1);
+      foreach (world.spaces[i]) if (world.spaces[i].pages.size() != 0)
+        world.write_leaf(world.spaces[i], page);
+    endfunction
+
+    // Register access through the APB4 port
+    task apb_read(logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data,
+                  output bit error);
+      longint unsigned count;
+      count = env.apb.transfers;
+      env.apb.read(addr);
+      while (env.apb.transfers == count) wait_cycles(1);
+      data = env.apb.last_data;
+      error = env.apb.last_error;
+    endtask
+
+    task apb_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data, output bit error);
+      longint unsigned count;
+      count = env.apb.transfers;
+      env.apb.write(addr, data);
+      while (env.apb.transfers == count) wait_cycles(1);
+      error = env.apb.last_error;
+    endtask
+
+    // Resets, held for a number of cycles
+    task reset_cluster(int unsigned cycles);
+      zt_info($sformatf("cluster reset for %0d cycles", cycles));
+      env.cluster_hold = cycles;
+      wait_cycles(cycles + 2);
+    endtask
+
+    task reset_core(int unsigned core, int unsigned cycles, bit ret_lost);
+      zt_info($sformatf("core %0d reset%s for %0d cycles", core, ret_lost ? " with retention" : "",
+                        cycles));
+      env.core_ret_lost[core] = ret_lost;
+      env.core_hold[core] = cycles;
+      wait_cycles(cycles + 2);
+    endtask
+  endclass
+
+  // Tests by name
+  class zt_test_registry;
+    static zt_test_base tests[string];
+
+    static function bit add(zt_test_base test);
+      tests[test.name()] = test;
+      return 1'b1;
+    endfunction
+
+    static function zt_test_base create(string name);
+      if (!tests.exists(name)) return null;
+      return tests[name];
+    endfunction
+
+    static function string names();
+      string text;
+      text = "";
+      foreach (tests[name]) text = {text, " ", name};
+      return text;
+    endfunction
+  endclass
+
+endpackage
