@@ -13,6 +13,14 @@ ASAP7_LIBS := $(addprefix $(ASAP7)/lib/NLDM/, \
 MACRO_MODELS := rtl/macros/fakeram_256x128.sv rtl/macros/fakeram7_64x256.sv
 MACROS := $(basename $(notdir $(MACRO_MODELS)))
 
+# Check that every tool of lint, test and elab is installed
+.PHONY: tools-check
+tools-check:
+	@for tool in verilator slang gatesyn; do \
+	  command -v $$tool >/dev/null || { echo "$$tool is not installed; lint, test and elab need verilator, slang and gatesyn"; exit 1; }; \
+	done
+	@verilator --version
+
 # Fail at once when a tool is missing
 need = { command -v $(1) >/dev/null || { echo "$(1) is not installed"; false; }; }
 
