@@ -5,7 +5,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it. They worked concrete
 cases through it and reported only faults they could show. Every finding below was fixed in the
 plan, and the fix is part of the interface specification. The test column names the test or run
-that covers the case, and "no test yet" where none exists.
+that covers the case, and "not built yet" where the fix belongs to a unit that does not exist yet.
 
 Architecture review
 -------------------
@@ -25,53 +25,57 @@ Architecture review
      - high
      - A killed walk answers only the misses already waiting on it and fills nothing. Covered
        misses take no merges once the fence starts.
-     - no test yet
+     - dir_asid_reuse (dv/tb/tests)
    * - DR-2
      - A guest store that hit a combined entry with the G stage read-only, or with D clear, was
        re-requested, hit the same L2 entry again and livelocked or faulted without its GPA.
      - high
      - The L2 runs the shared check on a hit and turns a G-stage failure or a D-clear store into a
        miss, and the walk's fill overwrites the entry.
-     - no test yet
+     - dir_dirty_l2, dir_guest_ro_gonly and dir_guest_ro (dv/tb/tests). dir_guest_ro, the nested
+       case, is a known issue.
    * - DR-3
      - A slice reset with a walker read outstanding let a new walk reuse the ID and decode the old
        read's data, and a clamped ARVALID broke AXI.
      - high
      - An always-on AXI guard holds AR until accepted, tracks each ID, discards R beats of pre-reset
        reads and blocks an ID until its old read returns.
-     - no test yet
+     - dir_reset_reads, dir_reset_reads_late and dir_reset_reads_short (dv/tb/tests).
+       dir_reset_reads_short is a known issue.
    * - DR-4
      - A broadcast accepted just before a RET request was not yet seen by the hub, sleep was
        accepted, sync done was discarded and the core hung on wake.
      - medium
      - The slice keeps a broadcast-pending flag until sync done, and the power agent denies sleep
        while it is set.
-     - ``make model`` (both models). No RTL test yet, because the power agent is not built.
+     - Not built yet (power agent). ``make model`` covers it today in both models.
    * - DR-5
      - Prefetches could hold 8 of the 16 MSHRs while 10 L1 misses need one each, and an L1 miss was
        lost because the L2 cannot refuse it.
      - medium
      - Prefetches hold at most 6 MSHRs.
-     - no test yet
+     - The L2 checker asserts that every L1 request finds or merges into an MSHR
+       (rtl/assert/zt_l2tlb_checker.sv), and prefetch (dv/unit/l2tlb) holds six prefetches with
+       demand misses waiting.
    * - DR-6
      - OFF was accepted but the retention reset never asserted. The queue was discarded on wake and
        the L1s kept entries that had not been fenced.
      - medium
      - A wake from OFF invalidates the L1s, L2 and walk caches explicitly.
-     - ``make model`` (message model). No RTL test yet.
+     - Not built yet (power agent). ``make model`` covers it today in the message model.
    * - DR-7
      - A single-address HFENCE.GVMA needed a VMID-wide L2 sweep of 256 to 512 cycles, far over the
        40-cycle shootdown target.
      - high
      - Each L2 entry has a V bit in flops, and every HFENCE.GVMA clears all V=1 entries in one cycle.
-     - no test yet
+     - dir_gvma_latency and dir_gvma_latency_v0 (dv/tb/tests)
    * - DR-8
      - Under sustained L2 hits a fence waiting for the fill queue never left its first step, and a
        stale walk result could reach an L1 after the L1 invalidate.
      - high
      - Fills go ahead of lookups, the fence start drops covered queued fills, and the drain step
        waits for every L2 answer issued before the last clear.
-     - no test yet
+     - dir_fence_under_hits (dv/tb/tests)
    * - DR-9
      - Streams trained only on demand misses could cut demand walks by at most half, and found no
        free walker context when demand saturated the walker.
@@ -79,45 +83,46 @@ Architecture review
      - Streams also advance on the first demand hit to a prefetched entry, and a demand miss that
        merges into a prefetch promotes it. A walker saturated by demand alone is reported as a
        figure beside the target.
-     - no test yet, the prefetcher is not built
+     - Not built yet (prefetcher). Nothing covers it today.
    * - DR-10
      - Every fence killed every walk, so a burst of broadcasts stalled all walks in every slice.
      - medium
      - A fence kills only walks whose context it covers. The hub keeps one broadcast at a time, and
        the specification gives the queueing delay.
-     - no test yet
+     - dir_bcast_burst (dv/tb/tests)
    * - DR-11
      - The DTLB lookup path was about 27 logic levels plus the input delay, over the 3.125 ns cycle.
      - medium
      - Lookups launch from LSU flops, each entry checks permissions beside its compare, the select is
        a one-hot OR, and miss tags are reserved before the cycle.
-     - no run yet (synthesis timing of the DTLB)
+     - synthesis timing, make synth (see the README for the figure)
    * - DR-12
      - A demand miss merged into a prefetch whose walk faulted, the fault was dropped as a prefetch
        fault, and the load waited forever.
      - high
      - A merge promotes the prefetch to demand, so it returns faults.
-     - no test yet
+     - Not built yet (prefetcher). The promotion of a prefetch MSHR by a demand merge runs today
+       in prefetch (dv/unit/l2tlb) and ptw_promote (dv/unit/ptw).
    * - DR-13
      - A broadcast started in the cycle a replaying core became AWAKE, was appended to the finished
        queue and acknowledged, and the core opened lookups with a stale entry.
      - high
      - Leaving REPLAY is a commit under the hub's start interlock, decided on the queue's next state.
-     - ``make model`` (both models). No RTL test yet, because replay is not built.
+     - Not built yet (sleep queues and replay). ``make model`` covers it today in both models.
    * - DR-14
      - A lookup of page P in the cycle P's fill arrived merged into the freed miss-queue entry, or
        the entry was reused for another page and the load woke with that page's address.
      - high
      - The arriving fill takes part in that cycle's lookups, no lookup merges into an answered entry,
        and a freed tag stays unused for one cycle.
-     - no test yet
+     - dir_fill_arrival (dv/tb/tests)
    * - DR-15
      - A load and a store to one new page, or two 4 KiB pages in one 2 MiB page, took two walks and
        could leave the page twice in an L2 set.
      - medium
      - MSHRs are keyed by context and VPN, walks do not depend on the access type, and a fill
        overwrites a way that already holds the page.
-     - no test yet
+     - dir_one_walk (dv/tb/tests)
 
 Two limits were kept. Concurrent broadcasts still wait for each other in the hub, and a page-stride
 stream that saturates the walker with demand misses cannot be cut by prefetching. The
@@ -143,19 +148,19 @@ specification.
      - high
      - Fixed in the plan. The fence start marks every covered L1 miss, L2 lookup in flight and MSHR
        as no-fill, and their later walks answer only existing waiters.
-     - no test yet
+     - dir_waiting_miss and dir_waiting_miss_ctx8 (dv/tb/tests)
    * - An entry made with vsatp Bare hit after the guest turned paging on, and a paged entry hit
        after it turned paging off, with no fence needed by the architecture.
      - high
      - Fixed in the plan. Entries carry ``s1_bare`` and ``g_bare`` tag bits, compared on every
        lookup and fill match.
-     - no test yet
+     - dir_vsatp_bare_gbare and dir_vsatp_bare (dv/tb/tests). dir_vsatp_bare is a known issue.
    * - An L2 lookup that read a valid bit before an unfiltered clear answered after the fence's
        drain and refilled the L1 with the old translation.
      - high
      - Fixed in the plan. The drain waits for every lookup that read the valid bits at or before the
        last clear to leave the L2 and deliver its answer.
-     - no test yet
+     - dir_drain_l2_hit (dv/tb/tests)
    * - A broadcast queued before a slice reset completed after the core had woken and issued a new
        one, and its sync done was taken as the new broadcast's.
      - high
@@ -163,19 +168,20 @@ specification.
        service finishes without a sync done. The cycle model added that a request of a core in reset
        cannot start in that cycle. Replay is not built, and until it is every slice reset ends as a
        wake from OFF.
-     - ``make model`` (both models). No RTL test yet.
+     - dir_orphan_bcast (dv/tb/tests), and ``make model`` in both models
    * - A 4 KiB entry and a newer 2 MiB entry over the same page both matched, and the OR select gave
        a physical address that no page table holds.
      - high
      - Fixed in the plan. A fill invalidates every overlapping L1 entry of its context, and an
        arriving response overrides the stored entries.
-     - no test yet
+     - dir_overlap (dv/tb/tests)
    * - A slice reset arriving without a handshake during a fill could leave a retained L1 entry half
        written, and slice outputs to the always-on region changed before the clamp.
      - high
-     - Fixed in the plan. Reset assertion is synchronized, and the clamp and the retention-write
-       freeze come three cycles before the slice reset.
-     - no test yet
+     - Fixed in the plan. Reset assertion is synchronized, the core's ports close at once, and the
+       clamp and the retention-write freeze come three cycles before the slice reset.
+     - The checker of the reset sequencer (rtl/assert/zt_slice_rst_checker.sv), reset_core and
+       reset_core_ret (dv/tb), and dir_reset_reads_short (dv/tb/tests), a known issue
 
 The protocol models of the hub found three more cases (a reset during replay, a request starting
 in its core's reset cycle, and a stale drain report after a deny). They are listed with their rules

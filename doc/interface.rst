@@ -429,7 +429,8 @@ invalidated its L1s after the reset, and it will also be low while a core drains
 replays its sleep queue. The three DTLB ports are looked up in the same cycle and do not depend on
 each other. Hits update the pseudo-LRU state in port order. When a fetch hits in the last 64 bytes
 of its page, the ITLB may also ask the L2 for the next page. That request never answers at the
-port, and a fault on it is dropped.
+port. A fault on it is dropped, and the same page is not asked for again until the next fence
+starts.
 
 A miss merges into an open miss-queue entry with the same key (4 KiB page, translation context,
 access class and privilege), including an entry opened in the same cycle by another port. The DTLB
@@ -441,6 +442,12 @@ response for a tag always comes after every lookup response that named that tag.
 For a translation the miss response carries the host PPN of the 4 KiB page that holds the missing
 VA and the effective PBMT, so the physical address is ``{ppn, va[11:0]}``. For a fault it carries
 the fault report for the access class of the entry.
+
+The L1 stores a translation one cycle before it sends the miss response, so a lookup of that page
+taken in the cycle of the miss response already hits. The L2 writes walk results one at a time, at
+most one every 5 cycles, and a result reaches the L1 no sooner than 5 cycles after its walk ends.
+A lookup of a page whose result has reached the L2 but is not yet written there is answered from
+that result, without a second walk.
 
 Translation context
 ~~~~~~~~~~~~~~~~~~~
@@ -472,12 +479,16 @@ only. Every read is a single 64-bit beat with RLAST set. The ID is the walker co
 ``WALK_CTX`` - 1 are used and each ID has at most one read outstanding. The memory can return reads
 of different IDs in any order. ``ptw_mem_rready`` is always 1, and every R beat is taken in the cycle
 it is presented. An R beat with SLVERR or DECERR ends its walk with an access fault (reason
-``RSN_BUS_ERROR``). Your memory must accept any ARBURST and ARPROT value.
+``RSN_BUS_ERROR``). ARPROT is 001 (privileged, secure, data), and your memory must accept any
+ARBURST value.
 
 The AR and R channels are driven by an AXI guard in the always-on region. The guard holds AR stable
 until ARREADY, including through a slice reset, and it never issues a read on an ID whose earlier
 read has not returned. R beats of reads issued before a slice reset are taken and discarded, and a
-sticky status bit records that this happened (see `Registers`_).
+sticky status bit records that this happened (see `Registers`_). A beat that the guard has already
+registered when the clamp rises is discarded in the same way. After a slice reset, a read whose ID
+is still blocked by a pre-reset read holds up every later AR of that slice until the old read
+returns.
 
 PMP/PMA check
 ~~~~~~~~~~~~~
@@ -588,8 +599,8 @@ it is Bare, and then the G stage when V=1 and hgatp is not Bare.
 
 In the first stage, a U access needs U set, and an S access to a page with U set needs SUM
 (vsstatus.SUM for V=1) and is never allowed for a fetch. A failed first-stage
-check raises a page fault, and a failed G-stage check a guest-page fault. Within each stage the
-order is permission, then A clear, then D clear on a store.
+check raises a page fault, and a failed G-stage check a guest-page fault. Within each stage
+permission is checked before D clear on a store. A clear A bit is a walk fault (see `Faults`_).
 
 On an L1 or L2 hit, a fault other than a G-stage failure or a clear D bit answers ``RSP_FAULT`` at
 once. A G-stage failure or D clear on a store is handled as a miss instead, and the walk decides.
@@ -602,9 +613,10 @@ D clear faults.
 PBMT
 ~~~~
 
-A PTE's PBMT field must not be 3, and a nonzero value needs PBMTE, which is menvcfg.PBMTE for the
-V=0 first stage and the G stage and henvcfg.PBMTE for the VS stage. Otherwise the walk faults with
-``RSN_PBMT``. The effective PBMT of a combined translation is the VS value when it is nonzero, and
+A leaf PTE's PBMT field must not be 3, and a nonzero value needs PBMTE. Otherwise the walk faults
+with ``RSN_PBMT``. PBMTE is henvcfg.PBMTE alone for VS-stage PTEs, and menvcfg.PBMTE for G-stage
+PTEs and for the PTEs of a V=0 walk. A pointer PTE with a nonzero PBMT field is a reserved-bits
+fault. The effective PBMT of a combined translation is the VS value when it is nonzero, and
 the G value otherwise.
 
 Faults
@@ -619,7 +631,7 @@ Faults
      - Cause
    * - 0
      - ``RSN_NONE``
-     - no fault
+     - no fault, or with ``EXC_ACCESS`` a walk in an unsupported mode
    * - 1
      - ``RSN_INVALID``
      - V clear in a PTE
@@ -628,7 +640,7 @@ Faults
      - W set with R clear
    * - 3
      - ``RSN_RESERVED_BITS``
-     - reserved PTE bits set
+     - reserved PTE bits set, or D, A, U or PBMT set in a pointer PTE
    * - 4
      - ``RSN_NONLEAF_LAST``
      - a pointer PTE at the last level
@@ -666,15 +678,75 @@ translating the address of a VS page-table entry. A denied or failed read is an 
 either stage. The exception, and so the trap cause, follows the privileged architecture. The reason
 is for diagnosis only.
 
+Fault order
+~~~~~~~~~~~
+
 A walk does not depend on the access that asked for it, so one walk can answer a load and a store
-to the same page. The walk reports first the fault of the first PTE that fails, in walk order. For
-each PTE a failed read comes first, then V clear or a reserved encoding, reserved bits, invalid
-PBMT and a pointer at the last level. A leaf then reports a misaligned superpage and A clear. Each
-waiting access is then checked against the translation, which gives permission and D faults.
+to the same page. It reports the first fault it meets, in this order:
+
+1. A mode other than Bare, Sv39 and Sv48 (Sv39x4 and Sv48x4 in hgatp) ends the walk before any
+   read with ``EXC_ACCESS`` and ``RSN_NONE``.
+2. A first-stage VA that is not canonical gives ``RSN_NONCANONICAL``.
+3. The PTEs are then checked in walk order, from the top level down. In a nested walk the address of
+   each VS page table, and after the VS leaf the final GPA, is first checked against the range of
+   hgatp (``RSN_GPA_RANGE``) and then translated by the G stage, whose PTEs are checked in the same
+   way.
+
+Each PTE is checked in the order of the table below, and the first check that fails ends the walk.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 62 30
+
+   * - Order
+     - Check
+     - Reason
+   * - 1
+     - the PMP/PMA check denies the read, which is not issued
+     - ``RSN_PMP``
+   * - 2
+     - the read is answered SLVERR or DECERR
+     - ``RSN_BUS_ERROR``
+   * - 3
+     - V clear
+     - ``RSN_INVALID``
+   * - 4
+     - W set with R clear
+     - ``RSN_RESERVED_ENC``
+   * - 5
+     - a bit of 60 to 54, or N, set
+     - ``RSN_RESERVED_BITS``
+   * - 6
+     - a pointer with D, A, U or a nonzero PBMT
+     - ``RSN_RESERVED_BITS``
+   * - 7
+     - a leaf with an invalid PBMT (see `PBMT`_)
+     - ``RSN_PBMT``
+   * - 8
+     - a pointer at level 0
+     - ``RSN_NONLEAF_LAST``
+   * - 9
+     - a misaligned superpage
+     - ``RSN_MISALIGNED``
+   * - 10
+     - a leaf with A clear
+     - ``RSN_A_CLEAR``
+
+Checks 1 and 2 raise ``EXC_ACCESS`` in either stage. Checks 3 to 10 raise ``EXC_PAGE`` in a
+first-stage PTE and ``EXC_GUEST_PAGE`` in a G-stage PTE. The G-stage leaf that maps a VS page table
+must also allow a U-mode load (R, or X with sstatus.MXR, and U). vsstatus.MXR does not apply to
+these implicit reads. Otherwise the walk ends with ``EXC_GUEST_PAGE``, ``RSN_PERMISSION`` and
+``implicit`` 1.
+
+Each waiting access is then checked against the translation as in `Permission check`_. A fault in
+the G-stage walk of the final GPA is reported only to the accesses that the VS leaf allows. An
+access that the VS leaf denies (permission or D clear) gets its page fault instead, as the
+privileged architecture orders them. The G-stage permission and D checks come last.
 
 ``fault.gpa`` is defined only for a guest-page fault. For an explicit access it holds the page
 base of the guest-physical address, with bits 11 to 0 zero, and the core adds ``va[11:0]``. For a
 fault on a VS page-table read (``implicit`` 1) it holds the full guest-physical address of that PTE.
+An access fault reports ``gpa`` 0 and ``implicit`` 0.
 
 Fences
 ------
@@ -726,7 +798,13 @@ the fence covers, and after the done pulse of a broadcast fence at its issuer, n
 slice does. A miss that was waiting when the
 fence started is answered normally, with a translation that may come from the page tables before or
 after the fence, and that translation is not kept. A sweep takes up to about 512 cycles under full
-demand load, and an address fence about 15 cycles.
+demand load. Measured fence times are given in `Measured figures`_.
+
+A fence applies to a walk accepted in the same cycle as its start. A walk whose last read beat
+arrives in the cycle of the fence start keeps its result for the misses waiting on it, but the
+result is not stored. A walk result that meets a covering clear in the L2, or a covering
+invalidate in an L1, in the same cycle is not written, and its waiting lookups still get their
+miss response.
 
 Shootdown protocol
 ------------------
@@ -755,9 +833,32 @@ samples the state of every core once.
 Each slice has at most one delivered fence unacknowledged and executes it with the five steps, in
 turn with its local fences. When every acknowledgment is in, the hub sends sync done to the issuer,
 whose slice clears its pending flag and pulses ``fence_core_done``. A broadcast waits in the hub for
-every broadcast served before it. One broadcast takes about 24 cycles from the issuing core to its
-done with every core awake and an address fence, and a broadcast behind a sweep waits for that
-sweep.
+every broadcast served before it, and a broadcast behind a sweep waits for that sweep.
+
+A broadcast whose issuer enters ASLEEP_RET or ASLEEP_OFF is dropped if it is still waiting, and
+finished without a sync done if it is in service. A core in REPLAY keeps its request. A delivered
+fence counts as acknowledged from the cycle its core is neither AWAKE nor DRAINING.
+
+The hub and the fence unit add the following delays.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - From
+     - Cycles
+   * - A broadcast reaching the idle hub to the delivery at each slice
+     - 2
+   * - The delivery registered in the slice to its fence start
+     - 1
+   * - The drain accepted to the L1 invalidate
+     - 2 or more
+   * - The L1 invalidate to the done pulse or the acknowledgment
+     - 1
+   * - The last acknowledgment to sync done leaving the hub
+     - 1
+   * - The end of one broadcast to the start of the next in the hub
+     - 1 idle cycle
 
 Power states
 ~~~~~~~~~~~~
@@ -895,7 +996,7 @@ Where requests meet
    * - One page on several DTLB ports in one cycle
      - Each port gets its own answer in the next cycle. Misses with the same key share one miss-queue
        entry and tag, and misses that differ in access class or privilege share one walk in the L2.
-   * - A lookup of page P in the cycle P's miss response arrives
+   * - A lookup of page P in the cycle P's walk result reaches the L1
      - The lookup hits in the next cycle, unless the answer is a fault or a fence made it no-fill. It
        never merges into the answered entry, and it never gets the tag that is being freed.
    * - A lookup racing a fence before done
@@ -960,6 +1061,57 @@ invalidates its L1s once and only then raises ready on its lookup ports, so a lo
 the first cycle after a reset is not taken until ready rises.
 
 .. include:: registers.inc.rst
+
+Measured figures
+----------------
+
+Every figure below was measured by ``make test``, and the test that measures it is named in the
+table. A target is the specification's limit for that figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 14 30
+
+   * - Figure
+     - Measured
+     - Target
+     - Test (list)
+   * - DTLB hits with every port busy, at 16, 48 and 64 entries
+     - 3.00 a cycle
+     - 3 a cycle
+     - dtlb_three_hits (dv/unit/dtlb), dtlb_hit_rate (dv/tb)
+   * - L2 hit latency, one lookup a cycle
+     - 4 cycles
+     - none set
+     - hit_latency (dv/unit/l2tlb)
+   * - Walker cycles added to each read, 8 walks in flight
+     - 5
+     - none set
+     - ptw_latency (dv/unit/ptw)
+   * - Single-address broadcast, four cores awake
+     - 20 cycles
+     - 40 cycles
+     - bcast_latency (dv/tb)
+   * - Single-address broadcast in the hub unit test, 4-cycle L2 drain
+     - 18 cycles
+     - 40 cycles
+     - shootdown_latency (dv/unit/hub)
+   * - Address fence, unfiltered fence and ASID sweep under full demand hits
+     - 20, 15 and 306 cycles
+     - none set
+     - dir_fence_under_hits (dv/tb/tests)
+   * - Single-address HFENCE.GVMA
+     - 17 cycles
+     - none set
+     - dir_gvma_latency (dv/tb/tests)
+   * - Walks completed during a burst of broadcasts, and without one
+     - 182 and 192 per 1,000 cycles
+     - none set
+     - dir_bcast_burst (dv/tb/tests)
+
+A 4-read Sv48 walk takes 23 cycles beyond the memory latency, 5 before the first AR and 3 after
+the last R beat. The walker target of 8 demand walks per 100 cycles assumes warm walk caches, which
+are not built, and it has not been measured.
 
 Features not built yet
 ----------------------

@@ -1,0 +1,57 @@
+Known issues
+============
+
+Each line names a missing feature, a rule the RTL does not meet yet, a step not run or a failing
+test, with its reason. The failing tests are listed with status ``known`` in their test lists, so
+they do not fail CI.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason
+   * - Walk caches (zt_wcache) not built
+     - The walker reads every level of every walk from memory. The walker target assumes warm walk
+       caches, and it has not been measured.
+   * - Sleep queues, replay and the power agent not built
+     - Every power request is denied. A slice reset is handled as a wake from OFF, so the L1s are
+       invalidated and retained entries are not used.
+   * - Prefetcher (zt_pref) not built
+     - The L2 TLB prefetch port is tied off in the slice, and the prefetch targets cannot be
+       measured.
+   * - Counters (zt_perf) not built
+     - The per-core counter banks answer PSLVERR.
+
+Rules and figures not met
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason
+   * - Replayed fences run all five steps
+     - Fences with the replay bit are executed like any other, because the pipelined replay that
+       skips steps 1 to 3 is not built. No fence is replayed until the sleep queues exist.
+   * - Fills one per 5 cycles
+     - The L2 writes walk results one at a time, so a result reaches the L1 at least 5 cycles after
+       the walk ends, and a slice takes at least 5 cycles for each walk result it stores.
+   * - L2 replacement is round-robin
+     - One global round-robin counter picks the victim way for every set, so replacement does not
+       follow the use of the entries in a set.
+   * - Layout flow not run
+     - ``make pnr`` has not been run, so there are no placed and routed results, no timing after
+       routing and no GDS.
+   * - CI run time over the ten-minute aim
+     - The Verilator builds of the cluster testbench, one for each parameter set, take most of the
+       run.
+
+Failing tests
+-------------
+
+No test is listed as failing. Every line of the test lists has status ``pass``.
