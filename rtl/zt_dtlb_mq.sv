@@ -37,6 +37,7 @@ module zt_dtlb_mq
 
   localparam int unsigned COUNT_W = $clog2(PORTS + 1);
   localparam int unsigned EVENT_W = 4;
+  localparam int unsigned PLANS = 2 ** PORTS;
 
   typedef struct packed {
     zt_vpn_t vpn;
@@ -79,6 +80,20 @@ module zt_dtlb_mq
   logic [PORTS-1:0] alloc;
   logic [COUNT_W-1:0] alloc_count;
   logic [DEPTH-1:0] alloc_any;
+  logic [PORTS-1:0][DEPTH-1:0] hit_entries;
+  logic [PORTS-1:0][PORTS-1:0] same_key;
+
+  typedef struct packed {
+    logic [PORTS-1:0] alloc;
+    logic [PORTS-1:0][DEPTH-1:0] slot;
+    logic [COUNT_W-1:0] count;
+    logic [DEPTH-1:0] any;
+    zt_mq_tag_t [PORTS-1:0] tag;
+    logic [PORTS-1:0] retry;
+  } alloc_plan_t;
+
+  alloc_plan_t [PLANS-1:0] plan;
+  alloc_plan_t chosen;
 
   zt_l2_req_t req_q;
   logic [MQ_TAG_W-1:0] req_ptr_q;
@@ -145,47 +160,76 @@ module zt_dtlb_mq
     end
   end
 
-  // Merge into an open entry, join an earlier port's new entry, or allocate
+  // Compare each port's key with the open entries and with the earlier ports
   always_comb begin
-    logic [PORTS-1:0] alloc_v;
-    logic [PORTS-1:0][DEPTH-1:0] slot_v;
-    alloc_count = '0;
-    alloc_any = '0;
-    alloc_v = '0;
-    slot_v = '0;
     for (int unsigned p = 0; p < PORTS; p++) begin
-      logic [DEPTH-1:0] hit_entries;
-      logic [DEPTH-1:0] join_entries;
       port_key[p] = '{
           vpn: miss_vpn[p],
           virt: miss_virt[p],
           access : miss_access[p],
           priv: miss_priv[p]
       };
-      for (int unsigned e = 0; e < DEPTH; e++) begin
-        hit_entries[e] = open_entries[e] && (entry_key[e] == port_key[p]);
-      end
-      join_entries = '0;
-      for (int unsigned q = 0; q < p; q++) begin
-        if (alloc_v[q] && (port_key[q] == port_key[p])) join_entries = slot_v[q];
-      end
-      for (int unsigned k = 0; k < PORTS; k++) begin
-        if (alloc_count == COUNT_W'(k)) slot_v[p] = free_slot[k];
-      end
-      alloc_v[p] = miss_valid[p] && !(|hit_entries) && !(|join_entries) &&
-          (alloc_count < free_count);
-      miss_retry[p] = miss_valid[p] && !(|hit_entries) && !(|join_entries) && !alloc_v[p];
-      miss_tag[p] = '0;
-      for (int unsigned e = 0; e < DEPTH; e++) begin
-        if (hit_entries[e] || join_entries[e] || (alloc_v[p] && slot_v[p][e])) begin
-          miss_tag[p] = zt_mq_tag_t'(e);
-        end
-      end
-      if (alloc_v[p]) alloc_any |= slot_v[p];
-      alloc_count += COUNT_W'(alloc_v[p]);
     end
-    alloc = alloc_v;
-    alloc_slot = slot_v;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      for (int unsigned e = 0; e < DEPTH; e++) begin
+        hit_entries[p][e] = open_entries[e] && (entry_key[e] == port_key[p]);
+      end
+      for (int unsigned q = 0; q < PORTS; q++) begin
+        same_key[p][q] = (q < p) && (port_key[q] == port_key[p]);
+      end
+    end
+  end
+
+  // Merge into an open entry, join an earlier port's new entry, or allocate
+  // A plan is built for every set of missing ports and the real misses select one at the end.
+  // The miss decision arrives late, after the array's compare and permission check, and must
+  // not pass through the port-to-port allocation chain.
+  always_comb begin
+    for (int unsigned c = 0; c < PLANS; c++) begin
+      logic [PORTS-1:0] missing;
+      logic [PORTS-1:0] alloc_v;
+      logic [PORTS-1:0][DEPTH-1:0] slot_v;
+      logic [COUNT_W-1:0] count_v;
+      missing = PORTS'(c);
+      alloc_v = '0;
+      slot_v = '0;
+      count_v = '0;
+      plan[c] = '0;
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        logic [DEPTH-1:0] join_entries;
+        join_entries = '0;
+        for (int unsigned q = 0; q < PORTS; q++) begin
+          if (alloc_v[q] && same_key[p][q]) join_entries = slot_v[q];
+        end
+        for (int unsigned k = 0; k < PORTS; k++) begin
+          if (count_v == COUNT_W'(k)) slot_v[p] = free_slot[k];
+        end
+        alloc_v[p] = missing[p] && !(|hit_entries[p]) && !(|join_entries) &&
+            (count_v < free_count);
+        plan[c].retry[p] = missing[p] && !(|hit_entries[p]) && !(|join_entries) && !alloc_v[p];
+        for (int unsigned e = 0; e < DEPTH; e++) begin
+          if (hit_entries[p][e] || join_entries[e] || (alloc_v[p] && slot_v[p][e])) begin
+            plan[c].tag[p] = zt_mq_tag_t'(e);
+          end
+        end
+        if (alloc_v[p]) plan[c].any |= slot_v[p];
+        count_v += COUNT_W'(alloc_v[p]);
+      end
+      plan[c].alloc = alloc_v;
+      plan[c].slot  = slot_v;
+      plan[c].count = count_v;
+    end
+  end
+
+  // Select the plan of this cycle's misses
+  always_comb begin
+    chosen      = plan[miss_valid];
+    alloc       = chosen.alloc;
+    alloc_slot  = chosen.slot;
+    alloc_count = chosen.count;
+    alloc_any   = chosen.any;
+    miss_tag    = chosen.tag;
+    miss_retry  = chosen.retry;
   end
 
   // Pick the next entry to send, round-robin
@@ -233,7 +277,17 @@ module zt_dtlb_mq
   always_comb begin
     for (int unsigned e = 0; e < DEPTH; e++) begin
       zt_check_t check;
+      zt_check_t s1_check;
       zt_ppn_t   mask;
+      s1_check = zt_perm_check(
+        l2_rsp.entry.leaf,
+        entry_key[e].virt,
+        l2_rsp.entry.tag.s1_bare,
+        1'b1,
+        entry_key[e].access,
+        entry_key[e].priv,
+        ctx_q[e]
+      );
       check = zt_perm_check(
         l2_rsp.entry.leaf,
         entry_key[e].virt,
@@ -248,7 +302,12 @@ module zt_dtlb_mq
           ({{(PPN_W - VPN_W) {1'b0}}, entry_key[e].vpn} & ~mask);
       answer_d[e].pbmt = l2_rsp.entry.leaf.pbmt;
       answer_d[e].fault = '0;
-      if (l2_rsp.fault.exc != EXC_NONE) begin
+
+      // Report a first-stage fault on the leaf ahead of a G-stage fault on the final GPA
+      if (zt_final_gpa_fault(l2_rsp.fault) && (s1_check.exc != EXC_NONE)) begin
+        answer_d[e].fault.exc = s1_check.exc;
+        answer_d[e].fault.reason = s1_check.reason;
+      end else if (l2_rsp.fault.exc != EXC_NONE) begin
         answer_d[e].fault = l2_rsp.fault;
       end else if (check.exc != EXC_NONE) begin
         answer_d[e].fault.exc = check.exc;

@@ -180,7 +180,17 @@ module zt_itlb_mq
   always_comb begin
     for (int unsigned e = 0; e < DEPTH; e++) begin
       zt_check_t check;
+      zt_check_t s1_check;
       zt_ppn_t   mask;
+      s1_check = zt_perm_check(
+        l2_rsp.entry.leaf,
+        key_q[e].virt,
+        l2_rsp.entry.tag.s1_bare,
+        1'b1,
+        key_q[e].access,
+        key_q[e].priv,
+        ctx_q[e]
+      );
       check = zt_perm_check(
         l2_rsp.entry.leaf,
         key_q[e].virt,
@@ -195,7 +205,12 @@ module zt_itlb_mq
           ({{(PPN_W - VPN_W) {1'b0}}, key_q[e].vpn} & ~mask);
       answer_d[e].pbmt = l2_rsp.entry.leaf.pbmt;
       answer_d[e].fault = '0;
-      if (l2_rsp.fault.exc != EXC_NONE) begin
+
+      // Report a first-stage fault on the leaf ahead of a G-stage fault on the final GPA
+      if (zt_final_gpa_fault(l2_rsp.fault) && (s1_check.exc != EXC_NONE)) begin
+        answer_d[e].fault.exc = s1_check.exc;
+        answer_d[e].fault.reason = s1_check.reason;
+      end else if (l2_rsp.fault.exc != EXC_NONE) begin
         answer_d[e].fault = l2_rsp.fault;
       end else if (check.exc != EXC_NONE) begin
         answer_d[e].fault.exc = check.exc;

@@ -555,6 +555,11 @@ package zt_pkg;
     return (check.exc == EXC_GUEST_PAGE) || (check.reason == RSN_D_CLEAR);
   endfunction
 
+  // A walk fault on the final GPA, which a first-stage fault on the leaf overrides
+  function automatic logic zt_final_gpa_fault(input zt_fault_t fault);
+    return (fault.exc == EXC_GUEST_PAGE) && !fault.implicit;
+  endfunction
+
   // RISC-V exception cause of a fault
   function automatic logic [4:0] zt_cause(input zt_exc_e exc, input zt_access_e access);
     unique case (exc)

@@ -166,6 +166,11 @@
           w.fault_info.exc = EXC_GUEST_PAGE;
           w.fault_info.reason = RSN_INVALID;
           w.fault_info.gpa = {gpn, 12'd0};
+          w.entry.tag.virt = virt;
+          w.entry.tag.s1_bare = s1_bare;
+          w.entry.tag.g_bare = g_bare;
+          w.entry.leaf.perm_vs = perm_vs;
+          w.entry.leaf.vs_size = vs_size;
           return w;
         end
         host = g_host | ({6'd0, gpn} & ~{6'h3f, world_mask(g_size)});
@@ -273,6 +278,19 @@
       x.miss.valid = 1;
       if (w.fault) begin
         x.miss.fault = w.fault_info;
+
+        // A first-stage fault on the leaf comes before a G-stage fault on the final GPA
+        if (w.fault_info.exc == EXC_GUEST_PAGE && !w.fault_info.implicit) begin
+          zt_entry_t first_stage;
+          first_stage = w.entry;
+          first_stage.tag.g_bare = 1'b1;
+          c = world_check(first_stage, virt, access, priv, ctx);
+          if (c.exc != EXC_NONE) begin
+            x.miss.fault = '0;
+            x.miss.fault.exc = c.exc;
+            x.miss.fault.reason = c.reason;
+          end
+        end
         return x;
       end
       c = world_check(w.entry, virt, access, priv, ctx);

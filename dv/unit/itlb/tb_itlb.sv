@@ -161,6 +161,7 @@ module tb_itlb
     r.nofill = q.nofill || l2_queue[index].covered;
     if (w.fault) begin
       r.fault = w.fault_info;
+      r.entry = w.entry;
     end else begin
       r.entry = w.entry;
       r.gpa   = w.gpa;
