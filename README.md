@@ -1,0 +1,75 @@
+# Zaragoza-TLB
+
+Zaragoza-TLB is a two-stage address-translation subsystem for a cluster of one to eight RISC-V
+cores with the H extension. Each core has its own translation slice in its own power domain. An
+always-on region joins the slices through a shootdown hub, guards each slice's AXI4 read port and
+sequences each slice's reset.
+
+```
+        slice c (core c's power domain)                               always-on region
+ +---------------------------------------------------------+    +--------------------------+
+ |  LSU x3 --> zt_dtlb --+                                  |    |  zt_hub <------- APB4     |
+ |                       +--> zt_l2tlb --> zt_ptw --AR/R----+--->|  zt_axi_guard ---> AXI4   |
+ |  IFU -----> zt_itlb --+                      +---PMP-----+--->|  ----------------> PMP    |
+ |                                                          |    |                          |
+ |  fences --> zt_fence <---- broadcast, delivery, ack -----+--->|  zt_slice_rst <-- resets  |
+ +---------------------------------------------------------+    |  power handshake (deny)  |
+                                                                 +--------------------------+
+```
+
+## Features
+
+- L1 DTLB with 16 to 64 fully associative entries (48 by default) and three lookup ports, and an
+  L1 ITLB with 32 entries and a next-page hint. Both answer in the next cycle, hold 4 KiB, 2 MiB,
+  1 GiB and 512 GiB pages, and keep their entries in retention flops.
+- L2 TLB of 2,048 4 KiB entries (8 ways) and 256 superpage entries (4 ways) in SRAM macros, with
+  a four-cycle pipelined hit, sixteen merging MSHRs and out-of-order walk answers.
+- Page-table walker with 2 to 8 concurrent walks sharing one AXI4 read master: Sv39 and Sv48,
+  Sv39x4 and Sv48x4 G-stage walks, and nested walks. Every read is checked on the PMP/PMA port.
+  Faults are classified with a reason code and the GPA.
+- SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA with every operand filter, local or broadcast. Walks,
+  misses and fills that a fence covers never fill a TLB after the fence is done.
+- Shootdown hub that serializes broadcasts in one global order and returns one sync done to the
+  issuer, with APB4 identification, status and error registers (sw/zt_regs.h).
+- Per-slice reset sequencing that closes the core's ports at once, clamps the slice's outputs and
+  freezes retention writes before the slice reset asserts.
+
+Walk caches, sleep queues and replay, the power agent, the prefetcher and the counters are not
+built yet. doc/known_issues.rst lists them with every other open item.
+
+## Documents
+
+| Document | Content |
+|---|---|
+| doc/interface.rst | ports, registers, translation and fence rules, reset behaviour |
+| doc/design_review.rst | review findings, their fixes and the tests that cover them |
+| doc/known_issues.rst | features not built, rules and targets not met |
+| dv/README.rst | test lists and how to run one test |
+| tools/README.rst | the tools behind each make target and their versions |
+
+## Measured results
+
+| Target | Requirement | Measured | Make target (test) |
+|---|---|---|---|
+| DTLB hits per cycle per core | 3, no bubble | 3.00 | make test (dtlb_hit_rate, dtlb_three_hits) |
+| Single-address broadcast to sync done, four cores awake | 40 cycles | SFENCE.VMA 20, HFENCE.VVMA 20, HFENCE.GVMA 17 | make test (bcast_latency) |
+| Cycles added by the walker to each read | at most 6 | 5 | make test (ptw_latency) |
+| L2 hit latency at one lookup a cycle | 4 cycles | 4 | make test (hit_latency) |
+| Demand walks per 100 cycles per slice | 8 | not measured (walk caches not built) | |
+| Prefetch cut of demand walks | 50% | not measured (prefetcher not built) | |
+| Full sleep queue replay | 64 cycles | not measured (sleep queues not built) | |
+
+## Running
+
+You need Verilator 5.052, slang, make and python3, and the synthesis tool named in
+tools/README.rst for `make elab` and `make synth`.
+
+| Command | What it does |
+|---|---|
+| `make ci` | lint, every test and the elaboration check; the test command of CI (.ci/run) |
+| `make lint` | Verilator -Wall and slang on the default, smallest and largest parameter sets |
+| `make test` | every test in the dv/ test lists; `make test TESTS=pattern` runs a subset |
+| `make elab` | reads the whole design and refuses latches, loops, undriven and multiply driven nets |
+| `make mutants` | runs the planted-fault table dv/mutants/mutants.tsv |
+| `make model` | model-checks the hub, fence and sleep protocol (rumur, outside CI) |
+| `make synth` | synthesizes the full-size cluster at 320 MHz and reports timing (outside CI) |
