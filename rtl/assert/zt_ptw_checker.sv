@@ -104,9 +104,10 @@ module zt_ptw_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ptw_idle |-> walk_open_q == '0 && !ptw_l2_rsp.valid && read_open_q == '0);
 
-  a_no_prefetch_below_three :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      WALK_CTX < 3 |-> !ptw_l2_pref_ready);
+  if (WALK_CTX < 3) begin : g_no_prefetch
+    a_no_prefetch_below_three :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !ptw_l2_pref_ready);
+  end
 
   a_pref_ready_implies_ready :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ptw_l2_pref_ready |-> ptw_l2_ready);
