@@ -55,6 +55,7 @@ built yet. doc/known_issues.rst lists them with every other open item.
 | Single-address broadcast to sync done, four cores awake | 40 cycles | SFENCE.VMA 20, HFENCE.VVMA 20, HFENCE.GVMA 17 | make test (bcast_latency) |
 | Cycles added by the walker to each read | at most 6 | 5 | make test (ptw_latency) |
 | L2 hit latency at one lookup a cycle | 4 cycles | 4 | make test (hit_latency) |
+| Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | met, worst slack +101 ps (855,000 cells) | make synth |
 | Demand walks per 100 cycles per slice | 8 | not measured (walk caches not built) | |
 | Prefetch cut of demand walks | 50% | not measured (prefetcher not built) | |
 | Full sleep queue replay | 64 cycles | not measured (sleep queues not built) | |
