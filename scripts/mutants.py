@@ -330,6 +330,23 @@ def run_one(test, rtl, out, limit, jobs):
     return "error", f"test {test} not found"
 
 
+def run_many(tests, rtl, out, limit, jobs):
+    if out.exists():
+        shutil.rmtree(out)
+    command = [sys.executable, str(REPO / "scripts" / "run_tests.py"), "--exact", "--tests",
+               ",".join(tests), "--rtl", str(rtl), "--out", str(out), "--jobs", str(jobs),
+               "--test-timeout", str(limit)]
+    subprocess.run(command, cwd=REPO, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    found = {test: ("error", "the runner left no result") for test in tests}
+    results = out / "results.tsv"
+    if results.exists():
+        for line in results.read_text().splitlines():
+            fields = line.split("\t")
+            if fields[0] in found:
+                found[fields[0]] = (fields[2], fields[4] if len(fields) > 4 else "")
+    return found
+
+
 def run_row(row, limit, jobs):
     work = REPO / "build" / "mutants" / row["id"]
     if work.exists():
@@ -352,7 +369,7 @@ def run(args):
     if args.ids:
         chosen = [row for row in rows if row["id"] in args.ids.split(",")]
     print(f"mutants: {len(rows)} rows, enabled units: {' '.join(enabled) or 'none'}, "
-          f"{len(chosen)} to run")
+          f"{len(chosen)} to run", flush=True)
     errors = 0
     if len(waivers) > MAX_WAIVERS:
         print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
@@ -364,14 +381,12 @@ def run(args):
     named = [test for test in tests if test != "-"]
     if "-" in tests:
         baseline["-"] = ("error", "no test named")
-    share = max(1, args.jobs // max(1, min(len(named), args.jobs)))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {test: pool.submit(run_one, test, REPO / "rtl",
-                                     REPO / "build" / "mutants" / "baseline" / test,
-                                     args.test_timeout, share) for test in named}
-        for test in named:
-            baseline[test] = futures[test].result()
-            print(f"baseline {test}: {baseline[test][0]} {baseline[test][1]}")
+    # Run them in one runner call, so that tests sharing a testbench share its build
+    if named:
+        baseline.update(run_many(named, REPO / "rtl", REPO / "build" / "mutants" / "baseline",
+                                 args.test_timeout, args.jobs))
+    for test in named:
+        print(f"baseline {test}: {baseline[test][0]} {baseline[test][1]}", flush=True)
 
     counts = {}
     ready = [row for row in chosen if baseline[row["test"]][0] == "pass"]
@@ -389,7 +404,7 @@ def run(args):
                 outcome = "survived (waived)"
             counts[outcome] = counts.get(outcome, 0) + 1
             print(f"{row['id']} {outcome}: {row['file']}:{row['line']} {row['test']}"
-                  + (f" ({reason})" if reason and outcome != "killed" else ""))
+                  + (f" ({reason})" if reason and outcome != "killed" else ""), flush=True)
             if args.record and not waived and outcome in ("killed", "survived"):
                 row["status"] = outcome
     if args.record:
@@ -405,25 +420,32 @@ def run(args):
     return 1 if bad or errors else 0
 
 
+def prune_check(row):
+    work = REPO / "build" / "mutants" / row["id"]
+    rtl_copy = work / "rtl"
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(REPO / "rtl", rtl_copy)
+    if apply(row, rtl_copy) is None:
+        return "line gone"
+    command = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "--top-module", "zt_cluster", "-f", "rtl/zt_sim.f"]
+    done = subprocess.run(command, cwd=work, capture_output=True)
+    return "does not build" if done.returncode != 0 else None
+
+
 def prune(args):
     header, rows = read_table()
+
+    # Lint every row's copy in parallel, then keep the table order
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(prune_check, rows))
     kept = []
-    for row in rows:
-        work = REPO / "build" / "mutants" / row["id"]
-        rtl_copy = work / "rtl"
-        if work.exists():
-            shutil.rmtree(work)
-        shutil.copytree(REPO / "rtl", rtl_copy)
-        if apply(row, rtl_copy) is None:
-            print(f"{row['id']} removed: line gone")
-            continue
-        command = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                   "--top-module", "zt_cluster", "-f", "rtl/zt_sim.f"]
-        done = subprocess.run(command, cwd=work, capture_output=True)
-        if done.returncode != 0:
-            print(f"{row['id']} removed: does not build")
-            continue
-        kept.append(row)
+    for row, verdict in zip(rows, verdicts):
+        if verdict:
+            print(f"{row['id']} removed: {verdict}")
+        else:
+            kept.append(row)
     write_table(header, kept)
     print(f"mutants: {len(kept)} of {len(rows)} rows kept")
     return 0
@@ -441,7 +463,9 @@ def main():
     run_parser.add_argument("--test-timeout", type=int, default=600)
     run_parser.add_argument("--record", action="store_true",
                             help="write killed or survived into the status column")
-    commands.add_parser("prune", help="remove rows that do not build or whose line is gone")
+    prune_parser = commands.add_parser("prune",
+                                       help="remove rows that do not build or whose line is gone")
+    prune_parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

@@ -327,14 +327,15 @@ module tb_l2tlb
   bit walk_reverse;
   bit kill_prefetch;
   bit walk_throttle;
+  int walk_gate = -1;
   int unsigned walks_per_page[longint unsigned];
   zt_walk_req_t walk_log[$];
 
   always @(negedge clk) begin
     bit stall;
     stall = walk_throttle && ($urandom % 3 == 0);
-    ptw_l2_ready <= rst_n && !stall && (walks.size() < WALK_CTX);
-    ptw_l2_pref_ready <= rst_n && !stall && (walks.size() + 3 <= WALK_CTX);
+    ptw_l2_ready <= rst_n && !stall && (walks.size() < WALK_CTX) && (walk_gate != 0);
+    ptw_l2_pref_ready <= rst_n && !stall && (walks.size() + 3 <= WALK_CTX) && (walk_gate != 0);
   end
 
   always @(posedge clk) begin
@@ -355,6 +356,7 @@ module tb_l2tlb
         walks.push_back(walk);
         walk_log.push_back(l2_ptw_req);
         walk_count++;
+        if (walk_gate > 0) walk_gate--;
         if (l2_ptw_req.prefetch) pref_walk_count++;
         ctx_id = ctx_of(l2_ptw_req.ctx, l2_ptw_req.virt);
         if (ctx_id < 0) fail("walk request with an unknown context");
@@ -855,6 +857,97 @@ module tb_l2tlb
     wait_quiet();
   endtask
 
+  task automatic test_drain_prompt();
+    zt_fence_t fence;
+    fence = '0;
+    fence.kind = FENCE_FLUSH_ALL;
+    $display("drain_prompt: a drain that waits for one walk answer ends within 5 cycles");
+    walk_min_delay = 1;
+    for (int offset = 0; offset < 5; offset++) begin
+      int unsigned arrived;
+      int unsigned start;
+      int unsigned answered;
+
+      // Hold one walk, then start the drain a few cycles after its answer arrives
+      walk_hold = 1'b1;
+      send(0, 2, 0, vpn_of(40 + offset, 150));
+      while (walks.size() == 0) @(posedge clk);
+      wait_cycles(3);
+      @(negedge clk);
+      walk_hold = 1'b0;
+      do @(posedge clk); while (!ptw_l2_rsp.valid);
+      arrived = cycle;
+      wait_cycles(offset);
+      start = cycle;
+      fence_op(L2F_DRAIN, fence);
+      answered = outstanding[0][2].accept + last_latency[0][2];
+      $display("drain_prompt: walk answer in at %0d, out at %0d, drain from %0d to %0d",
+               arrived, answered, start, fence_done_cycle);
+      if (busy[0][2]) fail("drain_prompt: walk answer still open at drain end");
+      if (fence_done_cycle > start + 5) begin
+        fail($sformatf("drain_prompt: drain took %0d cycles, at most 5 expected",
+                       fence_done_cycle - start));
+      end
+      wait_quiet();
+    end
+    walk_min_delay = 5;
+  endtask
+
+  task automatic test_walk_order();
+    int unsigned first;
+    int unsigned pointer;
+    int unsigned left[$];
+    $display("walk_order: waiting demand walks leave round-robin from the last one sent");
+
+    // Park walks behind a closed walker port, letting one through between two misses
+    walk_gate = 0;
+    send(0, 0, 0, vpn_of(60, 160));
+    wait_cycles(8);
+    send(0, 1, 0, vpn_of(61, 160));
+    send(0, 2, 0, vpn_of(62, 160));
+    wait_cycles(12);
+    walk_gate = 1;
+    while (walk_gate != 0) @(posedge clk);
+
+    // Free the first walk's entry and take it again, below the pointer
+    while (busy[0][0]) @(posedge clk);
+    wait_cycles(8);
+    first = walk_log.size();
+    send(0, 0, 0, vpn_of(63, 160));
+    send(0, 3, 0, vpn_of(64, 160));
+    wait_cycles(12);
+    walk_gate = -1;
+    wait_quiet();
+
+    // Compare the order with a round-robin pick over the entries sent after the release
+    for (int i = first; i < walk_log.size(); i++) left.push_back(int'(walk_log[i].mshr));
+    $display("walk_order: %0d walks after the release, from MSHR %0d", left.size(),
+             walk_log[first - 1].mshr);
+    pointer = (walk_log[first - 1].mshr + 1) % L2_MSHRS;
+    for (int i = first; i < walk_log.size(); i++) begin
+      int pick;
+      pick = -1;
+      for (int step = 0; step < L2_MSHRS && pick < 0; step++) begin
+        foreach (left[k]) begin
+          if (left[k] == (pointer + step) % L2_MSHRS) pick = k;
+        end
+      end
+      $display("walk_order: MSHR %0d sent, round-robin expects %0d", walk_log[i].mshr,
+               left[pick]);
+      if (int'(walk_log[i].mshr) != left[pick]) begin
+        fail($sformatf("walk_order: MSHR %0d sent ahead of MSHR %0d", walk_log[i].mshr,
+                       left[pick]));
+      end
+      for (int k = 0; k < left.size(); k++) begin
+        if (left[k] == int'(walk_log[i].mshr)) begin
+          left.delete(k);
+          break;
+        end
+      end
+      pointer = (walk_log[i].mshr + 1) % L2_MSHRS;
+    end
+  endtask
+
   task automatic test_start_nofill();
     $display("start_nofill: covered MSHRs answer nofill and fill nothing");
     walk_hold = 1'b1;
@@ -1051,6 +1144,8 @@ module tb_l2tlb
       "fence_sweep": test_fence_sweep();
       "fence_flash": test_fence_flash();
       "drain": test_drain();
+      "drain_prompt": test_drain_prompt();
+      "walk_order": test_walk_order();
       "start_nofill": test_start_nofill();
       "random": test_random();
       "reset": test_reset();
