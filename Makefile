@@ -28,11 +28,11 @@ endef
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # Names of the checks that lint and elab record
 ci-checks:
-	@echo $(foreach set,$(PARAM_SETS),lint-verilator-$(set) lint-slang-$(set) elab-$(set))
+	@echo $(foreach set,$(PARAM_SETS),lint-verilator-$(set) lint-slang-$(set) elab-$(set)) mutants
 
 # Lint each shipped build with both linters
 lint: $(foreach set,$(PARAM_SETS),lint-verilator-$(set) lint-slang-$(set))
@@ -54,7 +54,7 @@ elab: $(foreach set,$(PARAM_SETS),elab-$(set))
 
 # Apply each planted fault of dv/mutants/mutants.tsv to a copy and run its test
 mutants:
-	python3 scripts/mutants.py run --jobs $(JOBS)
+	$(call check,mutants,python3 scripts/mutants.py run --jobs $(JOBS))
 
 # Synthesize the full-size design and report timing (outside CI)
 synth: synth-cluster
