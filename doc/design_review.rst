@@ -32,8 +32,7 @@ Architecture review
      - high
      - The L2 runs the shared check on a hit and turns a G-stage failure or a D-clear store into a
        miss, and the walk's fill overwrites the entry.
-     - dir_dirty_l2, dir_guest_ro_gonly and dir_guest_ro (dv/tb/tests). dir_guest_ro, the nested
-       case, is a known issue.
+     - dir_dirty_l2, dir_guest_ro_gonly and dir_guest_ro (dv/tb/tests).
    * - DR-3
      - A slice reset with a walker read outstanding let a new walk reuse the ID and decode the old
        read's data, and a clamped ARVALID broke AXI.
@@ -41,7 +40,6 @@ Architecture review
      - An always-on AXI guard holds AR until accepted, tracks each ID, discards R beats of pre-reset
        reads and blocks an ID until its old read returns.
      - dir_reset_reads, dir_reset_reads_late and dir_reset_reads_short (dv/tb/tests).
-       dir_reset_reads_short is a known issue.
    * - DR-4
      - A broadcast accepted just before a RET request was not yet seen by the hub, sleep was
        accepted, sync done was discarded and the core hung on wake.
@@ -154,7 +152,7 @@ specification.
      - high
      - Fixed in the plan. Entries carry ``s1_bare`` and ``g_bare`` tag bits, compared on every
        lookup and fill match.
-     - dir_vsatp_bare_gbare and dir_vsatp_bare (dv/tb/tests). dir_vsatp_bare is a known issue.
+     - dir_vsatp_bare_gbare and dir_vsatp_bare (dv/tb/tests).
    * - An L2 lookup that read a valid bit before an unfiltered clear answered after the fence's
        drain and refilled the L1 with the old translation.
      - high
@@ -181,7 +179,7 @@ specification.
      - Fixed in the plan. Reset assertion is synchronized, the core's ports close at once, and the
        clamp and the retention-write freeze come three cycles before the slice reset.
      - The checker of the reset sequencer (rtl/assert/zt_slice_rst_checker.sv), reset_core and
-       reset_core_ret (dv/tb), and dir_reset_reads_short (dv/tb/tests), a known issue
+       reset_core_ret (dv/tb), and dir_reset_reads_short (dv/tb/tests)
 
 The protocol models of the hub found three more cases (a reset during replay, a request starting
 in its core's reset cycle, and a stale drain report after a deny). They are listed with their rules
