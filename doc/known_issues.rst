@@ -48,8 +48,9 @@ Rules and figures not met
      - ``make pnr`` has not been run, so there are no placed and routed results, no timing after
        routing and no GDS.
    * - CI run time over the ten-minute aim
-     - The Verilator builds of the cluster testbench, one for each parameter set, take most of the
-       run.
+     - ``.ci/run`` (``make ci``: lint, every test, elaboration and the planted-fault table) took
+       859 s on a clean clone on 8 cores. The Verilator builds of the cluster testbench, one for
+       each of its three parameter sets, and the thirty planted-fault builds take most of it.
 
 Failing tests
 -------------
