@@ -389,6 +389,20 @@ package zt_pkg;
     CS_REPLAY = 3'd4
   } zt_core_state_e;
 
+  // Power agent to slice, registered at both ends
+  typedef struct packed {
+    logic drain;
+    logic wake_ret;
+    logic wake_off;
+  } zt_pwr_slice_t;
+
+  // Slice to power agent, registered at both ends
+  typedef struct packed {
+    logic closed;
+    logic idle;
+    logic bcast_pending;
+  } zt_slice_pwr_t;
+
   // APB4
   typedef struct packed {
     logic psel;
@@ -405,6 +419,21 @@ package zt_pkg;
     logic pready;
     logic pslverr;
   } zt_apb_rsp_t;
+
+  // Hub access to one core's counter bank; the bank answers in the next cycle
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic [7:0] offset;
+    logic [APB_DATA_W-1:0] wdata;
+    logic [APB_DATA_W/8-1:0] strb;
+  } zt_bank_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [APB_DATA_W-1:0] rdata;
+    logic err;
+  } zt_bank_rsp_t;
 
   // Counter event pulses from a slice
   typedef struct packed {
