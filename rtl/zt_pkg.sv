@@ -420,6 +420,15 @@ package zt_pkg;
     logic pslverr;
   } zt_apb_rsp_t;
 
+  // Prefetcher settings held in a core's counter bank
+  typedef struct packed {
+    logic enable;
+    logic [15:0] interval;
+    logic [7:0] accuracy_high;
+    logic [7:0] accuracy_low;
+    logic [7:0] reads_high;
+  } zt_pref_cfg_t;
+
   // Hub access to one core's counter bank; the bank answers in the next cycle
   typedef struct packed {
     logic valid;
