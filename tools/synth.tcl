@@ -23,12 +23,20 @@ foreach library $libraries {
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
-read_rtl -top zt_cluster {*}[read_file_list $file_list]
+# Apply build parameters given as NAME=VALUE words in ZT_PARAMS
+set parameter_options {}
+if {[info exists ::env(ZT_PARAMS)]} {
+  foreach word $::env(ZT_PARAMS) {
+    lappend parameter_options -parameter $word
+  }
+}
+
+read_rtl -top zt_cluster {*}$parameter_options {*}[read_file_list $file_list]
 set_design_rules -same_polarity -no_loops
 set_thread_count $threads
 read_sdc $sdc_file
 
-puts "synth: building zt_cluster on $threads threads"
+puts "synth: building zt_cluster ($parameter_options) on $threads threads"
 synthesize
 
 puts "synth: reports"

@@ -34,11 +34,14 @@ elab-%:
 	  test $$status -eq 0 && ! grep -q '\[LINT-' $(BUILD)/elab/$*.log; })
 
 # Synthesis at the slow corner with the macros' Liberty last, because the first sets the units
-synth-cluster:
+synth-cluster: synth-default
+
+# Synthesize one parameter set into build/synth-<set>
+synth-%:
 	@$(call need,gatesyn)
 	@test -d $(ASAP7) || { echo "ASAP7 platform not found at $(ASAP7)"; exit 1; }
-	mkdir -p $(BUILD)/synth
-	set -o pipefail; TMPDIR=/tmp gatesyn tools/synth.tcl $(BUILD)/synth $(CLUSTER_F) syn/zt_cluster.sdc \
-	  $(SYNTH_THREADS) $(ASAP7_LIBS) 2>&1 | tee $(BUILD)/synth/synth.log
-	@! grep -q 'SDC-002' $(BUILD)/synth/synth.log || \
+	mkdir -p $(BUILD)/synth-$*
+	set -o pipefail; TMPDIR=/tmp ZT_PARAMS="$(PARAMS_$*)" gatesyn tools/synth.tcl $(BUILD)/synth-$* $(CLUSTER_F) \
+	  syn/zt_cluster.sdc $(SYNTH_THREADS) $(ASAP7_LIBS) 2>&1 | tee $(BUILD)/synth-$*/synth.log
+	@! grep -q 'SDC-002' $(BUILD)/synth-$*/synth.log || \
 	  { echo "synth: a constraint was not applied (SDC-002), so the timing report is not valid"; exit 1; }
