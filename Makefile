@@ -56,7 +56,7 @@ elab: $(foreach set,$(PARAM_SETS),elab-$(set))
 mutants:
 	$(call check,mutants,python3 scripts/mutants.py run --jobs $(JOBS))
 
-# Synthesize the full-size design and report timing (outside CI)
+# Synthesize the full-size design and report timing (outside CI); synth-large for the largest set
 synth: synth-cluster
 
 include tools/tools.mk

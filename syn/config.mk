@@ -8,7 +8,7 @@ export DESIGN_NICKNAME = zt_cluster
 
 # Synthesized netlist and constraints
 export VERILOG_FILES = $(addprefix $(ZT_ROOT)/,$(shell sed -e 's#//.*##' $(ZT_ROOT)/rtl/zt_cluster.f))
-export SYNTH_NETLIST_FILES = $(ZT_ROOT)/build/synth/zt_cluster.v
+export SYNTH_NETLIST_FILES = $(ZT_ROOT)/build/synth-default/zt_cluster.v
 export SDC_FILE = $(ZT_ROOT)/syn/zt_cluster.sdc
 
 # Macros of the L2 TLB arrays
