@@ -24,7 +24,7 @@ define check
 	else echo fail > $(CHECKS)/$(1); echo "== $(1): FAILED"; exit 1; fi
 endef
 
-.PHONY: all ci ci-checks lint test elab mutants model synth clean
+.PHONY: all ci ci-checks lint test elab mutants iss model synth clean
 
 all: ci
 
@@ -55,6 +55,11 @@ elab: $(foreach set,$(PARAM_SETS),elab-$(set))
 # Apply each planted fault of dv/mutants/mutants.tsv to a copy and run its test
 mutants:
 	$(call check,mutants,python3 scripts/mutants.py run --jobs $(JOBS))
+
+# Cross-check the reference model with the instruction-set simulator
+ISS_JOBS ?= 2
+iss:
+	$(call check,iss,dv/iss/iss.sh $(BUILD)/iss $(ISS_JOBS))
 
 # Synthesize the full-size design and report timing (outside CI)
 synth: synth-cluster

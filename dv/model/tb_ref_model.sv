@@ -19,6 +19,9 @@ module tb_ref_model;
   int checks;
   int errors;
   int cross_checks;
+  string dump_dir;
+  int dump_file;
+  bit dump_pages[bit [PPN_W-1:0]];
 
   // Split a line into words, dropping a trailing comment
   function automatic void split_words(input string text, output string words[$]);
@@ -245,6 +248,43 @@ module tb_ref_model;
                      check.reason.name(), expected_exc.name(), expected_reason.name()));
   endfunction
 
+  // Write one access and the model's answer for the instruction-set simulator run
+  function automatic void dump_check(input string words[$], input logic [63:0] va,
+                                     input zt_ref_result_t result);
+    logic [63:0] value;
+    value = 64'd0;
+    if (result.bare || result.fault.exc == EXC_NONE) begin
+      value = mem.read64({result.pa[PA_W-1:3], 3'd0});
+      dump_pages[result.pa[PA_W-1:12]] = 1'b1;
+    end
+    $fdisplay(dump_file, "check %0d %s %s %s %h %h %h %h %0d%0d%0d%0d%0d%0d %0d %s %s %h %h %0d %h",
+              line_number, words[1], words[2], words[3], va, ctx.satp, ctx.vsatp, ctx.hgatp, ctx.henv_pbmte,
+              ctx.menv_pbmte, ctx.vmxr, ctx.vsum, ctx.mxr, ctx.sum, result.bare,
+              result.fault.exc.name(), result.fault.reason.name(), result.pa, result.fault.gpa,
+              result.fault.implicit, value);
+  endfunction
+
+  // Write the image: every PTE word, each tagged page that a check reaches, and the PMP
+  // and bus-error ranges
+  function automatic void dump_image();
+    logic [PA_W-4:0] word_index;
+    logic [PPN_W-1:0] ppn;
+    if (mem.words.first(word_index)) begin
+      do $fdisplay(dump_file, "word %h %h", {word_index, 3'd0}, mem.words[word_index]);
+      while (mem.words.next(word_index));
+    end
+    if (dump_pages.first(ppn)) begin
+      do begin
+        if (!mem.table_page.exists(ppn))
+          $fdisplay(dump_file, "page %h %h", {ppn, 12'd0}, mem.page_tag(ppn));
+      end while (dump_pages.next(ppn));
+    end
+    foreach (mem.pmp_denies[i])
+      $fdisplay(dump_file, "pmpdeny %h %h", mem.pmp_denies[i].lo, mem.pmp_denies[i].hi);
+    foreach (mem.bus_errors[i])
+      $fdisplay(dump_file, "buserr %h %h", mem.bus_errors[i].lo, mem.bus_errors[i].hi);
+  endfunction
+
   // Run one check line
   function automatic void run_check(input string words[$]);
     logic virt;
@@ -266,8 +306,11 @@ module tb_ref_model;
     result = model.translate(ctx, virt, priv, access, va);
     got = model.describe(result);
     checks++;
+    if (dump_file != 0) dump_check(words, va, result);
     match = 1'b0;
-    if (words[5] == "bare" && words.size() == 7) begin
+    if (words[5] == "-" && words.size() == 6) begin
+      return;
+    end else if (words[5] == "bare" && words.size() == 7) begin
       want = $sformatf("bare pa=%h", parse_value(words[6]));
       match = result.bare && result.pa == parse_value(words[6]);
     end else if (words[5] == "ok" && words.size() == 11) begin
@@ -361,6 +404,13 @@ module tb_ref_model;
     endcase
   endfunction
 
+  function automatic string base_name(input string path);
+    int start;
+    start = 0;
+    for (int i = 0; i < path.len(); i++) if (path[i] == "/") start = i + 1;
+    return path.substr(start, path.len() - 1);
+  endfunction
+
   // Run one case file on a fresh image
   task automatic run_file(input string path);
     int file;
@@ -372,6 +422,11 @@ module tb_ref_model;
       errors++;
       $display("ERROR cannot open %s", path);
       return;
+    end
+    if (dump_dir != "") begin
+      dump_file = $fopen({dump_dir, "/", base_name(path), ".dump"}, "w");
+      if (dump_file == 0) $fatal(1, "cannot write the dump of %s in %s", path, dump_dir);
+      dump_pages.delete();
     end
     mem = new();
     model = new(mem);
@@ -391,20 +446,29 @@ module tb_ref_model;
       run_line(words);
     end
     $fclose(file);
+    if (dump_file != 0) begin
+      dump_image();
+      $fclose(dump_file);
+      dump_file = 0;
+    end
     $display("%s: %0d checks, %0d errors so far", path, checks - file_checks, errors);
   endtask
 
   initial begin
     string case_dir;
     string case_list;
+    string list_name;
     int list;
     string entry;
     string words[$];
     checks = 0;
     errors = 0;
     cross_checks = 0;
+    dump_file = 0;
     if (!$value$plusargs("cases=%s", case_dir)) case_dir = "dv/tests/cases";
-    case_list = {case_dir, "/ref_model.list"};
+    if (!$value$plusargs("list=%s", list_name)) list_name = "ref_model.list";
+    if (!$value$plusargs("iss_dump=%s", dump_dir)) dump_dir = "";
+    case_list = {case_dir, "/", list_name};
     list = $fopen(case_list, "r");
     if (list == 0) $fatal(1, "cannot open %s", case_list);
     while (!$feof(list)) begin
