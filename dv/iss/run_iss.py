@@ -27,6 +27,7 @@ SPIKE_TIMEOUT = 60
 IMAGE_MAGIC = 0x5A54495353494D47
 PROGRAM_LOW = 0x80000000
 PROGRAM_HIGH = 0x81000000
+MEMORY_HIGH = 0xF001000000
 
 PRIV = {"U": 0, "S": 1, "M": 3}
 ACCESS = {"L": 0, "S": 1, "X": 2, "H": 3}
@@ -126,6 +127,9 @@ def validate(checks, words, pages, pmp, name):
     for address, _ in words + pages:
         if PROGRAM_LOW <= address < PROGRAM_HIGH:
             raise CaseError(f"{name}: image address {address:#x} overlaps the program")
+        if not PROGRAM_HIGH <= address < MEMORY_HIGH:
+            raise CaseError(f"{name}: image address {address:#x} is outside the simulator's "
+                            "memory")
     for check in checks:
         alignment = 4 if check.access in "HX" else 8
         if check.va % alignment:

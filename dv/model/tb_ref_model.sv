@@ -23,6 +23,18 @@ module tb_ref_model;
   int dump_file;
   bit dump_pages[bit [PPN_W-1:0]];
 
+  typedef struct {
+    int line;
+    string mode;
+    logic virt;
+    zt_priv_e priv;
+    zt_access_e access;
+    logic [63:0] va;
+    zt_ctx_t ctx;
+    string answer;
+  } zt_dump_access_t;
+  zt_dump_access_t dump_accesses[$];
+
   // Split a line into words, dropping a trailing comment
   function automatic void split_words(input string text, output string words[$]);
     string word;
@@ -248,20 +260,49 @@ module tb_ref_model;
                      check.reason.name(), expected_exc.name(), expected_reason.name()));
   endfunction
 
-  // Write one access and the model's answer for the instruction-set simulator run
-  function automatic void dump_check(input string words[$], input logic [63:0] va,
+  // Keep one access for the instruction-set simulator run
+  function automatic void dump_check(input string words[$], input logic virt, input zt_priv_e priv,
+                                     input zt_access_e access, input logic [63:0] va,
                                      input zt_ref_result_t result);
+    zt_dump_access_t item;
+    item.line = line_number;
+    item.mode = $sformatf("%s %s %s", words[1], words[2], words[3]);
+    item.virt = virt;
+    item.priv = priv;
+    item.access = access;
+    item.va = va;
+    item.ctx = ctx;
+    item.answer = model.describe(result);
+    dump_accesses.push_back(item);
+  endfunction
+
+  // Predict every kept access again on the final image, which is the one the simulator
+  // runs, and refuse a case whose image changed under an earlier access
+  function automatic void dump_predictions();
+    zt_ref_result_t result;
     logic [63:0] value;
-    value = 64'd0;
-    if (result.bare || result.fault.exc == EXC_NONE) begin
-      value = mem.read64({result.pa[PA_W-1:3], 3'd0});
-      dump_pages[result.pa[PA_W-1:12]] = 1'b1;
+    foreach (dump_accesses[i]) begin
+      zt_dump_access_t item;
+      item = dump_accesses[i];
+      result = model.translate(item.ctx, item.virt, item.priv, item.access, item.va);
+      if (model.describe(result) != item.answer) begin
+        line_number = item.line;
+        line_text = $sformatf("check %s %h", item.mode, item.va);
+        fail($sformatf("a later line changes this answer from %s to %s", item.answer,
+                       model.describe(result)));
+      end
+      value = 64'd0;
+      if (result.bare || result.fault.exc == EXC_NONE) begin
+        value = mem.read64({result.pa[PA_W-1:3], 3'd0});
+        dump_pages[result.pa[PA_W-1:12]] = 1'b1;
+      end
+      $fdisplay(dump_file, "check %0d %s %h %h %h %h %0d%0d%0d%0d%0d%0d %0d %s %s %h %h %0d %h",
+                item.line, item.mode, item.va, item.ctx.satp, item.ctx.vsatp, item.ctx.hgatp,
+                item.ctx.henv_pbmte, item.ctx.menv_pbmte, item.ctx.vmxr, item.ctx.vsum,
+                item.ctx.mxr, item.ctx.sum, result.bare, result.fault.exc.name(),
+                result.fault.reason.name(), result.pa, result.fault.gpa, result.fault.implicit,
+                value);
     end
-    $fdisplay(dump_file, "check %0d %s %s %s %h %h %h %h %0d%0d%0d%0d%0d%0d %0d %s %s %h %h %0d %h",
-              line_number, words[1], words[2], words[3], va, ctx.satp, ctx.vsatp, ctx.hgatp, ctx.henv_pbmte,
-              ctx.menv_pbmte, ctx.vmxr, ctx.vsum, ctx.mxr, ctx.sum, result.bare,
-              result.fault.exc.name(), result.fault.reason.name(), result.pa, result.fault.gpa,
-              result.fault.implicit, value);
   endfunction
 
   // Write the image: every PTE word, each tagged page that a check reaches, and the PMP
@@ -306,7 +347,7 @@ module tb_ref_model;
     result = model.translate(ctx, virt, priv, access, va);
     got = model.describe(result);
     checks++;
-    if (dump_file != 0) dump_check(words, va, result);
+    if (dump_file != 0) dump_check(words, virt, priv, access, va, result);
     match = 1'b0;
     if (words[5] == "-" && words.size() == 6) begin
       return;
@@ -427,6 +468,7 @@ module tb_ref_model;
       dump_file = $fopen({dump_dir, "/", base_name(path), ".dump"}, "w");
       if (dump_file == 0) $fatal(1, "cannot write the dump of %s in %s", path, dump_dir);
       dump_pages.delete();
+      dump_accesses.delete();
     end
     mem = new();
     model = new(mem);
@@ -447,6 +489,7 @@ module tb_ref_model;
     end
     $fclose(file);
     if (dump_file != 0) begin
+      dump_predictions();
       dump_image();
       $fclose(dump_file);
       dump_file = 0;
