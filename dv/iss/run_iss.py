@@ -17,6 +17,7 @@ import run_tests  # noqa: E402
 HERE = Path(__file__).resolve().parent
 CASES = "dv/tests/cases"
 CASE_LIST = "iss.list"
+KNOWN = HERE / "known_differences.txt"
 CROSS = "riscv64-unknown-elf-"
 CFLAGS = ["-march=rv64gc_zicsr", "-mabi=lp64", "-mcmodel=medany", "-O2", "-ffreestanding",
           "-nostdlib", "-fno-builtin", "-Wall", "-Werror"]
@@ -195,6 +196,21 @@ def compare(check, record):
     return f"model {want}, simulator {seen}"
 
 
+def read_known(path):
+    known = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = line.split("#", 1)[0].strip()
+        if not text:
+            continue
+        fields = text.split()
+        if len(fields) < 5:
+            raise CaseError(f"{path.name}:{number}: expected case, mode, access, address "
+                            "and reason")
+        case, mode, access, address = fields[:4]
+        known[(case, f"{mode} {access} {int(address, 16):#x}")] = " ".join(fields[4:])
+    return known
+
+
 def find_tool(name, fallback=None):
     path = shutil.which(name)
     if path is None and fallback is not None and Path(fallback).is_file():
@@ -215,6 +231,8 @@ def main():
 
     # Find the tools
     spike = args.spike or find_tool("spike", out / "venv" / "bin" / "spike")
+    if spike and not shutil.which(spike):
+        spike = None
     missing = [name for name, path in (("spike", spike), ("dtc", shutil.which("dtc")),
                                        (CROSS + "gcc", shutil.which(CROSS + "gcc")))
                if not path]
@@ -255,6 +273,15 @@ def main():
     cases = [line.split("#", 1)[0].strip()
              for line in (REPO / CASES / CASE_LIST).read_text().splitlines()]
     cases = [case for case in cases if case]
+    try:
+        known = read_known(KNOWN)
+    except (CaseError, ValueError) as error:
+        say(f"iss: {error}")
+        say("0 passed, 1 failed")
+        return 1
+    known_seen = set()
+    compared = set()
+    known_differ = 0
     passed = 0
     failed = 0
     for case in cases:
@@ -291,10 +318,21 @@ def main():
             failed += 1
             continue
 
+        compared.add(case)
         differences = 0
         for index, check in enumerate(checks):
             problem = compare(check, records.get(index))
-            if problem:
+            key = (case, check.describe())
+            if key in known:
+                known_seen.add(key)
+                if problem:
+                    known_differ += 1
+                    say(f"iss: known difference, {case} line {check.line}: {check.describe()}: "
+                        f"{problem}")
+                else:
+                    say(f"iss: listed difference now agrees, {case} line {check.line}: "
+                        f"{check.describe()}")
+            elif problem:
                 differences += 1
                 say(f"iss: {case} line {check.line}: {check.describe()}: {problem}")
         if len(records) != len(checks):
@@ -307,6 +345,11 @@ def main():
             say(f"iss: pass {case}: {len(checks)} checks")
             passed += 1
 
+    for case, access in sorted(set(known) - known_seen):
+        if case in compared:
+            say(f"iss: {KNOWN.name} lists {case} {access}, which no check makes")
+            failed += 1
+    say(f"iss: known differences: {known_differ} still differ")
     say(f"iss: wall-clock time {time.monotonic() - start:.0f} s")
     (out / "summary.txt").write_text(f"{passed} {failed}\n")
     say(f"{passed} passed, {failed} failed")
