@@ -7,4 +7,5 @@ dv/tb/tests/zt_dir_walk.sv
 dv/tb/tests/zt_dir_fence.sv
 dv/tb/tests/zt_dir_reset.sv
 dv/tb/tests/zt_dir_mode.sv
+dv/tb/tests/zt_dir_iss.sv
 dv/tb/tb_cluster.sv
