@@ -52,7 +52,46 @@ Rules and figures not met
        859 s on a clean clone on 8 cores. The Verilator builds of the cluster testbench, one for
        each of its three parameter sets, and the thirty planted-fault builds take most of it.
 
+Simulator cross-check differences
+---------------------------------
+
+``make iss`` runs the same accesses over the same images in the reference model and in Spike. The
+accesses below differ, and ``dv/iss/known_differences.txt`` lists them so that the run reports
+them without failing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason
+   * - Guest-physical addresses above bit 49 lose their upper bits in ``fault.gpa``
+     - A guest-page fault with ``RSN_GPA_RANGE`` on a GPA with bits 63 to 50 set (V=1 with vsatp
+       Bare, or a first-stage leaf or pointer PPN with bits 43 to 38 set) reports bits 49 to 12
+       only, because ``fault.gpa`` is 50 bits wide. Spike writes the whole address shifted right
+       by 2 to htval. The privileged architecture allows htval to hold that value or zero, so the
+       core cannot form a correct htval from ``fault.gpa`` for these faults. The interface
+       specification does not say how the core forms htval here. Directed test
+       ``dir_iss_wide_gpa`` pins the model's answer and checks the cluster against it.
+   * - sstatus.MXR applies to implicit first-stage PTE reads
+     - The interface specification (Translation, Fault order) lets a G-stage leaf with X and
+       sstatus.MXR set pass the implicit read of a first-stage page table, and the model follows
+       it. The privileged architecture limits MXR to explicit memory accesses, so Spike raises a
+       load guest-page fault on the PTE's own address. Directed test ``dir_iss_implicit_mxr``
+       shows that the cluster also raises that fault, so the RTL departs from the specification
+       and agrees with the architecture. The specification's rule is to be brought in line with
+       the architecture, and the model changed with it.
+
 Failing tests
 -------------
 
-No test is listed as failing. Every line of the test lists has status ``pass``.
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - ``dir_iss_implicit_mxr``
+     - With sstatus.MXR set, the cluster refuses the implicit read of a first-stage page table
+       through an execute-only G-stage leaf, where the specification and the model allow it (see
+       the MXR row of `Simulator cross-check differences`_).

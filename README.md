@@ -63,7 +63,9 @@ built yet. doc/known_issues.rst lists them with every other open item.
 ## Running
 
 You need Verilator 5.052, slang, make and python3, and the synthesis tool named in
-tools/README.rst for `make elab` and `make synth`.
+tools/README.rst for `make elab` and `make synth`. `make iss` also needs the Debian packages
+gcc-riscv64-unknown-elf and device-tree-compiler, and installs Spike from the Python package
+`spike` on first use (dv/README.rst).
 
 | Command | What it does |
 |---|---|
@@ -72,5 +74,6 @@ tools/README.rst for `make elab` and `make synth`.
 | `make test` | every test in the dv/ test lists; `make test TESTS=pattern` runs a subset |
 | `make elab` | reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | runs the planted-fault table dv/mutants/mutants.tsv |
+| `make iss` | runs the reference model's walks and faults in the Spike instruction-set simulator with the H extension and compares loaded tags and trap records (in CI) |
 | `make model` | model-checks the hub, fence and sleep protocol (rumur, outside CI) |
 | `make synth` | synthesizes the full-size cluster at 320 MHz and reports timing (outside CI) |
