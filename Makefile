@@ -28,11 +28,11 @@ endef
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab mutants iss
 
 # Names of the checks that lint and elab record
 ci-checks:
-	@echo $(foreach set,$(PARAM_SETS),lint-verilator-$(set) lint-slang-$(set) elab-$(set)) mutants
+	@echo $(foreach set,$(PARAM_SETS),lint-verilator-$(set) lint-slang-$(set) elab-$(set)) mutants iss
 
 # Lint each shipped build with both linters
 lint: $(foreach set,$(PARAM_SETS),lint-verilator-$(set) lint-slang-$(set))
@@ -59,7 +59,7 @@ mutants:
 # Cross-check the reference model with the instruction-set simulator
 ISS_JOBS ?= 2
 iss:
-	$(call check,iss,dv/iss/iss.sh $(BUILD)/iss $(ISS_JOBS))
+	$(call check,iss,dv/iss/iss.sh run $(BUILD)/iss $(ISS_JOBS))
 
 # Synthesize the full-size design and report timing (outside CI)
 synth: synth-cluster

@@ -2,11 +2,12 @@
 # Instruction-set simulator cross-check
 
 set -u
-out=${1:-build/iss}
-jobs=${2:-2}
+action=${1:-run}
+out=${2:-build/iss}
+jobs=${3:-2}
 cd "$(dirname "$0")/../.."
 
-# Install the simulator in its own environment on first use
+# Install the simulator in its own environment unless one is given or on PATH
 spike=${SPIKE:-$(command -v spike || true)}
 if [ -z "$spike" ]; then
   spike=$out/venv/bin/spike
@@ -19,5 +20,6 @@ if [ -z "$spike" ]; then
     }
   fi
 fi
+[ "$action" = install ] && exit 0
 
 exec python3 dv/iss/run_iss.py --out "$out" --spike "$spike" --jobs "$jobs"
