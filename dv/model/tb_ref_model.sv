@@ -350,7 +350,8 @@ module tb_ref_model;
     if (dump_file != 0) dump_check(words, virt, priv, access, va, result);
     match = 1'b0;
     if (words[5] == "-" && words.size() == 6) begin
-      return;
+      want = "";
+      match = 1'b1;
     end else if (words[5] == "bare" && words.size() == 7) begin
       want = $sformatf("bare pa=%h", parse_value(words[6]));
       match = result.bare && result.pa == parse_value(words[6]);
