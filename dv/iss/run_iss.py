@@ -158,16 +158,20 @@ def pack_blob(checks, words, pages, pmp):
     return blob
 
 
-def parse_records(text):
+def parse_records(text, name):
     records = {}
     done = False
     for line in text.splitlines():
         fields = line.split()
-        if fields[:1] == ["DONE"]:
+        if fields == ["DONE"] and not done:
             done = True
-        elif fields[:1] == ["R"] and len(fields) == 8:
+        elif fields[:1] == ["R"] and len(fields) == 8 and fields[2] in ("E", "T", "M"):
             index = int(fields[1], 16)
+            if index in records:
+                raise CaseError(f"{name}: the simulator printed access {index} twice")
             records[index] = (fields[2],) + tuple(int(field, 16) for field in fields[3:])
+        else:
+            raise CaseError(f"{name}: unparsed simulator line: {line}")
     return records, done
 
 
@@ -308,12 +312,12 @@ def main():
             except subprocess.TimeoutExpired:
                 raise CaseError(f"{case}: the simulator ran past {SPIKE_TIMEOUT} s")
             (work / "spike.log").write_text(run.stdout + run.stderr)
-            records, done = parse_records(run.stdout)
+            records, done = parse_records(run.stdout, case)
             if run.returncode != 0 or not done:
                 raise CaseError(f"{case}: the simulator exited with {run.returncode} "
                                 f"{'after' if done else 'before'} the last check, see "
                                 f"{os.path.relpath(work / 'spike.log', REPO)}")
-        except (CaseError, subprocess.CalledProcessError, OSError) as error:
+        except (CaseError, subprocess.CalledProcessError, OSError, ValueError) as error:
             say(f"iss: FAIL {case}: {error}")
             failed += 1
             continue
