@@ -734,8 +734,8 @@ Each PTE is checked in the order of the table below, and the first check that fa
 
 Checks 1 and 2 raise ``EXC_ACCESS`` in either stage. Checks 3 to 10 raise ``EXC_PAGE`` in a
 first-stage PTE and ``EXC_GUEST_PAGE`` in a G-stage PTE. The G-stage leaf that maps a VS page table
-must also allow a U-mode load (R, or X with sstatus.MXR, and U). vsstatus.MXR does not apply to
-these implicit reads. Otherwise the walk ends with ``EXC_GUEST_PAGE``, ``RSN_PERMISSION`` and
+must also allow a U-mode load (R and U). Neither sstatus.MXR nor vsstatus.MXR applies to these
+implicit reads, because the privileged architecture limits MXR to explicit accesses. Otherwise the walk ends with ``EXC_GUEST_PAGE``, ``RSN_PERMISSION`` and
 ``implicit`` 1.
 
 Each waiting access is then checked against the translation as in `Permission check`_. A fault in

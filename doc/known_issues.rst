@@ -73,25 +73,8 @@ them without failing.
        core cannot form a correct htval from ``fault.gpa`` for these faults. The interface
        specification does not say how the core forms htval here. Directed test
        ``dir_iss_wide_gpa`` pins the model's answer and checks the cluster against it.
-   * - sstatus.MXR applies to implicit first-stage PTE reads
-     - The interface specification (Translation, Fault order) lets a G-stage leaf with X and
-       sstatus.MXR set pass the implicit read of a first-stage page table, and the model follows
-       it. The privileged architecture limits MXR to explicit memory accesses, so Spike raises a
-       load guest-page fault on the PTE's own address. Directed test ``dir_iss_implicit_mxr``
-       shows that the cluster also raises that fault, so the RTL departs from the specification
-       and agrees with the architecture. The specification's rule is to be brought in line with
-       the architecture, and the model changed with it.
 
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Reason
-   * - ``dir_iss_implicit_mxr``
-     - With sstatus.MXR set, the cluster refuses the implicit read of a first-stage page table
-       through an execute-only G-stage leaf, where the specification and the model allow it (see
-       the MXR row of `Simulator cross-check differences`_).
+No test is listed as failing. Every line of the test lists has status ``pass``.

@@ -416,7 +416,7 @@ package zt_ref_pkg;
             implicit_g = gwalk(ctx.hgatp, pte_gpa, g_pbmte);
             result.reads += implicit_g.reads;
             if (implicit_g.exc == EXC_NONE &&
-                !access_allowed(implicit_g.pte, ACC_LOAD, PRIV_U, 1'b0, ctx.mxr, 1'b1)) begin
+                !access_allowed(implicit_g.pte, ACC_LOAD, PRIV_U, 1'b0, 1'b0, 1'b1)) begin
               implicit_g.exc = EXC_GUEST_PAGE;
               implicit_g.reason = RSN_PERMISSION;
             end
