@@ -15,6 +15,12 @@ module zt_hub
     output zt_fence_req_t  [CORES-1:0] hub_slice_fence,
     input  logic           [CORES-1:0] slice_hub_ack,
     input  zt_core_state_e [CORES-1:0] pwr_hub_state,
+    input  logic           [CORES-1:0] pwr_hub_reset,
+    input  logic           [CORES-1:0] pwr_hub_commit,
+    output logic           [CORES-1:0] hub_pwr_replay_done,
+    output logic                       hub_pwr_busy,
+    output logic           [CORES-1:0] hub_pwr_hold,
+    output logic           [CORES-1:0] hub_perf_overflow,
     input  logic           [CORES-1:0] slice_hub_idle,
     input  logic           [CORES-1:0] guard_hub_discard,
     output logic           [CORES-1:0] hub_guard_discard_clear,
@@ -24,6 +30,7 @@ module zt_hub
 
   localparam int unsigned CORE_W = (CORES > 1) ? $clog2(CORES) : 1;
   localparam int unsigned SQ_COUNT_W = $clog2(SQ_DEPTH + 1);
+  localparam int unsigned OVERFLOW_W = 8;
 
   typedef logic [CORE_W-1:0] core_id_t;
 
@@ -35,6 +42,7 @@ module zt_hub
   logic [CORES-1:0] core_ack_open_q;
   logic [CORES-1:0][SQ_COUNT_W-1:0] core_sq_count;
   logic [CORES-1:0] core_sq_marker;
+  logic [CORES-1:0][OVERFLOW_W-1:0] core_overflow_count;
   logic [CORES-1:0] core_grant;
   logic [CORES-1:0] core_sync;
 
@@ -63,7 +71,8 @@ module zt_hub
     end
   end
 
-  assign service_start = !busy_q && (|core_request);
+  // Start nothing in a cycle in which a power agent commits a change of state
+  assign service_start = !busy_q && (|core_request) && !(|pwr_hub_commit);
 
   always_comb begin
     core_grant = '0;
@@ -80,6 +89,14 @@ module zt_hub
     core_sync = '0;
     if (service_finish && !orphan_d) core_sync[issuer_q] = 1'b1;
   end
+
+  // Hold a core out of AWAKE while a broadcast it issued before its reset is still in service
+  always_comb begin
+    hub_pwr_hold = '0;
+    if (busy_q && orphan_q) hub_pwr_hold[issuer_q] = 1'b1;
+  end
+
+  assign hub_pwr_busy = busy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,6 +118,7 @@ module zt_hub
         .rst_n                 (rst_n),
         .slice_hub_bcast       (slice_hub_bcast[core]),
         .pwr_hub_state         (pwr_hub_state[core]),
+        .pwr_hub_reset         (pwr_hub_reset[core]),
         .slice_hub_ack         (slice_hub_ack[core]),
         .hub_core_start        (service_start),
         .hub_core_fence        (service_fence),
@@ -113,8 +131,11 @@ module zt_hub
         .core_hub_ack_open_q   (core_ack_open_q[core]),
         .hub_slice_fence       (hub_slice_fence[core]),
         .hub_slice_sync        (hub_slice_sync[core]),
+        .core_hub_replay_done  (hub_pwr_replay_done[core]),
+        .hub_perf_overflow     (hub_perf_overflow[core]),
         .core_hub_sq_count     (core_sq_count[core]),
-        .core_hub_sq_marker    (core_sq_marker[core])
+        .core_hub_sq_marker    (core_sq_marker[core]),
+        .core_hub_overflow_count(core_overflow_count[core])
     );
   end
 
@@ -134,6 +155,7 @@ module zt_hub
       .core_ack_open          (core_ack_open_q),
       .core_sq_count          (core_sq_count),
       .core_sq_marker         (core_sq_marker),
+      .core_overflow_count    (core_overflow_count),
       .service_busy           (busy_q),
       .service_orphan         (orphan_q),
       .service_issuer         (issuer_q),

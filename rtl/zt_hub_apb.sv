@@ -8,7 +8,8 @@ module zt_hub_apb
     parameter int unsigned DTLB_ENTRIES = DTLB_ENTRIES_DEFAULT,
     parameter int unsigned WALK_CTX = WALK_CTX_DEFAULT,
     localparam int unsigned CORE_W = (CORES > 1) ? $clog2(CORES) : 1,
-    localparam int unsigned SQ_COUNT_W = $clog2(SQ_DEPTH + 1)
+    localparam int unsigned SQ_COUNT_W = $clog2(SQ_DEPTH + 1),
+    localparam int unsigned OVERFLOW_W = 8
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
@@ -20,6 +21,7 @@ module zt_hub_apb
     input  logic           [ CORES-1:0]                 core_ack_open,
     input  logic           [ CORES-1:0][SQ_COUNT_W-1:0] core_sq_count,
     input  logic           [ CORES-1:0]                 core_sq_marker,
+    input  logic           [ CORES-1:0][OVERFLOW_W-1:0] core_overflow_count,
     input  logic                                        service_busy,
     input  logic                                        service_orphan,
     input  logic           [CORE_W-1:0]                 service_issuer,
@@ -60,7 +62,8 @@ module zt_hub_apb
   } bcast_reg_t;
 
   typedef struct packed {
-    logic [14:0] reserved_17;
+    logic [7:0]  overflows;
+    logic [6:0]  reserved_17;
     logic        marker;
     logic [1:0]  reserved_14;
     logic [5:0]  sq_count;
@@ -136,6 +139,7 @@ module zt_hub_apb
         core_value.ack_pending = core_ack_open[core];
         core_value.sq_count = 6'(core_sq_count[core]);
         core_value.marker = core_sq_marker[core];
+        core_value.overflows = core_overflow_count[core];
       end
     end
   end

@@ -1,0 +1,199 @@
+// Power agent of one core
+
+module zt_pwr
+  import zt_pkg::*;
+(
+    input  logic           clk,
+    input  logic           rst_n,
+    input  zt_pwr_req_t    pctl_pwr_req,
+    output zt_pwr_rsp_t    pwr_pctl_rsp,
+    input  logic           rst_pwr_reset,
+    input  logic           rst_pwr_ret_reset,
+    input  zt_slice_pwr_t  slice_pwr_status,
+    output zt_pwr_slice_t  pwr_slice_ctl,
+    output logic           pwr_slice_clamp,
+    output logic           pwr_ports_open,
+    output zt_core_state_e pwr_hub_state,
+    output logic           pwr_hub_reset,
+    output logic           pwr_hub_commit,
+    input  logic           hub_pwr_busy,
+    input  logic           hub_pwr_replay_done,
+    input  logic           hub_pwr_hold
+);
+
+  // Cycles to wait after every change of state before the next decision. They cover the
+  // registers from here to the slice and back, so that a closed report always belongs to the
+  // current drain, and the slice's wake invalidation before the first lookup.
+  localparam int unsigned SETTLE_CYCLES = 6;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
+
+  zt_core_state_e state_q;
+  zt_core_state_e state_d;
+  logic target_off_q;
+  logic target_off_d;
+  logic auto_wake_q;
+  logic auto_wake_d;
+  logic waking_q;
+  logic waking_d;
+  logic [SETTLE_W-1:0] settle_q;
+  logic [SETTLE_W-1:0] settle_d;
+  logic req_sync;
+  logic answered;
+  logic request;
+  logic want_run;
+  logic want_sleep;
+  logic want_other;
+  logic settled;
+  logic accept;
+  logic deny;
+  logic wake_ret;
+  logic wake_off;
+  logic asleep_d;
+  zt_core_state_e reset_state;
+
+  zt_sync u_sync_req (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .data_async(pctl_pwr_req.req),
+      .data_sync (req_sync)
+  );
+
+  // Decode a request not yet answered. The state field is held stable while req is high, so it
+  // is sampled without a synchronizer.
+  assign answered = pwr_pctl_rsp.accept || pwr_pctl_rsp.deny;
+  assign request = req_sync && !answered;
+  assign want_run = request && (pctl_pwr_req.state == PWR_RUN);
+  assign want_sleep = request && (pctl_pwr_req.state == PWR_RET || pctl_pwr_req.state == PWR_OFF);
+  assign want_other = request && !want_run && !want_sleep;
+  assign settled = (settle_q == '0);
+  assign reset_state = rst_pwr_ret_reset ? CS_ASLEEP_OFF : CS_ASLEEP_RET;
+
+  // Step the core state
+  always_comb begin
+    state_d = state_q;
+    target_off_d = target_off_q;
+    auto_wake_d = auto_wake_q;
+    waking_d = waking_q;
+    accept = 1'b0;
+    deny = 1'b0;
+    wake_ret = 1'b0;
+    wake_off = 1'b0;
+
+    unique case (state_q)
+      CS_AWAKE: begin
+        if (rst_pwr_reset) begin
+          state_d = reset_state;
+          auto_wake_d = 1'b1;
+          deny = request;
+        end else if (want_run || want_other) begin
+          deny = 1'b1;
+        end else if (want_sleep && settled && !slice_pwr_status.closed) begin
+          state_d = CS_DRAINING;
+          target_off_d = (pctl_pwr_req.state == PWR_OFF);
+        end
+      end
+
+      CS_DRAINING: begin
+        if (rst_pwr_reset) begin
+          state_d = reset_state;
+          auto_wake_d = 1'b1;
+          deny = request;
+        end else if (!req_sync) begin
+          state_d = CS_AWAKE;
+        end else if (settled && slice_pwr_status.closed) begin
+          if (slice_pwr_status.bcast_pending) begin
+            state_d = CS_AWAKE;
+            deny = 1'b1;
+          end else if (slice_pwr_status.idle && !hub_pwr_busy) begin
+            state_d = target_off_q ? CS_ASLEEP_OFF : CS_ASLEEP_RET;
+            accept = 1'b1;
+          end
+        end
+      end
+
+      CS_ASLEEP_RET, CS_ASLEEP_OFF: begin
+        deny = want_sleep || want_other;
+        if (rst_pwr_reset) begin
+          waking_d = 1'b0;
+          auto_wake_d = auto_wake_q || waking_q;
+          if (rst_pwr_ret_reset) state_d = CS_ASLEEP_OFF;
+        end else if (waking_q) begin
+          if (settled) begin
+            state_d = CS_AWAKE;
+            waking_d = 1'b0;
+            accept = want_run;
+          end
+        end else if (want_run || auto_wake_q) begin
+          if (state_q == CS_ASLEEP_RET) begin
+            state_d = CS_REPLAY;
+            wake_ret = 1'b1;
+            auto_wake_d = 1'b0;
+          end else if (!hub_pwr_hold) begin
+            wake_off = 1'b1;
+            waking_d = 1'b1;
+            auto_wake_d = 1'b0;
+          end
+        end
+      end
+
+      CS_REPLAY: begin
+        if (rst_pwr_reset) begin
+          state_d = reset_state;
+          auto_wake_d = 1'b1;
+          deny = want_sleep || want_other;
+        end else if (want_sleep || want_other) begin
+          deny = 1'b1;
+        end else if (hub_pwr_replay_done && settled && !hub_pwr_hold) begin
+          state_d = CS_AWAKE;
+          accept = want_run;
+        end
+      end
+
+      default: begin
+        state_d = CS_ASLEEP_OFF;
+        auto_wake_d = 1'b1;
+      end
+    endcase
+  end
+
+  // Every change of state is a commit, and the hub starts no broadcast in its cycle
+  assign pwr_hub_commit = (state_d != state_q);
+
+  // Restart the settle count on every commit and at the start of a wake from OFF
+  always_comb begin
+    if (pwr_hub_commit || wake_off) settle_d = SETTLE_W'(SETTLE_CYCLES);
+    else if (!settled) settle_d = settle_q - 1'b1;
+    else settle_d = settle_q;
+  end
+
+  assign asleep_d = (state_d == CS_ASLEEP_RET || state_d == CS_ASLEEP_OFF) && !waking_d;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= CS_ASLEEP_OFF;
+      target_off_q <= 1'b0;
+      auto_wake_q <= 1'b1;
+      waking_q <= 1'b0;
+      settle_q <= '0;
+      pwr_pctl_rsp <= '0;
+      pwr_slice_ctl <= '{drain: 1'b1, wake_ret: 1'b0, wake_off: 1'b0};
+      pwr_slice_clamp <= 1'b1;
+    end else begin
+      state_q <= state_d;
+      target_off_q <= target_off_d;
+      auto_wake_q <= auto_wake_d;
+      waking_q <= waking_d;
+      settle_q <= settle_d;
+      if (!req_sync) pwr_pctl_rsp <= '0;
+      else if (accept) pwr_pctl_rsp.accept <= 1'b1;
+      else if (deny) pwr_pctl_rsp.deny <= 1'b1;
+      pwr_slice_ctl <= '{drain: (state_d != CS_AWAKE), wake_ret: wake_ret, wake_off: wake_off};
+      pwr_slice_clamp <= asleep_d;
+    end
+  end
+
+  assign pwr_hub_state  = state_q;
+  assign pwr_hub_reset  = rst_pwr_reset;
+  assign pwr_ports_open = (state_q == CS_AWAKE);
+
+endmodule
