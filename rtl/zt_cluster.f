@@ -35,7 +35,7 @@ rtl/zt_hub_apb.sv
 rtl/zt_hub_core.sv
 rtl/zt_hub.sv
 rtl/zt_slice_rst.sv
-rtl/zt_pwr_deny.sv
+rtl/zt_pwr.sv
 
 // tops
 rtl/zt_slice.sv

@@ -69,16 +69,19 @@ module zt_cluster
   // slice to always-on, as driven by the slice and as registered here
   zt_fence_req_t [CORES-1:0] slice_hub_bcast;
   logic [CORES-1:0] slice_hub_ack;
-  logic [CORES-1:0] slice_pwr_idle;
+  zt_slice_pwr_t [CORES-1:0] slice_pwr_status;
   zt_event_t [CORES-1:0] slice_perf_event;
   zt_fence_req_t [CORES-1:0] slice_hub_bcast_q;
   logic [CORES-1:0] slice_hub_ack_q;
-  logic [CORES-1:0] slice_pwr_idle_q;
+  zt_slice_pwr_t [CORES-1:0] slice_pwr_status_q;
+  logic [CORES-1:0] slice_hub_idle_q;
   zt_event_t [CORES-1:0] slice_perf_event_q;
 
   // always-on to slice
   logic [CORES-1:0] hub_slice_sync;
   zt_fence_req_t [CORES-1:0] hub_slice_fence;
+  zt_pwr_slice_t [CORES-1:0] pwr_slice_ctl;
+  zt_pref_cfg_t [CORES-1:0] perf_slice_pref_cfg;
 
   // per-core reset and power
   logic [CORES-1:0] slice_rst_n;
@@ -86,6 +89,10 @@ module zt_cluster
   logic [CORES-1:0] slice_clamp;
   logic [CORES-1:0] slice_ret_hold;
   logic [CORES-1:0] slice_ports_open;
+  logic [CORES-1:0] pwr_slice_clamp;
+  logic [CORES-1:0] pwr_ports_open;
+  logic [CORES-1:0] edge_clamp;
+  logic [CORES-1:0] core_ports_open;
   zt_lookup_req_t [CORES-1:0][DTLB_PORTS-1:0] lsu_dtlb_req_open;
   logic [CORES-1:0][DTLB_PORTS-1:0] dtlb_lsu_ready_slice;
   zt_lookup_req_t [CORES-1:0] ifu_itlb_req_open;
@@ -93,6 +100,12 @@ module zt_cluster
   zt_fence_req_t [CORES-1:0] core_fence_req_open;
   logic [CORES-1:0] fence_core_ready_slice;
   zt_core_state_e [CORES-1:0] pwr_hub_state;
+  logic [CORES-1:0] pwr_hub_reset;
+  logic [CORES-1:0] pwr_hub_commit;
+  logic [CORES-1:0] hub_pwr_replay_done;
+  logic hub_pwr_busy;
+  logic [CORES-1:0] hub_pwr_hold;
+  logic [CORES-1:0] hub_perf_overflow;
   logic [CORES-1:0] guard_hub_discard;
   logic [CORES-1:0] hub_guard_discard_clear;
 
@@ -104,6 +117,8 @@ module zt_cluster
   logic [CORES-1:0] ptw_guard_rready;
   zt_axi_r_t [CORES-1:0] guard_ptw_r;
   zt_pmp_req_t [CORES-1:0] slice_pmp_req;
+
+  assign perf_slice_pref_cfg = '0;
 
   zt_rst_sync u_aon_rst_sync (
       .clk        (clk),
@@ -125,21 +140,24 @@ module zt_cluster
         .slice_ports_open(slice_ports_open[core])
     );
 
-    // Gate the core's requests and readies while its slice is being reset
+    // Open the core's ports only out of reset and while the core is AWAKE
+    assign core_ports_open[core] = slice_ports_open[core] && pwr_ports_open[core];
+
+    // Gate the core's requests and readies
     always_comb begin
       lsu_dtlb_req_open[core] = lsu_dtlb_req[core];
       for (int port = 0; port < DTLB_PORTS; port++) begin
-        lsu_dtlb_req_open[core][port].valid = lsu_dtlb_req[core][port].valid && slice_ports_open[core];
+        lsu_dtlb_req_open[core][port].valid = lsu_dtlb_req[core][port].valid && core_ports_open[core];
       end
       ifu_itlb_req_open[core] = ifu_itlb_req[core];
-      ifu_itlb_req_open[core].valid = ifu_itlb_req[core].valid && slice_ports_open[core];
+      ifu_itlb_req_open[core].valid = ifu_itlb_req[core].valid && core_ports_open[core];
       core_fence_req_open[core] = core_fence_req[core];
-      core_fence_req_open[core].valid = core_fence_req[core].valid && slice_ports_open[core];
+      core_fence_req_open[core].valid = core_fence_req[core].valid && core_ports_open[core];
     end
 
-    assign dtlb_lsu_ready[core] = slice_ports_open[core] ? dtlb_lsu_ready_slice[core] : '0;
-    assign itlb_ifu_ready[core] = itlb_ifu_ready_slice[core] && slice_ports_open[core];
-    assign fence_core_ready[core] = fence_core_ready_slice[core] && slice_ports_open[core];
+    assign dtlb_lsu_ready[core] = core_ports_open[core] ? dtlb_lsu_ready_slice[core] : '0;
+    assign itlb_ifu_ready[core] = itlb_ifu_ready_slice[core] && core_ports_open[core];
+    assign fence_core_ready[core] = fence_core_ready_slice[core] && core_ports_open[core];
 
     zt_slice #(
         .DTLB_ENTRIES(DTLB_ENTRIES),
@@ -165,7 +183,9 @@ module zt_cluster
         .hub_slice_sync   (hub_slice_sync[core]),
         .hub_slice_fence  (hub_slice_fence[core]),
         .slice_hub_ack    (slice_hub_ack[core]),
-        .slice_pwr_idle   (slice_pwr_idle[core]),
+        .pwr_slice_ctl    (pwr_slice_ctl[core]),
+        .slice_pwr_status (slice_pwr_status[core]),
+        .perf_slice_pref_cfg(perf_slice_pref_cfg[core]),
         .slice_perf_event (slice_perf_event[core]),
         .ptw_mem_arvalid  (ptw_guard_arvalid[core]),
         .mem_ptw_arready  (guard_ptw_arready[core]),
@@ -177,27 +197,31 @@ module zt_cluster
         .pmp_ptw_rsp      (pmp_ptw_rsp[core])
     );
 
+    // Clamp in reset and while the power agent holds the core asleep
+    assign edge_clamp[core] = slice_clamp[core] || pwr_slice_clamp[core];
+
     // Clamp and register slice outputs at the always-on edge
     always_ff @(posedge clk or negedge aon_rst_n) begin
       if (!aon_rst_n) begin
         slice_hub_bcast_q[core] <= '0;
         slice_hub_ack_q[core] <= 1'b0;
-        slice_pwr_idle_q[core] <= 1'b0;
+        slice_pwr_status_q[core] <= '0;
         slice_perf_event_q[core] <= '0;
       end else begin
-        slice_hub_bcast_q[core] <= slice_clamp[core] ? '0 : slice_hub_bcast[core];
-        slice_hub_ack_q[core] <= slice_hub_ack[core] && !slice_clamp[core];
-        slice_pwr_idle_q[core] <= slice_pwr_idle[core] && !slice_clamp[core];
-        slice_perf_event_q[core] <= slice_clamp[core] ? '0 : slice_perf_event[core];
+        slice_hub_bcast_q[core] <= edge_clamp[core] ? '0 : slice_hub_bcast[core];
+        slice_hub_ack_q[core] <= slice_hub_ack[core] && !edge_clamp[core];
+        slice_pwr_status_q[core] <= edge_clamp[core] ? '0 : slice_pwr_status[core];
+        slice_perf_event_q[core] <= edge_clamp[core] ? '0 : slice_perf_event[core];
       end
     end
 
-    assign ptw_pmp_req[core] = slice_clamp[core] ? '0 : slice_pmp_req[core];
+    assign slice_hub_idle_q[core] = slice_pwr_status_q[core].idle;
+    assign ptw_pmp_req[core] = edge_clamp[core] ? '0 : slice_pmp_req[core];
 
     zt_axi_guard u_axi_guard (
         .clk              (clk),
         .rst_n            (aon_rst_n),
-        .slice_clamp      (slice_clamp[core]),
+        .slice_clamp      (edge_clamp[core]),
         .ptw_guard_arvalid(ptw_guard_arvalid[core]),
         .guard_ptw_arready(guard_ptw_arready[core]),
         .ptw_guard_ar     (ptw_guard_ar[core]),
@@ -214,14 +238,23 @@ module zt_cluster
         .discard_clear    (hub_guard_discard_clear[core])
     );
 
-    // Power agent not built yet: a slice in reset reads as off
-    assign pwr_hub_state[core] = slice_clamp[core] ? CS_ASLEEP_OFF : CS_AWAKE;
-
-    zt_pwr_deny u_pwr_deny (
-        .clk         (clk),
-        .rst_n       (aon_rst_n),
-        .pctl_pwr_req(pctl_pwr_req[core]),
-        .pwr_pctl_rsp(pwr_pctl_rsp[core])
+    zt_pwr u_pwr (
+        .clk                (clk),
+        .rst_n              (aon_rst_n),
+        .pctl_pwr_req       (pctl_pwr_req[core]),
+        .pwr_pctl_rsp       (pwr_pctl_rsp[core]),
+        .rst_pwr_reset      (slice_clamp[core]),
+        .rst_pwr_ret_reset  (!slice_ret_rst_n[core]),
+        .slice_pwr_status   (slice_pwr_status_q[core]),
+        .pwr_slice_ctl      (pwr_slice_ctl[core]),
+        .pwr_slice_clamp    (pwr_slice_clamp[core]),
+        .pwr_ports_open     (pwr_ports_open[core]),
+        .pwr_hub_state      (pwr_hub_state[core]),
+        .pwr_hub_reset      (pwr_hub_reset[core]),
+        .pwr_hub_commit     (pwr_hub_commit[core]),
+        .hub_pwr_busy       (hub_pwr_busy),
+        .hub_pwr_replay_done(hub_pwr_replay_done[core]),
+        .hub_pwr_hold       (hub_pwr_hold[core])
     );
 
   end
@@ -239,7 +272,13 @@ module zt_cluster
       .hub_slice_fence        (hub_slice_fence),
       .slice_hub_ack          (slice_hub_ack_q),
       .pwr_hub_state          (pwr_hub_state),
-      .slice_hub_idle         (slice_pwr_idle_q),
+      .pwr_hub_reset          (pwr_hub_reset),
+      .pwr_hub_commit         (pwr_hub_commit),
+      .hub_pwr_replay_done    (hub_pwr_replay_done),
+      .hub_pwr_busy           (hub_pwr_busy),
+      .hub_pwr_hold           (hub_pwr_hold),
+      .hub_perf_overflow      (hub_perf_overflow),
+      .slice_hub_idle         (slice_hub_idle_q),
       .guard_hub_discard      (guard_hub_discard),
       .hub_guard_discard_clear(hub_guard_discard_clear),
       .apb_hub_req            (apb_hub_req),

@@ -16,7 +16,7 @@ TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 COLUMNS = ["id", "file", "line", "old", "new", "test", "status"]
 UNITS = ["dtlb", "itlb", "l1", "l2tlb", "wcache", "ptw", "axi_guard", "fence", "hub", "pwr",
          "pref", "perf"]
-NOT_UNITS = {"zt_pkg.sv", "zt_slice.sv", "zt_cluster.sv", "zt_slice_rst.sv", "zt_pwr_deny.sv"}
+NOT_UNITS = {"zt_pkg.sv", "zt_slice.sv", "zt_cluster.sv", "zt_slice_rst.sv"}
 MAX_WAIVERS = 2
 
 HEADER = """\
