@@ -14,4 +14,6 @@ rtl/assert/zt_ptw_checker.sv
 rtl/assert/zt_fence_checker.sv
 rtl/assert/zt_axi_guard_checker.sv
 rtl/assert/zt_hub_checker.sv
+rtl/assert/zt_hub_core_checker.sv
+rtl/assert/zt_pwr_checker.sv
 rtl/assert/zt_slice_rst_checker.sv

@@ -12,6 +12,9 @@ module zt_hub_checker
     input zt_fence_req_t  [CORES-1:0] hub_slice_fence,
     input logic           [CORES-1:0] slice_hub_ack,
     input zt_core_state_e [CORES-1:0] pwr_hub_state,
+    input logic           [CORES-1:0] pwr_hub_reset,
+    input logic           [CORES-1:0] pwr_hub_commit,
+    input logic                       service_start,
     input zt_apb_req_t                apb_hub_req,
     input zt_apb_rsp_t                hub_apb_rsp
 );
@@ -21,6 +24,8 @@ module zt_hub_checker
   logic [CORES-1:0] delivery;
   logic [CORES-1:0] outstanding_q;
   logic [CORES-1:0] delivered_q;
+  logic [CORES-1:0] replay;
+  int replay_open[CORES];
   logic reset_seen;
 
   // Stay off until a reset has been seen, because every flop starts random at power-up
@@ -32,9 +37,22 @@ module zt_hub_checker
   for (genvar core = 0; core < CORES; core++) begin : g_core
     assign asleep[core] = (pwr_hub_state[core] == CS_ASLEEP_RET) ||
         (pwr_hub_state[core] == CS_ASLEEP_OFF);
-    assign deliverable[core] = (pwr_hub_state[core] == CS_AWAKE) ||
-        (pwr_hub_state[core] == CS_DRAINING);
-    assign delivery[core] = hub_slice_fence[core].valid;
+    assign deliverable[core] = ((pwr_hub_state[core] == CS_AWAKE) ||
+        (pwr_hub_state[core] == CS_DRAINING)) && !pwr_hub_reset[core];
+    assign delivery[core] = hub_slice_fence[core].valid && !hub_slice_fence[core].fence.replay;
+    assign replay[core] = hub_slice_fence[core].valid && hub_slice_fence[core].fence.replay;
+
+    // Count replayed fences not yet acknowledged; a reset loses them
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        replay_open[core] <= 0;
+      end else if (pwr_hub_reset[core]) begin
+        replay_open[core] <= 0;
+      end else begin
+        replay_open[core] <= replay_open[core] + int'(replay[core]) -
+            int'(slice_hub_ack[core] && !delivered_q[core] && replay_open[core] > 0);
+      end
+    end
 
     // Track each core's broadcast and delivered fence
     always_ff @(posedge clk or negedge rst_n) begin
@@ -54,13 +72,25 @@ module zt_hub_checker
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         slice_hub_bcast[core].valid && !asleep[core] |-> !outstanding_q[core]);
     a_ack_after_delivery :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) slice_hub_ack[core] |-> delivered_q[core]);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        slice_hub_ack[core] |-> delivered_q[core] || replay_open[core] > 0);
+    a_replay_in_replay :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        replay[core] |-> $past(pwr_hub_state[core]) == CS_REPLAY);
+    a_delivery_awake :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        delivery[core] |-> $past(deliverable[core]));
     a_sync_to_issuer :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         hub_slice_sync[core] |-> outstanding_q[core]);
     a_delivery_unacknowledged :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) delivery[core] |-> !delivered_q[core]);
   end
+
+  // Start no broadcast in a cycle with a commit of a power agent
+  a_start_interlock :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      service_start |-> !(|pwr_hub_commit));
 
   // One broadcast in service at a time
   a_one_service :

@@ -1,0 +1,122 @@
+// Power agent assertions
+
+module zt_pwr_checker
+  import zt_pkg::*;
+(
+    input logic           clk,
+    input logic           rst_n,
+    input zt_pwr_req_t    pctl_pwr_req,
+    input zt_pwr_rsp_t    pwr_pctl_rsp,
+    input logic           req_sync,
+    input logic           rst_pwr_reset,
+    input zt_slice_pwr_t  slice_pwr_status,
+    input zt_pwr_slice_t  pwr_slice_ctl,
+    input logic           pwr_slice_clamp,
+    input logic           pwr_ports_open,
+    input zt_core_state_e state_q,
+    input zt_core_state_e state_d,
+    input logic           pwr_hub_commit,
+    input logic           hub_pwr_busy,
+    input logic           hub_pwr_replay_done,
+    input logic           hub_pwr_hold
+);
+
+  logic reset_seen;
+  logic asleep;
+  logic answer;
+
+  // Stay off until a reset has been seen, because every flop starts random at power-up
+  initial reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign asleep = (state_q == CS_ASLEEP_RET) || (state_q == CS_ASLEEP_OFF);
+  assign answer = pwr_pctl_rsp.accept || pwr_pctl_rsp.deny;
+
+  // Four-phase handshake
+  a_one_answer :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !(pwr_pctl_rsp.accept && pwr_pctl_rsp.deny))
+  else $error("accept and deny together");
+
+  a_answer_with_request :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $rose(answer) |-> $past(req_sync))
+  else $error("answer without a request");
+
+  a_answer_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      answer && req_sync |=> $stable(pwr_pctl_rsp))
+  else $error("answer changed while the request is raised");
+
+  a_answer_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !req_sync |=> !answer)
+  else $error("answer held after the request dropped");
+
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $fell(pctl_pwr_req.req) |-> answer)
+  else $error("power controller dropped its request before the answer");
+
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      pctl_pwr_req.req && $past(pctl_pwr_req.req) |-> $stable(pctl_pwr_req.state))
+  else $error("power controller changed the requested state while the request is raised");
+
+  // An accept matches the state reached
+  a_accept_state :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $rose(pwr_pctl_rsp.accept) |->
+      (pctl_pwr_req.state == PWR_RUN && state_q == CS_AWAKE) ||
+      (pctl_pwr_req.state == PWR_RET && asleep) ||
+      (pctl_pwr_req.state == PWR_OFF && state_q == CS_ASLEEP_OFF))
+  else $error("accept does not match the core state");
+
+  // Accept sleep only from a closed, idle slice with no broadcast pending or in service
+  a_sleep_rules :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      state_q == CS_DRAINING && (state_d == CS_ASLEEP_RET || state_d == CS_ASLEEP_OFF) &&
+      !rst_pwr_reset |->
+      slice_pwr_status.closed && slice_pwr_status.idle && !slice_pwr_status.bcast_pending &&
+      !hub_pwr_busy)
+  else $error("sleep accepted with the slice busy, open or with a broadcast pending");
+
+  // Leave REPLAY only when the hub reports the queue drained
+  a_replay_exit :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      state_q == CS_REPLAY && state_d == CS_AWAKE |-> hub_pwr_replay_done && !hub_pwr_hold)
+  else $error("REPLAY left before the queue drained");
+
+  // Every change of state is announced to the hub in its cycle
+  a_commit :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (state_d != state_q) |-> pwr_hub_commit)
+  else $error("state change without a commit");
+
+  // Lookups only while AWAKE, outputs clamped while asleep, ports closed otherwise
+  a_open_awake :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      pwr_ports_open |-> state_q == CS_AWAKE)
+  else $error("ports open outside AWAKE");
+
+  a_drain_closed :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      state_q != CS_AWAKE |-> pwr_slice_ctl.drain)
+  else $error("slice not told to drain outside AWAKE");
+
+  a_wake_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !(pwr_slice_ctl.wake_ret && pwr_slice_ctl.wake_off) &&
+      (!pwr_slice_ctl.wake_ret || state_q == CS_REPLAY) &&
+      (!pwr_slice_ctl.wake_off || state_q == CS_ASLEEP_OFF))
+  else $error("wake pulse in the wrong state");
+
+  a_clamp_asleep :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      pwr_slice_clamp |-> asleep)
+  else $error("clamp outside the sleep states");
+
+endmodule
+
+bind zt_pwr zt_pwr_checker u_pwr_checker (.*);
