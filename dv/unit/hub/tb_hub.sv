@@ -26,6 +26,12 @@ module tb_hub #(
   zt_fence_req_t [CORES-1:0] hub_slice_fence;
   logic [CORES-1:0] slice_hub_ack = '0;
   zt_core_state_e [CORES-1:0] pwr_hub_state;
+  logic [CORES-1:0] pwr_hub_reset = '0;
+  logic [CORES-1:0] pwr_hub_commit = '0;
+  logic [CORES-1:0] hub_pwr_replay_done;
+  logic hub_pwr_busy;
+  logic [CORES-1:0] hub_pwr_hold;
+  logic [CORES-1:0] hub_perf_overflow;
   logic [CORES-1:0] slice_hub_idle = '0;
   logic [CORES-1:0] guard_hub_discard;
   logic [CORES-1:0] hub_guard_discard_clear;
@@ -45,6 +51,12 @@ module tb_hub #(
       .hub_slice_fence        (hub_slice_fence),
       .slice_hub_ack          (slice_hub_ack),
       .pwr_hub_state          (pwr_hub_state),
+      .pwr_hub_reset          (pwr_hub_reset),
+      .pwr_hub_commit         (pwr_hub_commit),
+      .hub_pwr_replay_done    (hub_pwr_replay_done),
+      .hub_pwr_busy           (hub_pwr_busy),
+      .hub_pwr_hold           (hub_pwr_hold),
+      .hub_perf_overflow      (hub_perf_overflow),
       .slice_hub_idle         (slice_hub_idle),
       .guard_hub_discard      (guard_hub_discard),
       .hub_guard_discard_clear(hub_guard_discard_clear),
@@ -74,6 +86,13 @@ module tb_hub #(
   int issue_cycle[CORES];
   int ack_due[CORES];
   int asleep_until[CORES];
+  zt_core_state_e want_state[CORES];
+  logic [CORES-1:0] want_reset;
+  logic [CORES-1:0] commit_pending;
+  zt_core_state_e next_state[CORES];
+  int replay_due[CORES][$];
+  int replays_acked;
+  int overflow_pulses;
   int sequence_number[CORES];
   int latency_sum;
   int latency_max;
@@ -95,6 +114,14 @@ module tb_hub #(
   logic [CORES-1:0] model_deliver;
   logic [CORES-1:0] model_sync;
   zt_fence_t model_deliver_fence;
+  zt_fence_t model_queue[CORES][$];
+  logic [CORES-1:0] model_marker;
+  int model_replay_open[CORES];
+  int model_overflows[CORES];
+  zt_fence_t model_delivered[CORES];
+  logic [CORES-1:0] model_replay;
+  zt_fence_t model_replay_fence[CORES];
+  logic [CORES-1:0] model_overflow_pulse;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -132,17 +159,24 @@ module tb_hub #(
   function automatic void model_step();
     logic [CORES-1:0] asleep;
     logic [CORES-1:0] deliverable;
+    logic [CORES-1:0] queueable;
     logic [CORES-1:0] visible;
+    logic start;
     int pick;
     model_deliver = '0;
     model_sync = '0;
+    model_replay = '0;
+    model_overflow_pulse = '0;
     for (int core = 0; core < CORES; core++) begin
-      asleep[core] = is_asleep(pwr_hub_state[core]);
-      deliverable[core] = is_deliverable(pwr_hub_state[core]);
+      asleep[core] = is_asleep(pwr_hub_state[core]) || pwr_hub_reset[core];
+      deliverable[core] = is_deliverable(pwr_hub_state[core]) && !pwr_hub_reset[core];
+      queueable[core] = pwr_hub_state[core] == CS_REPLAY || pwr_hub_state[core] == CS_ASLEEP_RET ||
+          (is_deliverable(pwr_hub_state[core]) && pwr_hub_reset[core]);
     end
     visible = model_request & ~asleep;
     pick = -1;
-    if (!model_busy && visible != '0) begin
+    start = !model_busy && visible != '0 && pwr_hub_commit == '0;
+    if (start) begin
       for (int step = 1; step <= CORES; step++) begin
         int core;
         core = (model_last + step) % CORES;
@@ -153,11 +187,85 @@ module tb_hub #(
       model_issuer = pick;
       model_last = pick;
       model_fence = model_request_fence[pick];
-      model_deliver = deliverable;
       model_deliver_fence = model_fence;
-      model_open = deliverable;
-    end else if (model_busy) begin
-      model_open = model_open & ~slice_hub_ack & deliverable;
+    end
+
+    // Sleep queues, replay and acknowledgments of every core
+    for (int core = 0; core < CORES; core++) begin
+      logic ack_delivery;
+      logic ack_replay;
+      logic requeue;
+      logic collapse;
+      logic discard;
+      logic stream;
+      logic stream_marker;
+      logic append;
+      logic fold;
+      logic done;
+      int open_acked;
+      zt_fence_t append_fence;
+      ack_delivery = slice_hub_ack[core] && model_open[core];
+      ack_replay = slice_hub_ack[core] && !model_open[core] && model_replay_open[core] > 0;
+      if (slice_hub_ack[core] && !ack_delivery && !ack_replay) begin
+        fail($sformatf("core %0d acknowledged with nothing outstanding", core));
+      end
+      open_acked = model_replay_open[core] - int'(ack_replay);
+      done = pwr_hub_state[core] == CS_REPLAY && !pwr_hub_reset[core] && !model_marker[core] &&
+          model_queue[core].size() == 0 && open_acked == 0;
+      if (hub_pwr_replay_done[core] != done) begin
+        fail($sformatf("core %0d replay done %0d, model %0d", core, hub_pwr_replay_done[core], done));
+      end
+      requeue = pwr_hub_reset[core] && model_open[core] && !ack_delivery;
+      collapse = pwr_hub_reset[core] && open_acked > 0;
+      discard = pwr_hub_state[core] == CS_ASLEEP_OFF;
+      model_open[core] = (start && deliverable[core]) ||
+          (model_open[core] && !slice_hub_ack[core] && !pwr_hub_reset[core]);
+
+      // Stream the marker or the oldest fence
+      stream = pwr_hub_state[core] == CS_REPLAY && !pwr_hub_reset[core] &&
+          (model_marker[core] || model_queue[core].size() > 0);
+      stream_marker = stream && model_marker[core];
+      fold = model_marker[core] || collapse;
+      if (stream) begin
+        model_replay[core] = 1'b1;
+        if (stream_marker) begin
+          model_replay_fence[core] = '0;
+          model_replay_fence[core].kind = FENCE_FLUSH_ALL;
+          model_marker[core] = 1'b0;
+        end else begin
+          model_replay_fence[core] = model_queue[core].pop_front();
+        end
+        model_replay_fence[core].replay = 1'b1;
+      end
+      model_replay_open[core] = (collapse || discard) ? 0 : open_acked + int'(stream);
+
+      // Append, fold into the marker or overflow
+      append = (start && queueable[core]) || requeue;
+      append_fence = requeue ? model_delivered[core] : model_fence;
+      if (discard) begin
+        model_queue[core].delete();
+        model_marker[core] = 1'b0;
+      end else if (collapse) begin
+        model_queue[core].delete();
+        model_marker[core] = 1'b1;
+      end else if (append && !fold) begin
+        if (model_queue[core].size() == SQ_DEPTH) begin
+          model_queue[core].delete();
+          model_marker[core] = 1'b1;
+          model_overflow_pulse[core] = 1'b1;
+          if (model_overflows[core] < 255) model_overflows[core]++;
+        end else begin
+          model_queue[core].push_back(append_fence);
+        end
+      end
+      if (start && deliverable[core]) begin
+        model_deliver[core] = 1'b1;
+        model_delivered[core] = model_fence;
+      end
+    end
+
+    // Finish the service when every acknowledgment is in
+    if (!start && model_busy) begin
       if (asleep[model_issuer]) model_orphan = 1'b1;
       if (model_open == '0) begin
         model_sync[model_issuer] = !model_orphan;
@@ -185,18 +293,35 @@ module tb_hub #(
       model_open = '0;
       model_deliver = '0;
       model_sync = '0;
+      model_replay = '0;
+      model_marker = '0;
+      model_overflow_pulse = '0;
+      for (int core = 0; core < CORES; core++) begin
+        model_queue[core].delete();
+        model_replay_open[core] = 0;
+        model_overflows[core] = 0;
+      end
     end else begin
       for (int core = 0; core < CORES; core++) begin
-        if (hub_slice_fence[core].valid != model_deliver[core]) begin
+        if (hub_slice_fence[core].valid != (model_deliver[core] || model_replay[core])) begin
           fail($sformatf(
-               "core %0d delivery %0d, model %0d",
+               "core %0d delivery %0d, model %0d, replay %0d",
                core,
                hub_slice_fence[core].valid,
-               model_deliver[core]
+               model_deliver[core],
+               model_replay[core]
                ));
         end else if (model_deliver[core] && hub_slice_fence[core].fence != model_deliver_fence) begin
           fail($sformatf("core %0d delivered the wrong fence", core));
+        end else if (model_replay[core] &&
+                     hub_slice_fence[core].fence != model_replay_fence[core]) begin
+          fail($sformatf("core %0d replayed the wrong fence", core));
         end
+        if (hub_perf_overflow[core] != model_overflow_pulse[core]) begin
+          fail($sformatf("core %0d overflow pulse %0d, model %0d", core, hub_perf_overflow[core],
+                         model_overflow_pulse[core]));
+        end
+        if (hub_perf_overflow[core]) overflow_pulses++;
         if (hub_slice_sync[core] != model_sync[core]) begin
           fail($sformatf(
                "core %0d sync %0d, model %0d", core, hub_slice_sync[core], model_sync[core]));
@@ -224,8 +349,16 @@ module tb_hub #(
     end
     if (rst_n) begin
       for (int core = 0; core < CORES; core++) begin
-        if (hub_slice_fence[core].valid && is_deliverable(pwr_hub_state[core])) begin
+        if (hub_slice_fence[core].valid && !hub_slice_fence[core].fence.replay &&
+            is_deliverable(pwr_hub_state[core]) && !pwr_hub_reset[core]) begin
           ack_due[core] = cycle + $urandom_range(ack_min, ack_max);
+        end
+        if (hub_slice_fence[core].valid && hub_slice_fence[core].fence.replay &&
+            !pwr_hub_reset[core]) begin
+          int due;
+          due = cycle + $urandom_range(3, 1);
+          if (replay_due[core].size() > 0 && due <= replay_due[core][$]) due = replay_due[core][$] + 1;
+          replay_due[core].push_back(due);
         end
         if (hub_slice_sync[core]) begin
           int latency;
@@ -251,15 +384,20 @@ module tb_hub #(
       if (!rst_n) continue;
       for (int core = 0; core < CORES; core++) begin
         // A reset loses the slice's pending broadcast and its delivered fence
-        if (is_asleep(pwr_hub_state[core])) begin
+        if (is_asleep(pwr_hub_state[core]) || pwr_hub_reset[core]) begin
           if (outstanding[core]) dropped++;
           outstanding[core] = 1'b0;
           ack_due[core] = -1;
+          replay_due[core].delete();
           continue;
         end
         if (ack_due[core] >= 0 && cycle >= ack_due[core]) begin
           slice_hub_ack[core] <= is_deliverable(pwr_hub_state[core]);
           ack_due[core] = -1;
+        end else if (replay_due[core].size() > 0 && cycle >= replay_due[core][0]) begin
+          slice_hub_ack[core] <= 1'b1;
+          void'(replay_due[core].pop_front());
+          replays_acked++;
         end
         if (!outstanding[core] && (inject[core] || (issued < bcast_target && $urandom_range(
                 99
@@ -274,7 +412,58 @@ module tb_hub #(
     end
   endtask
 
-  // Reset cores at random, sometimes through the sleep states
+  // Power agents: move each core toward its wanted state through legal steps, one commit a step
+  task automatic power_agent();
+    forever begin
+      @(negedge clk);
+      for (int core = 0; core < CORES; core++) begin
+        if (commit_pending[core]) pwr_hub_state[core] = next_state[core];
+      end
+      commit_pending = '0;
+      pwr_hub_commit = '0;
+      #1;
+      for (int core = 0; core < CORES; core++) begin
+        zt_core_state_e state;
+        zt_core_state_e step;
+        state = pwr_hub_state[core];
+        step = state;
+        if (want_reset[core] && !pwr_hub_reset[core]) begin
+          pwr_hub_reset[core] = 1'b1;
+          if (!is_asleep(state)) begin
+            step = (want_state[core] == CS_ASLEEP_OFF) ? CS_ASLEEP_OFF : CS_ASLEEP_RET;
+          end
+        end else if (!want_reset[core] && pwr_hub_reset[core]) begin
+          pwr_hub_reset[core] = 1'b0;
+        end else if (!pwr_hub_reset[core] && want_state[core] != state) begin
+          unique case (state)
+            CS_AWAKE: step = CS_DRAINING;
+            CS_DRAINING: begin
+              if (want_state[core] == CS_AWAKE) step = CS_AWAKE;
+              else if (want_state[core] == CS_REPLAY && !hub_pwr_busy) step = CS_ASLEEP_RET;
+              else if (is_asleep(want_state[core]) && !hub_pwr_busy) step = want_state[core];
+            end
+            CS_ASLEEP_RET: step = CS_REPLAY;
+            CS_ASLEEP_OFF: begin
+              if (want_state[core] == CS_AWAKE && !hub_pwr_hold[core]) step = CS_AWAKE;
+            end
+            CS_REPLAY: begin
+              if (want_state[core] == CS_AWAKE && hub_pwr_replay_done[core] && !hub_pwr_hold[core]) begin
+                step = CS_AWAKE;
+              end
+            end
+            default: step = state;
+          endcase
+        end
+        if (step != state) begin
+          next_state[core] = step;
+          commit_pending[core] = 1'b1;
+          pwr_hub_commit[core] = 1'b1;
+        end
+      end
+    end
+  endtask
+
+  // Reset and sleep cores at random
   task automatic power_driver();
     forever begin
       @(negedge clk);
@@ -282,25 +471,42 @@ module tb_hub #(
       for (int core = 0; core < CORES; core++) begin
         if (asleep_until[core] >= 0) begin
           if (cycle >= asleep_until[core]) begin
-            pwr_hub_state[core] <= ($urandom_range(3) == 0) ? CS_REPLAY : CS_AWAKE;
+            want_reset[core] = 1'b0;
+            want_state[core] = CS_AWAKE;
             asleep_until[core] = -1;
           end
-        end else if (pwr_hub_state[core] == CS_REPLAY || pwr_hub_state[core] == CS_DRAINING) begin
-          if ($urandom_range(7) == 0) pwr_hub_state[core] <= CS_AWAKE;
-        end else if (reset_rate > 0 && $urandom_range(9999) < reset_rate) begin
-          zt_core_state_e next_state;
-          unique case ($urandom_range(
-              3
-          ))
-            0: next_state = CS_DRAINING;
-            1: next_state = CS_ASLEEP_RET;
-            default: next_state = CS_ASLEEP_OFF;
+        end else if (want_state[core] == CS_DRAINING) begin
+          if ($urandom_range(7) == 0) want_state[core] = CS_AWAKE;
+        end else if (pwr_hub_state[core] == CS_AWAKE && $urandom_range(9999) < reset_rate) begin
+          unique case ($urandom_range(5))
+            0: want_state[core] = CS_DRAINING;
+            1, 2: want_state[core] = CS_ASLEEP_RET;
+            3: want_state[core] = CS_ASLEEP_OFF;
+            default: begin
+              want_state[core] = ($urandom_range(1) == 0) ? CS_ASLEEP_RET : CS_ASLEEP_OFF;
+              want_reset[core] = 1'b1;
+            end
           endcase
-          pwr_hub_state[core] <= next_state;
-          if (next_state != CS_DRAINING) asleep_until[core] = cycle + $urandom_range(2, 60);
+          if (want_state[core] != CS_DRAINING) asleep_until[core] = cycle + $urandom_range(2, 60);
         end
       end
     end
+  endtask
+
+  task automatic wait_awake(input int limit);
+    int waited;
+    waited = 0;
+    while (waited < limit) begin
+      logic all_awake;
+      all_awake = 1'b1;
+      for (int core = 0; core < CORES; core++) begin
+        if (pwr_hub_state[core] != CS_AWAKE || pwr_hub_reset[core]) all_awake = 1'b0;
+      end
+      if (all_awake) break;
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= limit) fail("cores did not return to AWAKE");
   endtask
 
   // One APB4 transfer; returns read data and error, counts wait states
@@ -357,10 +563,11 @@ module tb_hub #(
   function automatic logic [31:0] core_status(input int core, input logic queued,
                                               input logic ack_pending);
     return {
-      15'd0,
-      1'b0,
+      8'(model_overflows[core]),
+      7'd0,
+      model_marker[core],
       2'd0,
-      6'd0,
+      6'(model_queue[core].size()),
       1'b0,
       ack_pending,
       queued,
@@ -397,18 +604,17 @@ module tb_hub #(
     for (int core = 0; core < CORES; core++) begin
       @(negedge clk);
       slice_hub_idle[core] = 1'($urandom_range(1));
-      pwr_hub_state[core]  = zt_core_state_e'($urandom_range(4));
+      want_state[core] = zt_core_state_e'($urandom_range(4));
     end
+    repeat (10) @(negedge clk);
     for (int core = 0; core < CORES; core++) begin
       apb_expect(1'b0, REG_CORE_STATUS + 16'(4 * core), '0, 1'b0, core_status(core, 0, 0));
     end
     for (int core = CORES; core < 8; core++) begin
       apb_expect(1'b0, REG_CORE_STATUS + 16'(4 * core), '0, 1'b1, '0);
     end
-    for (int core = 0; core < CORES; core++) begin
-      @(negedge clk);
-      pwr_hub_state[core] = CS_AWAKE;
-    end
+    for (int core = 0; core < CORES; core++) want_state[core] = CS_AWAKE;
+    wait_awake(100);
 
     $display("apb: unmapped offsets, counter banks and misaligned addresses");
     for (int bank = 0; bank < 8; bank++) begin
@@ -509,9 +715,11 @@ module tb_hub #(
       repeat (3) @(negedge clk);
       inject[first] = 1'b1;
       repeat (4) @(negedge clk);
-      pwr_hub_state[first] = CS_ASLEEP_OFF;
+      want_state[first] = CS_ASLEEP_OFF;
+      want_reset[first] = 1'b1;
       repeat (10) @(negedge clk);
-      pwr_hub_state[first] = CS_AWAKE;
+      want_state[first] = CS_AWAKE;
+      want_reset[first] = 1'b0;
       repeat (80) @(negedge clk);
       if (outstanding[second]) fail("broadcast ahead of the dropped one not finished");
     end
@@ -519,9 +727,12 @@ module tb_hub #(
     $display("orphan: broadcast of core %0d in service when its core resets", first);
     inject[first] = 1'b1;
     repeat (6) @(negedge clk);
-    pwr_hub_state[first] = CS_ASLEEP_OFF;
+    want_state[first] = CS_ASLEEP_OFF;
+    want_reset[first] = 1'b1;
     repeat (3) @(negedge clk);
-    pwr_hub_state[first] = CS_AWAKE;
+    want_state[first] = CS_AWAKE;
+    want_reset[first] = 1'b0;
+    wait_awake(200);
 
     $display("orphan: a new broadcast of core %0d is served", first);
     repeat (2) @(negedge clk);
@@ -533,32 +744,88 @@ module tb_hub #(
   // Core states that make the hub acknowledge at once, and a reset with a fence delivered
   task automatic asleep_test();
     $display("asleep: every other core off");
-    for (int core = 1; core < CORES; core++) pwr_hub_state[core] = CS_ASLEEP_OFF;
+    for (int core = 1; core < CORES; core++) want_state[core] = CS_ASLEEP_OFF;
+    repeat (4) @(negedge clk);
     ack_min   = 5;
     ack_max   = 5;
     inject[0] = 1'b1;
     repeat (20) @(negedge clk);
     if (outstanding[0] || inject[0]) fail("broadcast with sleeping cores not finished");
+    for (int core = 1; core < CORES; core++) want_state[core] = CS_AWAKE;
+    wait_awake(100);
 
     $display("asleep: cores in retention and replay are acknowledged at once");
     for (int core = 1; core < CORES; core++) begin
-      pwr_hub_state[core] = (core % 2 == 1) ? CS_ASLEEP_RET : CS_REPLAY;
+      want_state[core] = (core % 2 == 1) ? CS_ASLEEP_RET : CS_REPLAY;
     end
+    repeat (6) @(negedge clk);
     inject[0] = 1'b1;
     repeat (20) @(negedge clk);
     if (outstanding[0] || inject[0]) fail("broadcast with replaying cores not finished");
+    for (int core = 1; core < CORES; core++) begin
+      if (pwr_hub_state[core] == CS_ASLEEP_RET && model_queue[core].size() != 1) begin
+        fail($sformatf("core %0d holds %0d fences", core, model_queue[core].size()));
+      end
+    end
+    for (int core = 1; core < CORES; core++) want_state[core] = CS_AWAKE;
+    wait_awake(100);
 
     $display("asleep: cores reset with a delivered fence unacknowledged");
-    for (int core = 1; core < CORES; core++) pwr_hub_state[core] = CS_AWAKE;
     ack_min   = 200;
     ack_max   = 200;
     inject[0] = 1'b1;
     repeat (6) @(negedge clk);
-    for (int core = 1; core < CORES; core++) pwr_hub_state[core] = CS_ASLEEP_OFF;
+    for (int core = 1; core < CORES; core++) begin
+      want_state[core] = CS_ASLEEP_RET;
+      want_reset[core] = 1'b1;
+    end
     ack_due[0] = cycle + 3;
     repeat (20) @(negedge clk);
     if (outstanding[0]) fail("broadcast not finished after the other cores reset");
-    for (int core = 1; core < CORES; core++) pwr_hub_state[core] = CS_AWAKE;
+    for (int core = 1; core < CORES; core++) begin
+      if (model_queue[core].size() != 1) fail($sformatf("core %0d did not requeue", core));
+      want_state[core] = CS_AWAKE;
+      want_reset[core] = 1'b0;
+    end
+    wait_awake(200);
+  endtask
+
+  // Fill a sleeping core's queue past its depth, read its status, then replay it
+  task automatic queue_test();
+    int sleeper;
+    sleeper = CORES - 1;
+    ack_min = 2;
+    ack_max = 6;
+    for (int round = 0; round < 3; round++) begin
+      int fences;
+      fences = (round == 0) ? SQ_DEPTH : (round == 1) ? SQ_DEPTH + 3 : 2;
+      want_state[sleeper] = CS_ASLEEP_RET;
+      repeat (6) @(negedge clk);
+      for (int index = 0; index < fences; index++) begin
+        int issuer;
+        issuer = (CORES > 1) ? index % (CORES - 1) : 0;
+        if (CORES == 1) want_state[sleeper] = CS_AWAKE;
+        inject[issuer] = 1'b1;
+        while (inject[issuer] || outstanding[issuer]) @(negedge clk);
+      end
+      if (CORES == 1) break;
+      apb_expect(1'b0, REG_CORE_STATUS + 16'(4 * sleeper), '0, 1'b0, core_status(sleeper, 0, 0));
+      $display("queue: core %0d holds %0d fences, marker %0d, %0d overflows", sleeper,
+               model_queue[sleeper].size(), model_marker[sleeper], model_overflows[sleeper]);
+      if (round == 1 && !model_marker[sleeper]) fail("no marker after the overflow");
+      if (round == 2 && (model_marker[sleeper] || model_queue[sleeper].size() != 2)) begin
+        fail("queue not refilled after the marker was replayed");
+      end
+
+      // Wake through REPLAY while more broadcasts arrive
+      want_state[sleeper] = CS_AWAKE;
+      inject[0] = 1'b1;
+      wait_awake(500);
+      apb_expect(1'b0, REG_CORE_STATUS + 16'(4 * sleeper), '0, 1'b0, core_status(sleeper, 0, 0));
+    end
+    if (CORES > 1 && overflow_pulses != 1) fail($sformatf("%0d overflow pulses", overflow_pulses));
+    $display("queue: %0d replayed fences acknowledged, %0d overflow pulses", replays_acked,
+             overflow_pulses);
   endtask
 
   // Guard model: a sticky discard flag cleared by the hub's pulse
@@ -583,8 +850,13 @@ module tb_hub #(
     inject = '0;
     guard_set = '0;
     last_latency = 0;
+    want_reset = '0;
+    commit_pending = '0;
+    replays_acked = 0;
+    overflow_pulses = 0;
     for (int core = 0; core < CORES; core++) begin
       pwr_hub_state[core] = CS_AWAKE;
+      want_state[core] = CS_AWAKE;
       ack_due[core] = -1;
       asleep_until[core] = -1;
       sequence_number[core] = 0;
@@ -631,6 +903,7 @@ module tb_hub #(
     fork
       slice_driver();
       power_driver();
+      power_agent();
     join_none
 
     unique case (test_name)
@@ -651,6 +924,7 @@ module tb_hub #(
       "orphan": orphan_test();
       "asleep": asleep_test();
       "apb": apb_test();
+      "queue": queue_test();
       default: fail("unknown test");
     endcase
 
@@ -661,14 +935,19 @@ module tb_hub #(
       @(posedge clk);
       if (reset_rate > 0 && issued >= bcast_target) reset_rate = 0;
     end
+    for (int core = 0; core < CORES; core++) begin
+      want_state[core] = CS_AWAKE;
+      want_reset[core] = 1'b0;
+    end
+    wait_awake(2000);
     repeat (50) @(posedge clk);
     if (outstanding != '0) fail($sformatf("broadcasts left without sync: %b", outstanding));
     if (latency_count > 0) begin
       $display("tb_hub: %0d syncs, hub input to sync out mean %0d, max %0d cycles", latency_count,
                latency_sum / latency_count, latency_max);
     end
-    $display("tb_hub: %0d served, %0d synced, %0d lost to resets, %0d cycles", served, synced,
-             dropped, cycle);
+    $display("tb_hub: %0d served, %0d synced, %0d lost to resets, %0d replays acknowledged, %0d cycles",
+             served, synced, dropped, replays_acked, cycle);
     if (errors == 0) $display("PASS tb_hub %s CORES=%0d", test_name, CORES);
     else $fatal(1, "FAIL tb_hub %s: %0d errors", test_name, errors);
     $finish;
