@@ -467,7 +467,10 @@ module tb_pwr #(
       if (!accepted) repeat ($urandom_range(20)) @(negedge clk);
     end while (!accepted && tries < 200);
     if (!accepted) fail($sformatf("core %0d: sleep never accepted", core));
-    if (assert_reset) set_resets(core, 1'b1, assert_ret);
+    if (assert_reset) begin
+      set_resets(core, 1'b1, assert_ret);
+      while (!slice_clamp[core]) @(negedge clk);
+    end
   endtask
 
   task automatic wake_core(input int core, input logic early_run);
@@ -538,14 +541,15 @@ module tb_pwr #(
   endtask
 
   // Fill one core's queue while it sleeps in RET, then time its wake
-  task automatic replay_latency(input int sleeper, input int fences, output int latency);
+  task automatic replay_latency(input int sleeper, input int fences, input zt_pwr_state_e kind,
+                                output int latency);
     int issuer;
     int start;
     int target_done;
     logic accepted;
     issuer = (sleeper + 1) % CORES;
-    sleep_core(sleeper, PWR_RET, 1'b1, 1'b0);
-    wait_state(sleeper, CS_ASLEEP_RET, 100);
+    sleep_core(sleeper, kind, 1'b1, kind == PWR_OFF);
+    wait_state(sleeper, (kind == PWR_OFF) ? CS_ASLEEP_OFF : CS_ASLEEP_RET, 100);
     target_done = completed + fences;
     for (int index = 0; index < fences; index++) begin
       bcast_inject[issuer] = 1'b1;
@@ -572,16 +576,18 @@ module tb_pwr #(
   task automatic latency_test();
     int latency;
     lookup_rate = 100;
-    replay_latency(1 % CORES, SQ_DEPTH, latency);
+    replay_latency(1 % CORES, SQ_DEPTH, PWR_RET, latency);
     $display("replay_latency: full queue of %0d, RUN at the power agent to first lookup %0d cycles (target %0d)",
              SQ_DEPTH, latency, REPLAY_TARGET);
     if (SQ_DEPTH == 16 && latency > REPLAY_TARGET) begin
       fail($sformatf("replay of a full queue took %0d cycles", latency));
     end
-    replay_latency(1 % CORES, SQ_DEPTH + 1, latency);
+    replay_latency(1 % CORES, SQ_DEPTH + 1, PWR_RET, latency);
     $display("replay_latency: overflowed queue (marker), RUN to first lookup %0d cycles", latency);
-    replay_latency(1 % CORES, 0, latency);
+    replay_latency(1 % CORES, 0, PWR_RET, latency);
     $display("replay_latency: empty queue, RUN to first lookup %0d cycles", latency);
+    replay_latency(1 % CORES, 4, PWR_OFF, latency);
+    $display("replay_latency: wake from OFF, RUN to first lookup %0d cycles", latency);
     if (overflows_seen != 1) fail($sformatf("%0d overflow pulses, expected 1", overflows_seen));
   endtask
 
