@@ -473,6 +473,8 @@ begin
         n.wake_pending := false;
         if r.state = ASLEEP_RET then
           n.state := REPLAY;
+        elsif (now.serving | now.starting) & now.issuer = c & now.orphan then
+          n.wake_pending := true;
         else
           n.state := AWAKE;
           flush_all(n);
@@ -486,7 +488,8 @@ begin
 
       -- Leave REPLAY on the queue's next state
       leave := r.state = REPLAY & !r.in_reset & i.env != E_RESET &
-               n.queue.count = 0 & !n.queue.marker & n.replayed = 0 & r.action = A_NONE;
+               n.queue.count = 0 & !n.queue.marker & n.replayed = 0 & r.action = A_NONE &
+               !((now.serving | now.starting) & now.issuer = c & now.orphan);
       if leave then
         n.state := AWAKE;
       end;

@@ -96,6 +96,12 @@ begin
          sync_msg[c] | (service.valid & service.issuer = c & !service.orphan);
 end;
 
+-- A broadcast the core issued before its reset is still in service
+function held(c: core_t): boolean;
+begin
+  return service.valid & service.issuer = c & service.orphan;
+end;
+
 function slice_idle(c: core_t): boolean;
 begin
   return isundefined(executing[c]) & isundefined(deliver_msg[c]) & ack_msg[c] = 0 &
@@ -343,7 +349,7 @@ ruleset c: core_t do
   end;
 
   rule "wake from OFF"
-    state[c] = ASLEEP_OFF & !in_reset[c] & !dispatching()
+    state[c] = ASLEEP_OFF & !in_reset[c] & !dispatching() & !held(c)
   ==>
   begin
     clear_queue(c);
@@ -407,7 +413,7 @@ ruleset c: core_t do
   -- Leave REPLAY on the queue's next state, never beside a dispatch
   rule "replay ends"
     state[c] = REPLAY & queue[c].count = 0 & !queue[c].marker & replayed[c] = 0 &
-    !dispatching()
+    !dispatching() & !held(c)
   ==>
   begin
     state[c] := AWAKE;
@@ -488,6 +494,15 @@ ruleset c: core_t do
 
       if t = T_RET then state[c] := ASLEEP_RET; else state[c] := ASLEEP_OFF; end;
     end;
+  end;
+
+  -- The retention reset may follow the slice reset, and the core then counts as OFF
+  rule "retention lost in a slice reset"
+    in_reset[c] & state[c] = ASLEEP_RET & !dispatching()
+  ==>
+  begin
+    cover "retention lost after the slice reset" true;
+    state[c] := ASLEEP_OFF;
   end;
 
   rule "slice reset ends"
