@@ -46,7 +46,9 @@ Architecture review
      - medium
      - The slice keeps a broadcast-pending flag until sync done, and the power agent denies sleep
        while it is set.
-     - Not built yet (power agent). ``make model`` covers it today in both models.
+     - pwr_deny_pending (dv/unit/pwr), and the assertion of the power agent checker that sleep is
+       accepted only with no broadcast pending (rtl/assert/zt_pwr_checker.sv). ``make model`` in
+       both models. The test at the top level is left to the cluster testbench.
    * - DR-5
      - Prefetches could hold 8 of the 16 MSHRs while 10 L1 misses need one each, and an L1 miss was
        lost because the L2 cannot refuse it.
@@ -60,7 +62,10 @@ Architecture review
        the L1s kept entries that had not been fenced.
      - medium
      - A wake from OFF invalidates the L1s, L2 and walk caches explicitly.
-     - Not built yet (power agent). ``make model`` covers it today in the message model.
+     - pwr_off_noret (dv/unit/pwr) holds OFF with ``core_ret_rst_n`` high and checks that no
+       lookup after the wake sees a completed fence, and pwr_random does the same at random.
+       ``make model`` in the message model. The power-controller variant at the top level is left
+       to the cluster testbench.
    * - DR-7
      - A single-address HFENCE.GVMA needed a VMID-wide L2 sweep of 256 to 512 cycles, far over the
        40-cycle shootdown target.
@@ -106,7 +111,11 @@ Architecture review
        queue and acknowledged, and the core opened lookups with a stale entry.
      - high
      - Leaving REPLAY is a commit under the hub's start interlock, decided on the queue's next state.
-     - Not built yet (sleep queues and replay). ``make model`` covers it today in both models.
+     - pwr_replay_end (dv/unit/pwr) starts a broadcast at 48 offsets around the end of replay, and
+       the checkers assert the start interlock (rtl/assert/zt_hub_checker.sv) and the exit from
+       REPLAY (rtl/assert/zt_pwr_checker.sv). ``make model`` in both models. The SymbiYosys
+       replay-ordering proof is not written, and the sweep at the top level is left to the cluster
+       testbench.
    * - DR-14
      - A lookup of page P in the cycle P's fill arrived merged into the freed miss-queue entry, or
        the entry was reused for another page and the load woke with that page's address.
@@ -164,9 +173,10 @@ specification.
      - high
      - Fixed in the plan. A core's broadcast not yet in service is dropped at its reset, and one in
        service finishes without a sync done. The cycle model added that a request of a core in reset
-       cannot start in that cycle. Replay is not built, and until it is every slice reset ends as a
-       wake from OFF.
-     - dir_orphan_bcast (dv/tb/tests), and ``make model`` in both models
+       cannot start in that cycle. A core does not become AWAKE while that broadcast is still in
+       service.
+     - dir_orphan_bcast (dv/tb/tests), pwr_reset_start (dv/unit/pwr), hub_orphan (dv/unit/hub),
+       and ``make model`` in both models
    * - A 4 KiB entry and a newer 2 MiB entry over the same page both matched, and the OR select gave
        a physical address that no page table holds.
      - high

@@ -424,9 +424,9 @@ one cycle later on the response port with ``valid`` 1 and one of four kinds.
    * - ``RSP_RETRY``
      - No miss-queue entry was free. You must present the lookup again later.
 
-The ports stay ready in normal operation. Ready is low while the slice is in reset and until it has
-invalidated its L1s after the reset, and it will also be low while a core drains for sleep or
-replays its sleep queue. The three DTLB ports are looked up in the same cycle and do not depend on
+The ports stay ready in normal operation. Ready is low while the slice is in reset, and whenever
+the core is not AWAKE (see `Power states`_), which includes the wake after a reset and the replay
+of the sleep queue. The three DTLB ports are looked up in the same cycle and do not depend on
 each other. Hits update the pseudo-LRU state in port order. When a fetch hits in the last 64 bytes
 of its page, the ITLB may also ask the L2 for the next page. That request never answers at the
 port. A fault on it is dropped, and the same page is not asked for again until the next fence
@@ -505,8 +505,10 @@ Power handshake
 The power controller raises ``req`` with the requested state and holds both until the cluster
 answers with ``accept`` or ``deny``. It then drops ``req``, and the cluster drops its answer in
 reply. ``req`` passes through a two-flop synchronizer, because the controller may run on its own
-clock, so the answer comes at least three cycles after ``req`` rises. The rules for accepting are
-in `Power states`_. The power agent is not built yet, and every request is denied.
+clock, so the answer comes at least three cycles after ``req`` rises and drops two to three cycles
+after ``req`` drops. ``state`` is sampled without a synchronizer, so it must be stable from the
+rise of ``req`` until the answer. The value 3 of ``state`` is denied. The rules for accepting are
+in `Power states`_.
 
 APB4 port
 ~~~~~~~~~
@@ -836,8 +838,9 @@ whose slice clears its pending flag and pulses ``fence_core_done``. A broadcast 
 every broadcast served before it, and a broadcast behind a sweep waits for that sweep.
 
 A broadcast whose issuer enters ASLEEP_RET or ASLEEP_OFF is dropped if it is still waiting, and
-finished without a sync done if it is in service. A core in REPLAY keeps its request. A delivered
-fence counts as acknowledged from the cycle its core is neither AWAKE nor DRAINING.
+finished without a sync done if it is in service. A core in REPLAY keeps its request. Only a slice
+reset can take a core out of AWAKE or DRAINING with a delivered fence unacknowledged, and the hub
+then moves that fence to the core's sleep queue (see `Slice reset without a handshake`_).
 
 The hub and the fence unit add the following delays.
 
@@ -863,67 +866,163 @@ The hub and the fence unit add the following delays.
 Power states
 ~~~~~~~~~~~~
 
-.. note::
+Each core has a power agent in the always-on region that holds the core's state. The hub reads
+that state, and the core's lookup and fence ports are open only in AWAKE.
 
-   The sleep queues, replay and the power agent described in this section and the next are not
-   built yet. Their rules were checked by the protocol models only (see `Protocol model results`_).
-   The cluster now denies every power request, and it treats every slice reset as a wake from OFF.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
 
-A RET or OFF request to an AWAKE core puts it in DRAINING, and the slice closes its lookup and fence
-ports. Once the slice reports its ports closed, the power agent denies the request and reopens the
-ports if the broadcast-pending flag is set. Otherwise it waits until the slice is idle (no miss,
-walk, fill or fence in progress and no delivered fence unacknowledged) and the hub has no broadcast
-in service, and then accepts. The core becomes ASLEEP_RET or ASLEEP_OFF and its outputs are clamped.
+   * - State
+     - Meaning
+   * - AWAKE
+     - Lookups and fences are served, and delivered broadcasts are executed.
+   * - DRAINING
+     - A RET or OFF request is in progress. The ports are closed, queued prefetch work is cancelled
+       and delivered broadcasts are still executed.
+   * - ASLEEP_RET
+     - Asleep with the L1 entries kept. The slice's outputs are clamped, and broadcasts are queued
+       for it.
+   * - ASLEEP_OFF
+     - Asleep with every entry lost. The slice's outputs are clamped, and broadcasts are
+       acknowledged for it without being kept.
+   * - REPLAY
+     - Woken from RET. The hub replays the core's sleep queue into the slice, and new broadcasts
+       are queued behind it.
 
-The ports close a cycle or more after the request, so a broadcast can still be taken in the first
-DRAINING cycles, and the pending flag covers it. The slice reports closed, idle and its pending flag
-to the power agent through the same registers, so that no report of closed arrives ahead of the
-flag. After a deny the power agent enters DRAINING again only when the report shows the ports open,
-because the closed report of the earlier drain is still in those registers.
+The power agent answers each request as follows. A request is taken two cycles after ``req``
+rises, when it leaves the synchronizer.
 
-A RUN request is answered after the controller has released the slice's resets. From ASLEEP_OFF
-the queue and its marker are discarded, the slice invalidates its L1s, L2 and walk caches without
-relying on a reset having cleared them, and the core becomes AWAKE. From ASLEEP_RET the slice first
-invalidates its L2 and walk caches, and the core enters REPLAY. Requests that make no sense in the
-current state (RUN while AWAKE, a sleep request while DRAINING or REPLAY) are denied.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
 
-The hub starts no broadcast in a cycle in which any core's power agent commits a change of state.
-Every change in the table of core states above is such a commit, and so is leaving REPLAY.
+   * - State
+     - Request
+     - Outcome
+   * - AWAKE
+     - RET, OFF
+     - The core enters DRAINING once the slice reports its ports open (see below).
+   * - DRAINING
+     - the same
+     - Deny and return to AWAKE when the slice reports its ports closed with its broadcast-pending
+       flag set. Accept and enter ASLEEP_RET or ASLEEP_OFF when the slice reports its ports closed,
+       idle and no broadcast pending while the hub has no broadcast in service.
+   * - ASLEEP_RET
+     - RUN
+     - Wait until the slice's resets are released, enter REPLAY, and accept in the first AWAKE
+       cycle.
+   * - ASLEEP_OFF
+     - RUN
+     - Wait until the slice's resets are released, invalidate every TLB and walk cache, and accept
+       in the first AWAKE cycle.
+   * - REPLAY
+     - RUN
+     - Accept in the first AWAKE cycle. This arises when a slice reset without a handshake has
+       started the wake.
+   * - AWAKE
+     - RUN
+     - Deny.
+   * - ASLEEP_RET, ASLEEP_OFF, REPLAY
+     - RET, OFF
+     - Deny.
+
+No request can arrive in DRAINING, because the controller holds the request that put the core
+there until it is answered. If the controller drops ``req`` before the answer, which breaks the
+handshake, the core returns to AWAKE and no answer is given.
+
+The slice sees ``drain`` from the power agent whenever the core is not AWAKE. It reports closed,
+idle and its broadcast-pending flag through the same registers, so that no report of closed
+arrives ahead of the flag. Idle means that its miss queues, MSHRs, walker contexts, fill queue and
+fence unit are empty and no delivered fence is unacknowledged. The ports close in the first
+DRAINING cycle, so a broadcast taken in the last AWAKE cycle is covered by the pending flag when
+closed is reported. The power agent makes no decision in the 6 cycles after a change of state,
+so that the report it reads has seen the change, and in AWAKE it enters DRAINING only when the
+report shows the ports open. Otherwise the closed report of an earlier drain could still be in
+the registers after a deny.
+
+A RUN request is answered after the controller has released the slice's resets, that is after
+the reset sequence of `Resets`_ has ended. From ASLEEP_RET the power agent sends the slice a wake
+pulse on which it clears its L2 valid bits and walk caches in one cycle, without relying on a reset
+having cleared them, and the core enters REPLAY. From ASLEEP_OFF the queue and its marker have been
+discarded, and the wake pulse makes the slice invalidate its L1s, L2 and walk caches, so the TLBs
+are empty even when ``core_ret_rst_n`` stayed high through OFF. The core stays ASLEEP_OFF for 6
+cycles after that pulse and then becomes AWAKE. The slice must finish either invalidation within 3
+cycles of the pulse at its input.
+
+Every change of state is a commit. The hub starts no broadcast in a cycle in which any core's
+power agent commits. A core does not become AWAKE while a broadcast that it issued before a slice
+reset is still in service.
+
+.. list-table:: Power agent timing
+   :header-rows: 1
+   :widths: 70 30
+
+   * - From
+     - Cycles
+   * - ``req`` rising to the first cycle in which the power agent acts on it
+     - 2
+   * - A commit to the first cycle in the new state, and to the ports opening or closing
+     - 1
+   * - A change of state to the next decision of the power agent
+     - 6 or more
+   * - RUN rising, resets released, to the first lookup taken after a wake from OFF or from RET
+       with an empty queue
+     - 10
+   * - RUN rising, resets released, to the first lookup taken with N fences queued, where R is
+       the cycles from a replayed fence leaving the hub to its acknowledgment reaching the hub
+     - N + R + 4, and at least 10
 
 Sleep queue and replay
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Each core's sleep queue holds ``SQ_DEPTH`` fences. An append to a full queue empties it and sets
-the core's flush-all marker. While the marker is set no fence is stored, and the overflow is
-counted. In REPLAY the hub sends the marker as a FLUSH_ALL fence and then the queue, in order, one
-per cycle, and sending the marker clears it. Fences that arrive during replay are appended. The core
-leaves REPLAY and its lookups open when the queue is empty and the marker clear in the queue's next
-state, every replayed fence is acknowledged, and no append is pending from a broadcast that sampled
-the core in REPLAY. Replayed fences skip steps 1 to 3, because the woken slice has no walk in flight
-and empty L2 and walk caches. A full queue of 16 replays within 64 cycles.
+Each core's sleep queue holds ``SQ_DEPTH`` fences in flops, in the order in which the hub served
+them. A broadcast served while the core is ASLEEP_RET or REPLAY is appended and acknowledged at
+once. One served while the core is ASLEEP_OFF is acknowledged at once and not kept, and the queue
+and marker of a core in ASLEEP_OFF are discarded. A broadcast never wakes a sleeping core.
+
+An append to a full queue empties it and sets the core's flush-all marker. While the marker is set
+no fence is stored, because the marker covers it. Each overflow is counted in the ``OVERFLOWS``
+field of ``CORE_STATUS`` (see `Registers`_) and is signalled to the core's counter bank. A fence
+replayed in the cycle of an append frees its place first.
+
+In REPLAY the hub sends the marker first, as a ``FENCE_FLUSH_ALL`` fence, and then the queue in
+order, one fence a cycle, on the slice's port for delivered fences. Every replayed fence carries
+``replay`` 1, and the slice acknowledges each one in order. Fences that arrive during replay are
+appended and replayed after the others. Replayed fences skip steps 1 to 3 of `Fences`_ and are
+pipelined at one a cycle, because the woken slice has no walk in flight and empty L2 and walk
+caches.
+
+The core leaves REPLAY and its lookups open when, in the queue's next state, the queue is empty,
+the marker is clear and every replayed fence is acknowledged, and at least 6 cycles after it
+entered REPLAY. Leaving REPLAY is a commit, so no broadcast starts in that cycle, and a broadcast
+that starts in any earlier cycle is appended and replayed first. A full queue of 16 fences must
+replay within 64 cycles, counted from the cycle in which the RUN request reaches the power agent to
+the cycle in which the first lookup is taken.
 
 Slice reset without a handshake
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A slice can be reset without a power handshake. The power agent then treats the core as ASLEEP_RET,
-or as ASLEEP_OFF when ``core_ret_rst_n`` is asserted too. The hub acts on the reset in the same
-cycle as follows.
+A slice can be reset without a power handshake. When the clamp of the reset sequence rises, the
+power agent treats the core as ASLEEP_RET, and as ASLEEP_OFF when ``core_ret_rst_n`` is asserted
+too, at once or later in the same reset. The hub acts on the reset in the cycle the clamp rises, as
+follows.
 
 * A fence delivered to the core and not yet acknowledged is appended to its sleep queue and counted
   as acknowledged. A slice whose acknowledgment was lost to the reset therefore executes that fence
-  a second time, which does no harm.
+  a second time, which does no harm. An acknowledgment that reaches the hub in the cycle the clamp
+  rises still counts, and the fence is not queued again.
 * If the reset cuts a replay short while replayed fences are unacknowledged, the queue collapses to
   the flush-all marker, as on overflow.
 * A broadcast from the core that has not started service is dropped, wherever it is (in the slice,
   at the edge of the always-on region or in the hub), and it cannot start in that cycle.
-* A broadcast from the core already in service is finished, but its sync done is never sent.
-* An acknowledgment pulse that arrives with the reset is ignored.
-* A sleep request that was draining is denied.
+* A broadcast from the core already in service is finished, but its sync done is never sent. The
+  core does not become AWAKE until that broadcast has finished.
+* A sleep request that was waiting or draining is denied. A RUN request that was raised is kept and
+  accepted when the core becomes AWAKE.
 
-When the reset ends, the core replays as after RET, or wakes as from OFF. A new broadcast from the
-core after the reset is served normally. Until the sleep queues exist, the hub counts a core in
-reset as ASLEEP_OFF, so it acknowledges at once, and every slice reset ends with an invalidation of
-the L1s.
+When the reset ends, the core wakes without a request, replaying as after RET from ASLEEP_RET and
+as from OFF from ASLEEP_OFF. A new broadcast from the core after the reset is served normally.
 
 Protocol model results
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -945,12 +1044,20 @@ marker at its size (the message model does both), it resets only core 0 and only
 it raises clamp and slice reset in the same cycle, which is harsher than the reset sequence in
 `Resets`_. It starts requests by fixed priority instead of round robin.
 
-The rules below were decided by the models. Each is also a directed test for the units when they
-are built.
+Both models also hold a core out of AWAKE while a broadcast that it issued before a reset is in
+service, and the message model lets a core in a slice reset change from ASLEEP_RET to ASLEEP_OFF
+when the retention reset comes later in that reset. The cycle model cannot reach the hold on a wake
+from OFF, because it resets only with RET kind. The models leave out the 6-cycle settle time of the
+power agent. The hub acts on a start in the start cycle itself, where the cycle model takes one more
+cycle, and it counts the state change at a slice reset as a commit, which the cycle model does not.
+The last ``make model`` run took 48 s for the message model and 71 s for the cycle model.
+
+The rules below were decided by the models. The tests named are unit tests (``make test``), and
+tests at the top level are written separately from the RTL.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 33 33
+   :widths: 34 28 38
 
    * - Case found
      - Rule
@@ -958,31 +1065,39 @@ are built.
    * - A reset during replay lost fences that had been sent but not acknowledged. Keeping the queue
        behind a new marker replayed older fences after newer ones.
      - The queue collapses to the marker.
-     - Reset the slice in each of the 4 cycles after the first replayed fence. No stale hit after
-       the wake, and a flush-all is replayed first.
+     - pwr_reset_replay (dv/unit/pwr) resets the slice in each of the 6 cycles after the first
+       replayed fence. A flush-all is replayed, and no lookup after the wake sees a completed fence.
    * - The hub dropped a request on reset while its start logic read the same request, so sync done
        reached the reset slice.
      - A request of a core in reset cannot start.
-     - Reset core 0 in the cycle its request would start. No done on core 0 after the reset.
+     - pwr_reset_start resets core 0 at 8 offsets after its broadcast is taken, and hub_orphan
+       (dv/unit/hub) resets it with its broadcast queued and in service. No sync done reaches the
+       reset slice.
    * - After a deny, a new sleep request read the previous drain's closed report and accepted with a
        broadcast accepted in the first DRAINING cycle.
      - Enter DRAINING only when the closed report reads 0.
-     - Deny, then a new RET request 1 to 4 cycles later with a broadcast in the first DRAINING
-       cycle. Deny again.
+     - No directed test. pwr_random retries denied sleep requests after 0 to 20 cycles, and the
+       power agent checker asserts that sleep is never accepted with the pending flag reported.
    * - A start sampled REPLAY in the cycle the core left REPLAY, and its fence was appended to the
        queue of an awake core (DR-13).
      - The start interlock, and the end of replay decided on the queue's next state.
-     - Start a broadcast at every offset from 4 cycles before to 4 after the end of replay.
+     - pwr_replay_end starts a broadcast at each of 48 offsets from the RUN request, which span the
+       end of replay. The checkers assert the interlock and that REPLAY is left only on the hub's
+       report.
    * - Sleep accepted with a broadcast still in the registers to the hub (DR-4).
      - Deny while the pending flag is set.
-     - RET request 0 to 4 cycles after a broadcast is accepted. Deny.
+     - pwr_deny_pending: a RET request 0 to 4 cycles after a broadcast is taken is denied each time.
    * - An acknowledgment lost to a reset.
      - Requeue, and allow the second execution.
-     - Reset in the cycle after an acknowledgment. One done at the issuer.
+     - hub_asleep resets cores with a delivered fence unacknowledged and checks the requeue.
+       pwr_random resets slices at random cycles. A reset in the cycle after an acknowledgment has
+       no directed test.
    * - A closed report that reached the power agent one register ahead of the pending flag let
        sleep be accepted with a broadcast taken in the first DRAINING cycle.
      - The slice reports closed, idle and pending through the same registers.
-     - RET request with a broadcast presented in each of the first 3 DRAINING cycles. Deny.
+     - The cluster closes the ports in the first DRAINING cycle, so no broadcast is taken there.
+       pwr_deny_pending covers broadcasts taken up to 4 cycles before the request. The slice's
+       register order is not tested by these unit tests.
 
 Where requests meet
 -------------------
@@ -1012,7 +1127,15 @@ Where requests meet
      - See `Slice reset without a handshake`_. A core in reset counts as acknowledged, and the
        issuer's own broadcast is dropped or finished without a done.
    * - A sleep request racing a broadcast from the same core
-     - The request is denied (modelled only).
+     - The request is denied.
+   * - A broadcast starting in the cycle a replaying core would become AWAKE
+     - The core stays in REPLAY that cycle, and the fence is appended and replayed before lookups
+       open.
+   * - A broadcast during a wake from OFF
+     - It is acknowledged at once for the waking core, whose TLBs are empty and whose ports are
+       still closed.
+   * - A slice reset during replay
+     - Replayed fences not yet acknowledged are replaced by the flush-all marker.
    * - A CSR write with a miss in flight
      - The miss finishes with the old context and answers its waiting lookups. Later lookups use
        the new context and open their own miss-queue entries.
@@ -1036,14 +1159,15 @@ slice's outputs into the always-on region and the PMP port at 0.
    * - Reset
      - Effect of this reset alone
    * - ``rst_n``
-     - Resets the whole cluster, every slice and its retention flops included. The L1s are empty
-       after it, every core is AWAKE, and the lookup ports open once each slice has invalidated its
-       L1s.
+     - Resets the whole cluster, every slice and its retention flops included. Every core starts
+       in ASLEEP_OFF and wakes as from OFF, without a request, once its slice has left reset. The
+       lookup ports open when the core is AWAKE.
    * - ``core_rst_n[c]``
      - Resets slice c except its retention flops (L1 entries, valid bits and replacement state).
        Outstanding misses, walks and the fence in flight are lost without a response, so you must
        reset the core together with its slice. The hub and the other slices keep running and treat
-       the core as in `Slice reset without a handshake`_.
+       the core as in `Slice reset without a handshake`_, unless the core was already asleep after
+       an accepted request.
    * - ``core_ret_rst_n[c]``
      - Has no effect unless ``core_rst_n[c]`` is also asserted. During a slice reset it also resets
        the retention flops.
@@ -1056,8 +1180,8 @@ that is about to be reset. The clamp rises and every retention write is frozen t
 asserted, follow three cycles after the clamp. Release runs in reverse. The slice resets are
 released five cycles after ``core_rst_n`` rises, and the clamp, the freeze and the port gate drop
 three cycles later. Because the freeze comes first, no retention flop is caught part-way through a
-write. After ``rst_n`` the slices leave reset in the same way. A slice that has left reset
-invalidates its L1s once and only then raises ready on its lookup ports, so a lookup presented in
+write. After ``rst_n`` the slices leave reset in the same way. The core's ports open only when its
+power agent has made it AWAKE, after the wake invalidation or the replay, so a lookup presented in
 the first cycle after a reset is not taken until ready rises.
 
 .. include:: registers.inc.rst
@@ -1096,6 +1220,15 @@ table. A target is the specification's limit for that figure.
      - 18 cycles
      - 40 cycles
      - shootdown_latency (dv/unit/hub)
+   * - Full sleep queue of 16, RUN at the power agent to the first lookup, in the power unit
+       testbench with a replay round trip of 4 and of 7 cycles
+     - 24 and 27 cycles
+     - 64 cycles
+     - pwr_latency and pwr_latency_slow (dv/unit/pwr)
+   * - Sleep queue of 32 at 8 cores, the same measurement
+     - 40 cycles
+     - none set
+     - pwr_latency_sq32_c8 (dv/unit/pwr)
    * - Address fence, unfiltered fence and ASID sweep under full demand hits
      - 20, 15 and 306 cycles
      - none set
@@ -1119,7 +1252,5 @@ Features not built yet
 The following parts are specified above but not built. Their rules stay as written.
 
 * The walk caches. Every walk reads every level from memory.
-* The sleep queues, replay and the power agent. Every power request is denied, and a slice reset
-  ends as a wake from OFF.
 * The prefetcher.
 * The counter banks, which answer PSLVERR.

@@ -17,9 +17,11 @@ Features not built
    * - Walk caches (zt_wcache) not built
      - The walker reads every level of every walk from memory. The walker target assumes warm walk
        caches, and it has not been measured.
-   * - Sleep queues, replay and the power agent not built
-     - Every power request is denied. A slice reset is handled as a wake from OFF, so the L1s are
-       invalidated and retained entries are not used.
+   * - Cluster does not build against the slice on this branch
+     - zt_cluster connects the slice's power ports (``pwr_slice_ctl``, ``slice_pwr_status``) and
+       its prefetcher settings port, which come with the slice and fence unit change. Until both
+       are merged, ``make lint``, ``make elab`` and the cluster testbench fail to build, and only
+       the unit tests of the hub and the power agent run.
    * - Prefetcher (zt_pref) not built
      - The L2 TLB prefetch port is tied off in the slice, and the prefetch targets cannot be
        measured.
@@ -36,8 +38,25 @@ Rules and figures not met
    * - Item
      - Reason
    * - Replayed fences run all five steps
-     - Fences with the replay bit are executed like any other, because the pipelined replay that
-       skips steps 1 to 3 is not built. No fence is replayed until the sleep queues exist.
+     - The fence unit on this branch executes fences with the replay bit like any other, one at a
+       time. The hub sends them at one a cycle, and the pipelined replay that skips steps 1 to 3
+       comes with the fence unit change.
+   * - Replay target measured in the unit testbench only
+     - pwr_latency measures 24 cycles for 16 fences against a slice model whose replay round trip
+       is 4 cycles, and 27 cycles at 7 cycles. The figure with the real slice is for the cluster
+       test of replay latency, which is not on this branch.
+   * - Power agent settle time assumed of the slice
+     - The power agent waits 6 cycles after each change of state. This assumes that the slice
+       finishes its wake invalidation within 3 cycles of the pulse at its input and that its closed
+       report returns within 6 cycles of ``drain``. The unit testbench models a slice that meets
+       this, and no assertion checks it in the cluster.
+   * - Settle time not in the protocol models
+     - The models leave out the 6-cycle settle time of the power agent, and the cycle model cannot
+       reach the hold of a wake from OFF by the core's own broadcast from before a reset.
+   * - Replay-ordering proof not written
+     - The SymbiYosys proof of replay ordering at two cores and queue depth 4 does not exist yet.
+       The sleep queue checker compares every replayed fence with a copy of the queue in
+       simulation only.
    * - Fills one per 5 cycles
      - The L2 writes walk results one at a time, so a result reaches the L1 at least 5 cycles after
        the walk ends, and a slice takes at least 5 cycles for each walk result it stores.

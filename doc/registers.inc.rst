@@ -113,7 +113,7 @@ Error status
 Per-core status
 ~~~~~~~~~~~~~~~
 
-``CORE_STATUS[c]`` shows what the hub knows of core c. An offset for a core at or above CORES answers PSLVERR.
+``CORE_STATUS[c]`` shows what the hub knows of core c. An offset for a core at or above CORES answers PSLVERR. The queue fields read 0 while the core is ASLEEP_OFF, because its queue is discarded then.
 
 .. list-table::
    :header-rows: 1
@@ -136,10 +136,14 @@ Per-core status
      - a fence was delivered to the core and its acknowledgment has not arrived
    * - 13:8
      - ``SQ_COUNT``
-     - fences held in the core's sleep queue (reads 0, because the sleep queues are not built)
+     - fences held in the core's sleep queue, 0 to ``SQ_DEPTH``
    * - 16
      - ``MARKER``
-     - the sleep queue overflowed to a flush-all marker (reads 0, because the sleep queues are not built)
+     - the sleep queue overflowed and holds the flush-all marker, which is cleared when it is
+       replayed or when the core wakes from OFF
+   * - 31:24
+     - ``OVERFLOWS``
+     - sleep queue overflows of the core since ``rst_n``, saturating at 255
 
 Errors and wait states
 ~~~~~~~~~~~~~~~~~~~~~~
