@@ -2,8 +2,8 @@
 
 Zaragoza-TLB is a two-stage address-translation subsystem for a cluster of one to eight RISC-V
 cores with the H extension. Each core has its own translation slice in its own power domain. An
-always-on region joins the slices through a shootdown hub, guards each slice's AXI4 read port and
-sequences each slice's reset.
+always-on region joins the slices through a shootdown hub with a sleep queue for each core, runs
+each core's power handshake, guards each slice's AXI4 read port and sequences each slice's reset.
 
 ```
         slice c (core c's power domain)                               always-on region
@@ -13,8 +13,8 @@ sequences each slice's reset.
  |  IFU -----> zt_itlb --+                      +---PMP-----+--->|  ----------------> PMP    |
  |                                                          |    |                          |
  |  fences --> zt_fence <---- broadcast, delivery, ack -----+--->|  zt_slice_rst <-- resets  |
- +---------------------------------------------------------+    |  power handshake (deny)  |
-                                                                 +--------------------------+
+ |                      <---- drain, wake / status ---------+--->|  zt_pwr <-- power ctrl    |
+ +---------------------------------------------------------+    +--------------------------+
 ```
 
 ## Features
@@ -31,11 +31,15 @@ sequences each slice's reset.
   misses and fills that a fence covers never fill a TLB after the fence is done.
 - Shootdown hub that serializes broadcasts in one global order and returns one sync done to the
   issuer, with APB4 identification, status and error registers (sw/zt_regs.h).
+- Per-core power agent with a four-phase RUN, RET and OFF handshake that drains the slice before
+  it accepts sleep. Broadcasts for a sleeping core wait in its sleep queue (4 to 32 fences, 16 by
+  default, collapsing to a flush-all marker on overflow) and are replayed at one a cycle before
+  its first lookup after waking.
 - Per-slice reset sequencing that closes the core's ports at once, clamps the slice's outputs and
   freezes retention writes before the slice reset asserts.
 
-Walk caches, sleep queues and replay, the power agent, the prefetcher and the counters are not
-built yet. doc/known_issues.rst lists them with every other open item.
+Walk caches, the prefetcher and the counters are not built yet. doc/known_issues.rst lists them
+with every other open item.
 
 ## Documents
 
@@ -58,7 +62,7 @@ built yet. doc/known_issues.rst lists them with every other open item.
 | Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | met, worst slack +101 ps (855,000 cells) | make synth |
 | Demand walks per 100 cycles per slice | 8 | not measured (walk caches not built) | |
 | Prefetch cut of demand walks | 50% | not measured (prefetcher not built) | |
-| Full sleep queue replay | 64 cycles | not measured (sleep queues not built) | |
+| Full sleep queue replay, RUN to first lookup | 64 cycles | 24 in the unit testbench, with a modelled slice | make test (pwr_latency) |
 
 ## Running
 
