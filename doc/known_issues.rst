@@ -21,7 +21,9 @@ Features not built
      - zt_cluster connects the slice's power ports (``pwr_slice_ctl``, ``slice_pwr_status``) and
        its prefetcher settings port, which come with the slice and fence unit change. Until both
        are merged, ``make lint``, ``make elab`` and the cluster testbench fail to build, and only
-       the unit tests of the hub and the power agent run.
+       the unit tests of the hub and the power agent run. After the merge, the cluster testbench's
+       power controller still expects every request to be denied and never wakes a core it put to
+       sleep, so its tests that make power requests fail until it is updated.
    * - Prefetcher (zt_pref) not built
      - The L2 TLB prefetch port is tied off in the slice, and the prefetch targets cannot be
        measured.
