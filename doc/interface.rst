@@ -1076,8 +1076,9 @@ tests at the top level are written separately from the RTL.
    * - After a deny, a new sleep request read the previous drain's closed report and accepted with a
        broadcast accepted in the first DRAINING cycle.
      - Enter DRAINING only when the closed report reads 0.
-     - No directed test. pwr_random retries denied sleep requests after 0 to 20 cycles, and the
-       power agent checker asserts that sleep is never accepted with the pending flag reported.
+     - pwr_deny_retry raises a second RET request 1 to 4 cycles after a deny while the core
+       presents a broadcast, and the power agent checker asserts that sleep is never accepted with
+       the pending flag reported.
    * - A start sampled REPLAY in the cycle the core left REPLAY, and its fence was appended to the
        queue of an awake core (DR-13).
      - The start interlock, and the end of replay decided on the queue's next state.
@@ -1089,9 +1090,8 @@ tests at the top level are written separately from the RTL.
      - pwr_deny_pending: a RET request 0 to 4 cycles after a broadcast is taken is denied each time.
    * - An acknowledgment lost to a reset.
      - Requeue, and allow the second execution.
-     - hub_asleep resets cores with a delivered fence unacknowledged and checks the requeue.
-       pwr_random resets slices at random cycles. A reset in the cycle after an acknowledgment has
-       no directed test.
+     - pwr_reset_ack resets the slice at 16 offsets around its acknowledgment of a delivered
+       fence, and the issuer gets exactly one done each time. hub_asleep checks the requeue.
    * - A closed report that reached the power agent one register ahead of the pending flag let
        sleep be accepted with a broadcast taken in the first DRAINING cycle.
      - The slice reports closed, idle and pending through the same registers.

@@ -699,6 +699,59 @@ module tb_pwr #(
     $display("reset_start: 8 offsets done");
   endtask
 
+  // A reset of core 1 at every offset around its acknowledgment of a delivered fence
+  task automatic reset_ack_test();
+    exec_min = 10;
+    exec_max = 10;
+    for (int offset = 6; offset < 22; offset++) begin
+      int synced_before;
+      synced_before = completed;
+      bcast_inject[0] = 1'b1;
+      while (bcast_inject[0]) @(negedge clk);
+      repeat (offset) @(negedge clk);
+      core_rst_n[1] = 1'b0;
+      repeat (4) @(negedge clk);
+      core_rst_n[1] = 1'b1;
+      while (pending[0]) @(negedge clk);
+      wait_state(1, CS_AWAKE, 500);
+      repeat (10) @(negedge clk);
+      if (completed != synced_before + 1) begin
+        fail($sformatf("%0d sync done for one broadcast", completed - synced_before));
+      end
+    end
+    exec_min = 2;
+    exec_max = 12;
+    $display("reset_ack: 16 offsets, one sync done each");
+  endtask
+
+  // After a deny, a new sleep request 1 to 4 cycles later while the core presents a broadcast
+  task automatic deny_retry_test();
+    for (int offset = 1; offset <= 4; offset++) begin
+      logic accepted;
+      exec_min = 40;
+      exec_max = 40;
+      bcast_inject[2 % CORES] = 1'b1;
+      while (bcast_inject[2 % CORES]) @(negedge clk);
+      power_request(2 % CORES, PWR_RET, accepted);
+      if (accepted) fail("sleep accepted with a broadcast pending");
+      while (pending[2 % CORES]) @(negedge clk);
+      exec_min = 2;
+      exec_max = 12;
+      repeat (offset) @(negedge clk);
+      bcast_inject[2 % CORES] = 1'b1;
+      power_request(2 % CORES, PWR_RET, accepted);
+      $display("deny_retry: second RET %0d cycles after the deny: %s", offset,
+               accepted ? "accepted" : "denied");
+      if (accepted) begin
+        if (pending[2 % CORES]) fail("sleep accepted with a broadcast pending");
+        bcast_inject[2 % CORES] = 1'b0;
+        wake_core(2 % CORES, 1'b0);
+      end
+      while (pending[2 % CORES] || bcast_inject[2 % CORES]) @(negedge clk);
+      repeat (10) @(negedge clk);
+    end
+  endtask
+
   // Requests that make no sense in the current state are denied
   task automatic senseless_test();
     logic accepted;
@@ -808,6 +861,8 @@ module tb_pwr #(
       "reset_start": reset_start_test();
       "senseless": senseless_test();
       "reset_drain": reset_drain_test();
+      "reset_ack": reset_ack_test();
+      "deny_retry": deny_retry_test();
       default: fail("unknown test");
     endcase
 
