@@ -5,7 +5,8 @@ module zt_fence
 (
     input  logic             clk,
     input  logic             rst_n,
-    input  logic             wake_flush_l1,
+    input  logic             pwr_fence_wake_ret,
+    input  logic             pwr_fence_wake_off,
     input  zt_fence_req_t    core_fence_req,
     output logic             fence_core_ready,
     output logic             fence_core_done,
@@ -19,20 +20,19 @@ module zt_fence
     input  logic             l2_fence_ready,
     output zt_fence_req_t    fence_ptw_kill,
     output logic             fence_idle,
+    output logic             fence_bcast_pending,
     output logic             fence_event_done
 );
 
   localparam logic [7:0] SWEEP_LAST = 8'(L2_SETS - 1);
 
   typedef enum logic [2:0] {
-    ENG_WAKE = 3'd0,
-    ENG_WAKE_INVAL = 3'd1,
-    ENG_IDLE = 3'd2,
-    ENG_START = 3'd3,
-    ENG_L2 = 3'd4,
-    ENG_DRAIN = 3'd5,
-    ENG_SETTLE = 3'd6,
-    ENG_INVAL = 3'd7
+    ENG_IDLE = 3'd0,
+    ENG_START = 3'd1,
+    ENG_L2 = 3'd2,
+    ENG_DRAIN = 3'd3,
+    ENG_SETTLE = 3'd4,
+    ENG_INVAL = 3'd5
   } eng_state_e;
 
   // Pick the L2 operation of a fence
@@ -61,9 +61,22 @@ module zt_fence
   zt_fence_t core_pend_fence_q;
 
   // fences delivered by the hub
+  logic hub_normal;
   logic hub_pend_q;
   logic hub_pend_d;
   zt_fence_t hub_pend_fence_q;
+
+  // replay pipeline
+  logic replay_valid_q;
+  zt_fence_t replay_fence_q;
+  logic replay_inval_q;
+
+  // wake invalidation
+  logic wake_ret_pend_q;
+  logic wake_off_pend_q;
+  logic wake_any;
+  logic wake_now;
+  logic wake_l1_now;
 
   // engine
   eng_state_e eng_state_q;
@@ -74,6 +87,7 @@ module zt_fence
   logic eng_from_hub_d;
   logic hub_first_q;
   logic hub_first_d;
+  logic l1_free;
   logic grant_hub;
   logic grant_core;
   logic eng_done;
@@ -82,8 +96,8 @@ module zt_fence
   zt_l1_fence_t l1_req_d;
   zt_l2_fence_req_t l2_req_d;
   zt_fence_req_t ptw_kill_d;
-  logic l1_open_d;
   logic hub_ack_d;
+  logic event_done_d;
   logic idle_d;
   logic bcast_valid_q;
   zt_fence_t bcast_fence_q;
@@ -103,17 +117,28 @@ module zt_fence
   assign fence_l2_req = '{valid: l2_valid_q, op: l2_op_q, index: l2_index_q, fence: l2_fence_q};
   assign fence_ptw_kill = '{valid: kill_valid_q, fence: kill_fence_q};
 
-  // Build the wake flush fence
+  // Build the flush-all fence of a wake
   always_comb begin
     flush_all_fence = '0;
     flush_all_fence.kind = FENCE_FLUSH_ALL;
   end
 
   assign core_accept = core_fence_req.valid && fence_core_ready;
+  assign hub_normal = hub_fence_req.valid && !hub_fence_req.fence.replay;
+
+  // Run a wake invalidation when the engine is idle; after a reset that is at once
+  assign wake_any = pwr_fence_wake_ret || pwr_fence_wake_off || wake_ret_pend_q || wake_off_pend_q;
+  assign wake_now = wake_any && (eng_state_q == ENG_IDLE);
+  assign wake_l1_now = wake_now && (pwr_fence_wake_off || wake_off_pend_q);
+
+  // Give the L1 port to a replayed fence first, because replays are never held back
+  assign l1_free = !replay_valid_q;
 
   // Arbitrate local and delivered fences round-robin
-  assign grant_hub   = (eng_state_q == ENG_IDLE) && hub_pend_q && (!core_pend_q || hub_first_q);
-  assign grant_core  = (eng_state_q == ENG_IDLE) && core_pend_q && !grant_hub;
+  assign grant_hub   = (eng_state_q == ENG_IDLE) && !wake_now && l1_free && hub_pend_q &&
+      (!core_pend_q || hub_first_q);
+  assign grant_core  = (eng_state_q == ENG_IDLE) && !wake_now && l1_free && core_pend_q &&
+      !grant_hub;
 
   assign hub_first_d = grant_hub ? 1'b0 : grant_core ? 1'b1 : hub_first_q;
 
@@ -125,33 +150,22 @@ module zt_fence
     l1_req_d = '{start: 1'b0, inval: 1'b0, fence: fence_l1_req.fence};
     l2_req_d = fence_l2_req;
     ptw_kill_d = '{valid: 1'b0, fence: fence_ptw_kill.fence};
-    l1_open_d = fence_l1_open;
     eng_done = 1'b0;
 
     unique case (eng_state_q)
-      ENG_WAKE: begin
-        if (wake_flush_l1) begin
-          l1_req_d = '{start: 1'b0, inval: 1'b1, fence: flush_all_fence};
-          eng_state_d = ENG_WAKE_INVAL;
-        end else begin
-          l1_open_d   = 1'b1;
-          eng_state_d = ENG_IDLE;
-        end
-      end
-
-      ENG_WAKE_INVAL: begin
-        l1_open_d   = 1'b1;
-        eng_state_d = ENG_IDLE;
-      end
-
       ENG_IDLE: begin
-        if (grant_hub || grant_core) begin
+        if (wake_now) begin
+          l2_req_d   = '{valid: 1'b1, op: L2F_FLASH_ALL, index: '0, fence: flush_all_fence};
+          ptw_kill_d = '{valid: 1'b1, fence: flush_all_fence};
+        end else if (grant_hub || grant_core) begin
           eng_fence_d = grant_hub ? hub_pend_fence_q : core_pend_fence_q;
           eng_from_hub_d = grant_hub;
           l1_req_d = '{start: 1'b1, inval: 1'b0, fence: eng_fence_d};
           ptw_kill_d = '{valid: 1'b1, fence: eng_fence_d};
           l2_req_d = '{valid: 1'b1, op: L2F_START, index: '0, fence: eng_fence_d};
           eng_state_d = ENG_START;
+        end else begin
+          l2_req_d.valid = 1'b0;
         end
       end
 
@@ -187,8 +201,10 @@ module zt_fence
       end
 
       ENG_SETTLE: begin
-        l1_req_d = '{start: 1'b0, inval: 1'b1, fence: eng_fence_q};
-        eng_state_d = ENG_INVAL;
+        if (l1_free) begin
+          l1_req_d = '{start: 1'b0, inval: 1'b1, fence: eng_fence_q};
+          eng_state_d = ENG_INVAL;
+        end
       end
 
       ENG_INVAL: begin
@@ -196,36 +212,53 @@ module zt_fence
         eng_state_d = ENG_IDLE;
       end
 
-      default: eng_state_d = ENG_WAKE;
+      default: eng_state_d = ENG_IDLE;
     endcase
+
+    // Invalidate the L1s for a replayed fence, or flush them for a wake from OFF.
+    // A flush in the same cycle as a replayed fence covers that fence too.
+    if (replay_valid_q || wake_l1_now) begin
+      l1_req_d = '{
+          start: 1'b0,
+          inval: 1'b1,
+          fence: wake_l1_now ? flush_all_fence : replay_fence_q
+      };
+    end
   end
 
   // Track buffered fences
-  assign hub_pend_d = hub_fence_req.valid || (hub_pend_q && !grant_hub);
+  assign hub_pend_d = hub_normal || (hub_pend_q && !grant_hub);
   assign core_pend_d = (core_accept && !core_fence_req.fence.broadcast) ||
       (core_pend_q && !grant_core);
 
-  // Complete core fences, broadcasts on sync done
-  assign hub_ack_d = eng_done && eng_from_hub_q;
+  // Complete fences: engine and replays in turn, broadcasts on sync done
+  assign hub_ack_d = (eng_done && eng_from_hub_q) || replay_inval_q;
+  assign event_done_d = eng_done || replay_inval_q;
   assign core_done_d = (eng_done && !eng_from_hub_q) || (bcast_wait_q && hub_fence_sync);
   assign bcast_wait_d = (core_accept && core_fence_req.fence.broadcast) ||
       (bcast_wait_q && !hub_fence_sync);
   assign core_busy_d = (core_busy_q || core_accept) && !core_done_d;
-  assign core_ready_d = l1_open_d && !core_busy_d;
+  assign core_ready_d = !core_busy_d;
 
-  // Report idle only with nothing buffered, executing or waiting for sync
-  assign idle_d = (eng_state_d == ENG_IDLE) && !hub_pend_d && !core_busy_d;
+  // Report idle only with nothing buffered, executing, replaying or waiting for sync
+  assign idle_d = (eng_state_d == ENG_IDLE) && !hub_pend_d && !core_busy_d &&
+      !(hub_fence_req.valid && hub_fence_req.fence.replay) && !replay_valid_q &&
+      !(wake_any && !wake_now);
 
   // Control and output flops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eng_state_q <= ENG_WAKE;
+      eng_state_q <= ENG_IDLE;
       eng_from_hub_q <= 1'b0;
       hub_first_q <= 1'b0;
       hub_pend_q <= 1'b0;
       core_pend_q <= 1'b0;
       core_busy_q <= 1'b0;
       bcast_wait_q <= 1'b0;
+      replay_valid_q <= 1'b0;
+      replay_inval_q <= 1'b0;
+      wake_ret_pend_q <= 1'b0;
+      wake_off_pend_q <= 1'b0;
       fence_core_ready <= 1'b0;
       fence_core_done <= 1'b0;
       fence_hub_ack <= 1'b0;
@@ -238,6 +271,7 @@ module zt_fence
       l2_index_q <= '0;
       kill_valid_q <= 1'b0;
       fence_idle <= 1'b0;
+      fence_bcast_pending <= 1'b0;
       fence_event_done <= 1'b0;
     end else begin
       eng_state_q <= eng_state_d;
@@ -247,25 +281,31 @@ module zt_fence
       core_pend_q <= core_pend_d;
       core_busy_q <= core_busy_d;
       bcast_wait_q <= bcast_wait_d;
+      replay_valid_q <= hub_fence_req.valid && hub_fence_req.fence.replay;
+      replay_inval_q <= replay_valid_q;
+      wake_ret_pend_q <= (wake_ret_pend_q || pwr_fence_wake_ret) && !wake_now;
+      wake_off_pend_q <= (wake_off_pend_q || pwr_fence_wake_off) && !wake_now;
       fence_core_ready <= core_ready_d;
       fence_core_done <= core_done_d;
       fence_hub_ack <= hub_ack_d;
       bcast_valid_q <= core_accept && core_fence_req.fence.broadcast;
       l1_start_q <= l1_req_d.start;
       l1_inval_q <= l1_req_d.inval;
-      fence_l1_open <= l1_open_d;
+      fence_l1_open <= 1'b1;
       l2_valid_q <= l2_req_d.valid;
       l2_op_q <= l2_req_d.op;
       l2_index_q <= l2_req_d.index;
       kill_valid_q <= ptw_kill_d.valid;
       fence_idle <= idle_d;
-      fence_event_done <= eng_done;
+      fence_bcast_pending <= bcast_wait_d;
+      fence_event_done <= event_done_d;
     end
   end
 
   // Fence payload flops, loaded only with their valid
   always_ff @(posedge clk) begin
-    if (hub_fence_req.valid) hub_pend_fence_q <= hub_fence_req.fence;
+    if (hub_normal) hub_pend_fence_q <= hub_fence_req.fence;
+    if (hub_fence_req.valid && hub_fence_req.fence.replay) replay_fence_q <= hub_fence_req.fence;
     if (core_accept) core_pend_fence_q <= core_fence_req.fence;
     if (core_accept) bcast_fence_q <= core_fence_req.fence;
     if (grant_hub || grant_core) eng_fence_q <= eng_fence_d;

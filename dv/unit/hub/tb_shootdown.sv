@@ -42,7 +42,8 @@ module tb_shootdown #(
     zt_fence u_fence (
         .clk             (clk),
         .rst_n           (rst_n),
-        .wake_flush_l1   (1'b1),
+        .pwr_fence_wake_ret(1'b0),
+        .pwr_fence_wake_off(1'b0),
         .core_fence_req  (core_fence_req[core]),
         .fence_core_ready(fence_core_ready[core]),
         .fence_core_done (fence_core_done[core]),
@@ -56,6 +57,7 @@ module tb_shootdown #(
         .l2_fence_ready  (l2_fence_ready[core]),
         .fence_ptw_kill  (fence_ptw_kill[core]),
         .fence_idle      (fence_idle[core]),
+        .fence_bcast_pending(),
         .fence_event_done(fence_event_done[core])
     );
 
