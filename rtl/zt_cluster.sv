@@ -69,7 +69,7 @@ module zt_cluster
   // slice to always-on, as driven by the slice and as registered here
   zt_fence_req_t [CORES-1:0] slice_hub_bcast;
   logic [CORES-1:0] slice_hub_ack;
-  logic [CORES-1:0] slice_pwr_idle;
+  zt_slice_pwr_t [CORES-1:0] slice_pwr_status;
   zt_event_t [CORES-1:0] slice_perf_event;
   zt_fence_req_t [CORES-1:0] slice_hub_bcast_q;
   logic [CORES-1:0] slice_hub_ack_q;
@@ -79,6 +79,8 @@ module zt_cluster
   // always-on to slice
   logic [CORES-1:0] hub_slice_sync;
   zt_fence_req_t [CORES-1:0] hub_slice_fence;
+  zt_pwr_slice_t [CORES-1:0] pwr_slice_ctl;
+  logic [CORES-1:0] slice_clamp_q;
 
   // per-core reset and power
   logic [CORES-1:0] slice_rst_n;
@@ -165,8 +167,10 @@ module zt_cluster
         .hub_slice_sync   (hub_slice_sync[core]),
         .hub_slice_fence  (hub_slice_fence[core]),
         .slice_hub_ack    (slice_hub_ack[core]),
-        .slice_pwr_idle   (slice_pwr_idle[core]),
+        .pwr_slice_ctl    (pwr_slice_ctl[core]),
+        .slice_pwr_status (slice_pwr_status[core]),
         .slice_perf_event (slice_perf_event[core]),
+        .perf_slice_pref_cfg('0),
         .ptw_mem_arvalid  (ptw_guard_arvalid[core]),
         .mem_ptw_arready  (guard_ptw_arready[core]),
         .ptw_mem_ar       (ptw_guard_ar[core]),
@@ -187,7 +191,7 @@ module zt_cluster
       end else begin
         slice_hub_bcast_q[core] <= slice_clamp[core] ? '0 : slice_hub_bcast[core];
         slice_hub_ack_q[core] <= slice_hub_ack[core] && !slice_clamp[core];
-        slice_pwr_idle_q[core] <= slice_pwr_idle[core] && !slice_clamp[core];
+        slice_pwr_idle_q[core] <= slice_pwr_status[core].idle && !slice_clamp[core];
         slice_perf_event_q[core] <= slice_clamp[core] ? '0 : slice_perf_event[core];
       end
     end
@@ -214,8 +218,20 @@ module zt_cluster
         .discard_clear    (hub_guard_discard_clear[core])
     );
 
-    // Power agent not built yet: a slice in reset reads as off
+    // Power agent not built yet: a slice in reset reads as off, and wakes as from OFF when its
+    // clamp drops
     assign pwr_hub_state[core] = slice_clamp[core] ? CS_ASLEEP_OFF : CS_AWAKE;
+
+    always_ff @(posedge clk or negedge aon_rst_n) begin
+      if (!aon_rst_n) begin
+        slice_clamp_q[core] <= 1'b1;
+        pwr_slice_ctl[core] <= '0;
+      end else begin
+        slice_clamp_q[core] <= slice_clamp[core];
+        pwr_slice_ctl[core] <= '{drain: 1'b0, wake_ret: 1'b0,
+                                 wake_off: slice_clamp_q[core] && !slice_clamp[core]};
+      end
+    end
 
     zt_pwr_deny u_pwr_deny (
         .clk         (clk),

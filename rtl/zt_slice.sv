@@ -30,8 +30,10 @@ module zt_slice
     input  logic          hub_slice_sync,
     input  zt_fence_req_t hub_slice_fence,
     output logic          slice_hub_ack,
-    output logic          slice_pwr_idle,
+    input  zt_pwr_slice_t pwr_slice_ctl,
+    output zt_slice_pwr_t slice_pwr_status,
     output zt_event_t     slice_perf_event,
+    input  zt_pref_cfg_t  perf_slice_pref_cfg,
 
     // walker reads
     output logic        ptw_mem_arvalid,
@@ -64,6 +66,11 @@ module zt_slice
   logic l2_pref_ready;
   zt_pref_train_t l2_pref_train;
 
+  // power agent and counter bank, registered at the slice edge
+  zt_pwr_slice_t pwr_ctl_q;
+  logic pwr_pref_cancel;
+  zt_pref_cfg_t pref_cfg;
+
   // fence unit
   zt_l1_fence_t fence_l1_req;
   logic fence_l1_open;
@@ -77,6 +84,8 @@ module zt_slice
   logic l2_idle;
   logic ptw_idle;
   logic fence_idle;
+  logic fence_bcast_pending;
+  zt_slice_pwr_t slice_pwr_status_d;
   logic dtlb_event_miss;
   logic itlb_event_miss;
   logic l2_event_miss;
@@ -89,6 +98,20 @@ module zt_slice
   zt_event_t slice_event_d;
 
   assign pref_l2_req = '0;
+
+  // Register the power agent and counter bank inputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_ctl_q <= '0;
+      pref_cfg  <= '0;
+    end else begin
+      pwr_ctl_q <= pwr_slice_ctl;
+      pref_cfg  <= perf_slice_pref_cfg;
+    end
+  end
+
+  // Cancel queued prefetch work while the slice drains
+  assign pwr_pref_cancel = pwr_ctl_q.drain;
 
   zt_dtlb #(
       .ENTRIES(DTLB_ENTRIES)
@@ -181,26 +204,36 @@ module zt_slice
   );
 
   zt_fence u_fence (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .wake_flush_l1   (1'b1),
-      .core_fence_req  (core_fence_req),
-      .fence_core_ready(fence_core_ready),
-      .fence_core_done (fence_core_done),
-      .fence_hub_bcast (slice_hub_bcast),
-      .hub_fence_sync  (hub_slice_sync),
-      .hub_fence_req   (hub_slice_fence),
-      .fence_hub_ack   (slice_hub_ack),
-      .fence_l1_req    (fence_l1_req),
-      .fence_l1_open   (fence_l1_open),
-      .fence_l2_req    (fence_l2_req),
-      .l2_fence_ready  (l2_fence_ready),
-      .fence_ptw_kill  (fence_ptw_kill),
-      .fence_idle      (fence_idle),
-      .fence_event_done(fence_event_done)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pwr_fence_wake_ret (pwr_ctl_q.wake_ret),
+      .pwr_fence_wake_off (pwr_ctl_q.wake_off),
+      .core_fence_req     (core_fence_req),
+      .fence_core_ready   (fence_core_ready),
+      .fence_core_done    (fence_core_done),
+      .fence_hub_bcast    (slice_hub_bcast),
+      .hub_fence_sync     (hub_slice_sync),
+      .hub_fence_req      (hub_slice_fence),
+      .fence_hub_ack      (slice_hub_ack),
+      .fence_l1_req       (fence_l1_req),
+      .fence_l1_open      (fence_l1_open),
+      .fence_l2_req       (fence_l2_req),
+      .l2_fence_ready     (l2_fence_ready),
+      .fence_ptw_kill     (fence_ptw_kill),
+      .fence_idle         (fence_idle),
+      .fence_bcast_pending(fence_bcast_pending),
+      .fence_event_done   (fence_event_done)
   );
 
-  // Register idle and events toward the always-on region
+  // Report closed, idle and broadcast pending through one register, so that closed never
+  // reaches the power agent ahead of a broadcast taken before the drain
+  always_comb begin
+    slice_pwr_status_d.closed = pwr_ctl_q.drain;
+    slice_pwr_status_d.idle = dtlb_idle && itlb_idle && l2_idle && ptw_idle && fence_idle;
+    slice_pwr_status_d.bcast_pending = fence_bcast_pending;
+  end
+
+  // Register status and events toward the always-on region
   always_comb begin
     slice_event_d = '0;
     slice_event_d.l1d_miss = dtlb_event_miss;
@@ -217,10 +250,10 @@ module zt_slice
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slice_perf_event <= '0;
-      slice_pwr_idle <= 1'b0;
+      slice_pwr_status <= '0;
     end else begin
       slice_perf_event <= slice_event_d;
-      slice_pwr_idle <= dtlb_idle && itlb_idle && l2_idle && ptw_idle && fence_idle;
+      slice_pwr_status <= slice_pwr_status_d;
     end
   end
 

@@ -22,5 +22,7 @@ lint_off -rule SYNCASYNCNET -file "*rtl/zt_cluster.sv"
 // Inputs of units that are not built yet (prefetcher, counters, power agent)
 lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_slice.sv" -match "*'l2_pref_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_slice.sv" -match "*'l2_pref_train'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_slice.sv" -match "*'pwr_pref_cancel'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_slice.sv" -match "*'pref_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_cluster.sv" -match "*'slice_perf_event_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_pwr_deny.sv" -match "*'pctl_pwr_req'*"

@@ -1,0 +1,1 @@
+dv/unit/fence/tb_slice_pwr.sv

@@ -1,0 +1,311 @@
+// Slice power-port testbench
+
+module tb_slice_pwr;
+  import zt_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 20000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  zt_lookup_req_t [DTLB_PORTS-1:0] lsu_dtlb_req = '0;
+  logic [DTLB_PORTS-1:0] dtlb_lsu_ready;
+  zt_lookup_rsp_t [DTLB_PORTS-1:0] dtlb_lsu_rsp;
+  zt_miss_rsp_t dtlb_lsu_miss_rsp;
+  zt_lookup_req_t ifu_itlb_req = '0;
+  logic itlb_ifu_ready;
+  zt_lookup_rsp_t itlb_ifu_rsp;
+  zt_miss_rsp_t itlb_ifu_miss_rsp;
+  zt_fence_req_t core_fence_req = '0;
+  logic fence_core_ready;
+  logic fence_core_done;
+  zt_fence_req_t slice_hub_bcast;
+  logic hub_slice_sync = 1'b0;
+  zt_fence_req_t hub_slice_fence = '0;
+  logic slice_hub_ack;
+  zt_pwr_slice_t pwr_slice_ctl = '0;
+  zt_slice_pwr_t slice_pwr_status;
+  zt_event_t slice_perf_event;
+  zt_pref_cfg_t perf_slice_pref_cfg = '0;
+  logic ptw_mem_arvalid;
+  zt_axi_ar_t ptw_mem_ar;
+  logic ptw_mem_rready;
+  zt_pmp_req_t ptw_pmp_req;
+
+  zt_slice u_slice (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ret_rst_n          (rst_n),
+      .ret_hold           (!rst_n),
+      .lsu_dtlb_req       (lsu_dtlb_req),
+      .dtlb_lsu_ready     (dtlb_lsu_ready),
+      .dtlb_lsu_rsp       (dtlb_lsu_rsp),
+      .dtlb_lsu_miss_rsp  (dtlb_lsu_miss_rsp),
+      .ifu_itlb_req       (ifu_itlb_req),
+      .itlb_ifu_ready     (itlb_ifu_ready),
+      .itlb_ifu_rsp       (itlb_ifu_rsp),
+      .itlb_ifu_miss_rsp  (itlb_ifu_miss_rsp),
+      .core_tlb_ctx       ('0),
+      .core_fence_req     (core_fence_req),
+      .fence_core_ready   (fence_core_ready),
+      .fence_core_done    (fence_core_done),
+      .slice_hub_bcast    (slice_hub_bcast),
+      .hub_slice_sync     (hub_slice_sync),
+      .hub_slice_fence    (hub_slice_fence),
+      .slice_hub_ack      (slice_hub_ack),
+      .pwr_slice_ctl      (pwr_slice_ctl),
+      .slice_pwr_status   (slice_pwr_status),
+      .slice_perf_event   (slice_perf_event),
+      .perf_slice_pref_cfg(perf_slice_pref_cfg),
+      .ptw_mem_arvalid    (ptw_mem_arvalid),
+      .mem_ptw_arready    (1'b1),
+      .ptw_mem_ar         (ptw_mem_ar),
+      .mem_ptw_rvalid     (1'b0),
+      .ptw_mem_rready     (ptw_mem_rready),
+      .mem_ptw_r          ('0),
+      .ptw_pmp_req        (ptw_pmp_req),
+      .pmp_ptw_rsp        ('0)
+  );
+
+  always #5 clk = ~clk;
+
+  int cycle;
+  int errors;
+
+  // Count cycles and stop a hung run
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+  endfunction
+
+  // Every check below drives at a falling edge and reads one or more falling edges later
+  task automatic step(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  function automatic zt_fence_t address_fence(input logic broadcast);
+    zt_fence_t fence;
+    fence = '0;
+    fence.kind = FENCE_SFENCE_VMA;
+    fence.has_addr = 1'b1;
+    fence.addr = 64'h0000_0012_3456_7000;
+    fence.broadcast = broadcast;
+    return fence;
+  endfunction
+
+  // Take one fence on the core port and return the cycle of acceptance
+  task automatic core_fence(input logic broadcast, output int accepted);
+    while (!fence_core_ready) step(1);
+    core_fence_req = '{valid: 1'b1, fence: address_fence(broadcast)};
+    accepted = cycle;
+    step(1);
+    core_fence_req = '0;
+  endtask
+
+  // Register the prefetcher settings at the slice edge
+  task automatic check_pref_cfg();
+    zt_pref_cfg_t value;
+    value = '{
+        enable: 1'b1,
+        interval: 16'h1234,
+        accuracy_high: 8'd200,
+        accuracy_low: 8'd40,
+        reads_high: 8'd6
+    };
+    perf_slice_pref_cfg = value;
+    if (u_slice.pref_cfg == value) fail("prefetcher settings pass the slice edge unregistered");
+    step(1);
+    if (u_slice.pref_cfg != value) fail("prefetcher settings not registered after one cycle");
+    perf_slice_pref_cfg = '0;
+    step(1);
+    $display("pref_cfg: registered once at the slice edge");
+  endtask
+
+  // Report closed two cycles after drain, and cancel prefetches one cycle after it
+  task automatic check_drain();
+    int start;
+    int closed_at;
+    int cancel_at;
+    int open_at;
+    start = cycle;
+    closed_at = -1;
+    cancel_at = -1;
+    pwr_slice_ctl.drain = 1'b1;
+    for (int count = 0; count < 6; count++) begin
+      step(1);
+      if (slice_pwr_status.closed && closed_at < 0) closed_at = cycle - start;
+      if (u_slice.pwr_pref_cancel && cancel_at < 0) cancel_at = cycle - start;
+    end
+    if (closed_at != 2) fail($sformatf("closed after %0d cycles, expected 2", closed_at));
+    if (cancel_at != 1) fail($sformatf("prefetch cancel after %0d cycles, expected 1", cancel_at));
+    start = cycle;
+    open_at = -1;
+    pwr_slice_ctl.drain = 1'b0;
+    for (int count = 0; count < 6; count++) begin
+      step(1);
+      if (!slice_pwr_status.closed && open_at < 0) open_at = cycle - start;
+    end
+    if (open_at != 2) fail($sformatf("closed dropped after %0d cycles, expected 2", open_at));
+    $display("drain: closed after %0d cycles, prefetch cancel after %0d, reopened after %0d",
+             closed_at, cancel_at, open_at);
+  endtask
+
+  // Follow idle across a local fence
+  task automatic check_idle();
+    int accepted;
+    int done_at;
+    int low_at;
+    int high_at;
+    if (!slice_pwr_status.idle) fail("slice not idle before the fence");
+    core_fence(1'b0, accepted);
+    low_at  = -1;
+    high_at = -1;
+    done_at = -1;
+    for (int count = 0; count < 40 && high_at < 0; count++) begin
+      if (!slice_pwr_status.idle && low_at < 0) low_at = cycle - accepted;
+      if (fence_core_done) done_at = cycle - accepted;
+      if (slice_pwr_status.idle && low_at >= 0 && high_at < 0) high_at = cycle - accepted;
+      step(1);
+    end
+    if (low_at != 2) fail($sformatf("idle dropped %0d cycles after the fence, expected 2", low_at));
+    if (done_at < 0 || high_at != done_at + 1) begin
+      fail($sformatf("idle back at %0d, done at %0d", high_at, done_at));
+    end
+    $display("idle: low from %0d cycles after a local fence, back %0d cycle after its done",
+             low_at, high_at - done_at);
+  endtask
+
+  // Raise the broadcast flag two cycles after acceptance and drop it two cycles after sync
+  // done; a drain in the cycle of the acceptance is reported in the same status word
+  task automatic check_bcast(input int drain_offset);
+    int accepted;
+    int pending_at;
+    int closed_at;
+    int sync_at;
+    int clear_at;
+    while (!fence_core_ready) step(1);
+    core_fence_req = '{valid: 1'b1, fence: address_fence(1'b1)};
+    accepted = cycle;
+    if (drain_offset == 0) pwr_slice_ctl.drain = 1'b1;
+    step(1);
+    core_fence_req = '0;
+    pending_at = -1;
+    closed_at = -1;
+    for (int count = 1; count < 8; count++) begin
+      if (count == drain_offset) pwr_slice_ctl.drain = 1'b1;
+      if (slice_pwr_status.bcast_pending && pending_at < 0) pending_at = cycle - accepted;
+      if (slice_pwr_status.closed && closed_at < 0) begin
+        closed_at = cycle - accepted;
+        if (!slice_pwr_status.bcast_pending) fail("closed reported ahead of the broadcast flag");
+      end
+      step(1);
+    end
+    if (pending_at != 2) fail($sformatf("broadcast flag after %0d cycles, expected 2", pending_at));
+    hub_slice_sync = 1'b1;
+    sync_at = cycle;
+    step(1);
+    hub_slice_sync = 1'b0;
+    clear_at = -1;
+    for (int count = 1; count < 6; count++) begin
+      if (!slice_pwr_status.bcast_pending && clear_at < 0) clear_at = cycle - sync_at;
+      step(1);
+    end
+    if (clear_at != 2) fail($sformatf("broadcast flag cleared after %0d cycles", clear_at));
+    pwr_slice_ctl.drain = 1'b0;
+    step(4);
+    $display("bcast: flag after %0d, closed after %0d (drain %0d after), cleared %0d after sync",
+             pending_at, closed_at, drain_offset, clear_at);
+  endtask
+
+  // Check the fence ports inside the slice two cycles after a wake pulse on the slice port
+  task automatic check_wake(input logic off);
+    int start;
+    int seen;
+    start = cycle;
+    seen  = -1;
+    if (off) pwr_slice_ctl.wake_off = 1'b1;
+    else pwr_slice_ctl.wake_ret = 1'b1;
+    step(1);
+    pwr_slice_ctl.wake_off = 1'b0;
+    pwr_slice_ctl.wake_ret = 1'b0;
+    for (int count = 1; count < 6; count++) begin
+      if (u_slice.fence_ptw_kill.valid) begin
+        if (seen >= 0) fail("second walk-cache flush for one wake");
+        seen = cycle - start;
+        if (u_slice.fence_ptw_kill.fence.kind != FENCE_FLUSH_ALL) fail("walker kill not FLUSH_ALL");
+        if (!u_slice.fence_l2_req.valid || u_slice.fence_l2_req.op != L2F_FLASH_ALL ||
+            !u_slice.l2_fence_ready) begin
+          fail("L2 not flashed in the cycle of the walk-cache flush");
+        end
+        if (u_slice.fence_l1_req.inval != off) fail("L1 flush does not follow the wake kind");
+        if (off && u_slice.fence_l1_req.fence.kind != FENCE_FLUSH_ALL) fail("L1 flush filtered");
+      end else if (u_slice.fence_l1_req.inval || u_slice.fence_l2_req.valid) begin
+        fail("fence port activity outside the wake cycle");
+      end
+      step(1);
+    end
+    if (seen != 2) fail($sformatf("wake flush after %0d cycles, expected 2", seen));
+    if (off) $display("wake OFF: L2, walk caches and L1s flushed %0d cycles after the pulse", seen);
+    else
+      $display("wake RET: L2 and walk caches flushed %0d cycles after the pulse, L1s kept", seen);
+  endtask
+
+  // Replay fences through the slice ports and measure to the last ack
+  task automatic check_replay(input int count);
+    int first;
+    int last_ack;
+    int acks;
+    first = cycle;
+    acks = 0;
+    last_ack = -1;
+    for (int index = 0; index < count; index++) begin
+      zt_fence_t fence;
+      fence = address_fence(1'b0);
+      fence.addr[19:12] = 8'(index);
+      fence.replay = 1'b1;
+      hub_slice_fence = '{valid: 1'b1, fence: fence};
+      if (slice_hub_ack) begin
+        acks++;
+        last_ack = cycle;
+      end
+      step(1);
+    end
+    hub_slice_fence = '0;
+    for (int wait_cycles = 0; wait_cycles < 10; wait_cycles++) begin
+      if (slice_hub_ack) begin
+        acks++;
+        last_ack = cycle;
+      end
+      step(1);
+    end
+    if (acks != count) fail($sformatf("%0d acks for %0d replayed fences", acks, count));
+    $display("replay at the slice ports: %0d fences, last ack %0d cycles after the first fence",
+             count, last_ack - first);
+  endtask
+
+  initial begin
+    cycle  = 0;
+    errors = 0;
+    $display("tb_slice_pwr: start");
+    step(4);
+    rst_n = 1'b1;
+    step(8);
+    check_pref_cfg();
+    check_drain();
+    check_idle();
+    for (int offset = 0; offset < 3; offset++) check_bcast(offset);
+    check_wake(1'b0);
+    check_wake(1'b1);
+    check_replay(16);
+    step(10);
+    if (!slice_pwr_status.idle) fail("slice not idle at the end");
+    if (errors == 0) $display("PASS tb_slice_pwr");
+    else $fatal(1, "FAIL tb_slice_pwr: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
