@@ -46,7 +46,10 @@ Architecture review
      - medium
      - The slice keeps a broadcast-pending flag until sync done, and the power agent denies sleep
        while it is set.
-     - Not built yet (power agent). ``make model`` covers it today in both models.
+     - Slice side at unit level: slice_pwr (dv/unit/fence) takes a broadcast in the cycle of the
+       drain request and 1 and 2 cycles before it, and checks that ``closed`` never reports ahead
+       of ``bcast_pending``. The power agent is not built. ``make model`` covers the whole case in
+       both models.
    * - DR-5
      - Prefetches could hold 8 of the 16 MSHRs while 10 L1 misses need one each, and an L1 miss was
        lost because the L2 cannot refuse it.
@@ -60,7 +63,10 @@ Architecture review
        the L1s kept entries that had not been fenced.
      - medium
      - A wake from OFF invalidates the L1s, L2 and walk caches explicitly.
-     - Not built yet (power agent). ``make model`` covers it today in the message model.
+     - Slice side at unit level: fence_wake (dv/unit/fence) and slice_pwr check the L2 flash, the
+       walk-cache flush and the unfiltered L1 flush of ``wake_off`` in one cycle, with the L1s
+       untouched by ``wake_ret``. The power agent is not built. ``make model`` covers the case in
+       the message model.
    * - DR-7
      - A single-address HFENCE.GVMA needed a VMID-wide L2 sweep of 256 to 512 cycles, far over the
        40-cycle shootdown target.

@@ -806,6 +806,110 @@ result is not stored. A walk result that meets a covering clear in the L2, or a 
 invalidate in an L1, in the same cycle is not written, and its waiting lookups still get their
 miss response.
 
+Replayed fences
+~~~~~~~~~~~~~~~
+
+The hub replays a core's sleep queue into its slice on the port that carries delivered fences,
+with ``fence.replay`` 1 and at most one fence a cycle. A replayed fence skips steps 1 to 3, because
+a slice that has just woken has empty walk caches, no valid L2 entry and no walk in flight. The
+fence unit runs replayed fences in a pipeline that takes one every cycle and never stalls.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - From a replayed fence on the slice's fence port to
+     - Cycles
+   * - the L1 invalidate by filter (step 4)
+     - 2
+   * - its ``slice_hub_ack`` pulse (step 5)
+     - 3
+
+Each replayed fence gets exactly one acknowledgment, in the order of arrival, so a burst of N
+fences sent back to back is acknowledged N + 2 cycles after the first fence arrives. A replayed
+``FENCE_FLUSH_ALL`` is the overflow marker, and it invalidates every L1 entry. Replayed fences
+count in the fence-executed event like any other fence.
+
+A replayed fence leaves the L2, the walk caches and the walks alone, so you must send replayed
+fences only to a slice that has been woken with a wake pulse (see `Wake invalidation`_) and has
+taken no lookup since. The cluster meets this by replaying only while the core is in REPLAY, when
+the core's lookup and fence ports are closed. Replayed fences meet other fences in the slice as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - A local fence in the fence unit while replayed fences arrive
+     - Replayed fences take the L1 port first. The local fence waits at its start or at its L1
+       step while a replayed fence is due at the L1, so a burst delays it by up to its length.
+       The order between them is free.
+   * - A delivered fence (``replay`` 0) in any cycle after replayed fences
+     - It runs all five steps and is acknowledged after every replayed fence sent before it.
+   * - A replayed fence while a delivered fence is unacknowledged
+     - Not allowed. The hub delivers no fence to a core in REPLAY and leaves REPLAY only when every
+       replayed fence is acknowledged, so it never sends one.
+   * - A wake from OFF whose L1 flush falls in the cycle of a replayed fence's invalidate
+     - The flush covers the replayed fence, which is acknowledged in its own cycle.
+
+Wake invalidation
+~~~~~~~~~~~~~~~~~
+
+After a slice has left reset, the power agent sends it one wake pulse on ``pwr_slice_ctl``. The
+slice registers it at its edge, and the fence unit invalidates the structures below in one cycle,
+two cycles after the pulse is on the slice port. The invalidation does not rely on the reset having
+cleared anything.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Pulse
+     - Invalidated
+   * - ``wake_ret``
+     - every L2 valid bit (``L2F_FLASH_ALL`` on the L2 fence port) and the three walk caches (a
+       ``FENCE_FLUSH_ALL`` start on the walker's fence port). The L1s keep their entries.
+   * - ``wake_off``
+     - the same, and every L1 entry (an unfiltered L1 invalidate)
+
+The invalidation takes effect at the end of its cycle, so a lookup that the slice takes in the
+cycle the pulse is on its port, or in the two cycles after, can still hit an entry that the
+invalidation removes. The power agent must keep the core's lookup ports closed until the third
+cycle after the pulse is on the slice port, and it must send the pulse only after the retention
+freeze of the reset has dropped, because a frozen L1 ignores the flush. The slice raises its own ready signals in the first cycle after its reset and invalidates
+nothing before a wake pulse asks for it. A wake pulse that finds the fence unit executing a fence
+is held until that fence is done. This cannot happen after a reset.
+
+Slice status
+~~~~~~~~~~~~
+
+Each slice reports to its power agent on ``slice_pwr_status``. The three bits leave the slice
+through one register, so that a broadcast accepted in the cycle the drain request reaches the
+slice, or earlier, is reported no later than ``closed``. Cycles are counted from the cycle in
+which the signal named is on the slice's port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Bit
+     - Meaning and timing
+   * - ``closed``
+     - The slice has seen ``drain``. It rises 2 cycles after ``drain`` rises and falls 2 cycles
+       after it falls. Queued prefetch work is cancelled from 1 cycle after ``drain`` rises.
+   * - ``idle``
+     - The DTLB and ITLB miss queues, the L2 MSHRs and fill queue, the walker contexts and the
+       fence unit are empty, and no fence is buffered, executing, replaying or waiting for sync
+       done. It is 0 from 2 cycles after a local fence is taken and is 1 again in the cycle after
+       that fence's done pulse when nothing else is in progress.
+   * - ``bcast_pending``
+     - A broadcast was taken on the core's fence port and its sync done has not arrived. It rises
+       2 cycles after the broadcast is taken and falls 2 cycles after sync done.
+
+The counter bank's ``perf_slice_pref_cfg`` is registered at the slice edge for the prefetcher.
+
 Shootdown protocol
 ------------------
 
@@ -1008,6 +1112,9 @@ Where requests meet
        in that order, and each issuer gets its done after its own broadcast.
    * - A local fence and a delivered broadcast in one slice
      - The fence unit serves them in turn. The order between them is free.
+   * - Replayed fences with a local or delivered fence in one slice
+     - See `Replayed fences`_. Replayed fences go first at the L1 port and are acknowledged in
+       arrival order.
    * - A broadcast racing a slice reset
      - See `Slice reset without a handshake`_. A core in reset counts as acknowledged, and the
        issuer's own broadcast is dropped or finished without a done.
@@ -1056,9 +1163,9 @@ that is about to be reset. The clamp rises and every retention write is frozen t
 asserted, follow three cycles after the clamp. Release runs in reverse. The slice resets are
 released five cycles after ``core_rst_n`` rises, and the clamp, the freeze and the port gate drop
 three cycles later. Because the freeze comes first, no retention flop is caught part-way through a
-write. After ``rst_n`` the slices leave reset in the same way. A slice that has left reset
-invalidates its L1s once and only then raises ready on its lookup ports, so a lookup presented in
-the first cycle after a reset is not taken until ready rises.
+write. After ``rst_n`` the slices leave reset in the same way. A slice that has left reset raises
+ready on its lookup and fence ports in the next cycle, and its caches are invalidated by the wake
+pulse that follows (see `Wake invalidation`_).
 
 .. include:: registers.inc.rst
 
@@ -1108,6 +1215,11 @@ table. A target is the specification's limit for that figure.
      - 182 and 192 per 1,000 cycles
      - none set
      - dir_bcast_burst (dv/tb/tests)
+   * - 16 replayed fences back to back, first fence on the fence unit's port to its last
+       acknowledgment
+     - 18 cycles
+     - none set for the unit (the 64-cycle replay target covers the whole cluster)
+     - fence_replay_16 (dv/unit/fence), and slice_pwr at the slice ports
 
 A 4-read Sv48 walk takes 23 cycles beyond the memory latency, 5 before the first AR and 3 after
 the last R beat. The walker target of 8 demand walks per 100 cycles assumes warm walk caches, which
@@ -1119,7 +1231,8 @@ Features not built yet
 The following parts are specified above but not built. Their rules stay as written.
 
 * The walk caches. Every walk reads every level from memory.
-* The sleep queues, replay and the power agent. Every power request is denied, and a slice reset
-  ends as a wake from OFF.
+* The sleep queues and the power agent. Every power request is denied, and a slice reset ends as
+  a wake from OFF. The slice executes replayed fences and both wake pulses, but only the wake from
+  OFF is sent to it.
 * The prefetcher.
 * The counter banks, which answer PSLVERR.

@@ -17,9 +17,10 @@ Features not built
    * - Walk caches (zt_wcache) not built
      - The walker reads every level of every walk from memory. The walker target assumes warm walk
        caches, and it has not been measured.
-   * - Sleep queues, replay and the power agent not built
+   * - Sleep queues and the power agent not built
      - Every power request is denied. A slice reset is handled as a wake from OFF, so the L1s are
-       invalidated and retained entries are not used.
+       invalidated and retained entries are not used. The slice side of replay and of both wake
+       pulses is built and tested in the fence unit and slice testbenches only.
    * - Prefetcher (zt_pref) not built
      - The L2 TLB prefetch port is tied off in the slice, and the prefetch targets cannot be
        measured.
@@ -35,9 +36,15 @@ Rules and figures not met
 
    * - Item
      - Reason
-   * - Replayed fences run all five steps
-     - Fences with the replay bit are executed like any other, because the pipelined replay that
-       skips steps 1 to 3 is not built. No fence is replayed until the sleep queues exist.
+   * - Lookups can hit retained L1 entries for four cycles after a slice reset
+     - Until the power agent is built, the cluster sends ``wake_off`` to a slice one cycle after its
+       clamp drops, while the core's lookup ports open with the clamp. A lookup taken in the first
+       four cycles can hit an entry that the wake flush then removes.
+   * - The power agent's side of the wake rules is not checked
+     - No assertion checks that a wake pulse reaches a slice after its retention freeze has
+       dropped, that lookups stay closed until the wake invalidation has taken effect, or that
+       replayed fences reach only a slice woken since its reset. The fence unit checker sees only
+       the fence unit's ports.
    * - Fills one per 5 cycles
      - The L2 writes walk results one at a time, so a result reaches the L1 at least 5 cycles after
        the walk ends, and a slice takes at least 5 cycles for each walk result it stores.
