@@ -424,9 +424,10 @@ one cycle later on the response port with ``valid`` 1 and one of four kinds.
    * - ``RSP_RETRY``
      - No miss-queue entry was free. You must present the lookup again later.
 
-The ports stay ready in normal operation. Ready is low while the slice is in reset and until it has
-invalidated its L1s after the reset, and it will also be low while a core drains for sleep or
-replays its sleep queue. The three DTLB ports are looked up in the same cycle and do not depend on
+The ports stay ready in normal operation. Ready is low while the slice is in reset and until its
+wake invalidation has taken effect (see `Wake invalidation`_), and it will also be low while a
+core drains for sleep or replays its sleep queue. Until the power agent is built the cluster
+opens the ports four cycles early, as the known issues list says. The three DTLB ports are looked up in the same cycle and do not depend on
 each other. Hits update the pseudo-LRU state in port order. When a fetch hits in the last 64 bytes
 of its page, the ITLB may also ask the L2 for the next page. That request never answers at the
 port. A fault on it is dropped, and the same page is not asked for again until the next fence
