@@ -49,6 +49,9 @@ Architecture review
      - pwr_deny_pending (dv/unit/pwr), and the assertion of the power agent checker that sleep is
        accepted only with no broadcast pending (rtl/assert/zt_pwr_checker.sv). ``make model`` in
        both models. The test at the top level is left to the cluster testbench.
+       Slice side at unit level: slice_pwr (dv/unit/fence) takes a broadcast in the cycle of the
+       drain request and 1 and 2 cycles before it, and checks that ``closed`` never reports ahead
+       of ``bcast_pending``.
    * - DR-5
      - Prefetches could hold 8 of the 16 MSHRs while 10 L1 misses need one each, and an L1 miss was
        lost because the L2 cannot refuse it.
@@ -66,6 +69,9 @@ Architecture review
        lookup after the wake sees a completed fence, and pwr_random does the same at random.
        ``make model`` in the message model. The power-controller variant at the top level is left
        to the cluster testbench.
+       Slice side at unit level: fence_wake (dv/unit/fence) and slice_pwr check the L2 flash, the
+       walk-cache flush and the unfiltered L1 flush of ``wake_off`` in one cycle, with the L1s
+       untouched by ``wake_ret``.
    * - DR-7
      - A single-address HFENCE.GVMA needed a VMID-wide L2 sweep of 256 to 512 cycles, far over the
        40-cycle shootdown target.

@@ -17,13 +17,6 @@ Features not built
    * - Walk caches (zt_wcache) not built
      - The walker reads every level of every walk from memory. The walker target assumes warm walk
        caches, and it has not been measured.
-   * - Cluster does not build against the slice on this branch
-     - zt_cluster connects the slice's power ports (``pwr_slice_ctl``, ``slice_pwr_status``) and
-       its prefetcher settings port, which come with the slice and fence unit change. Until both
-       are merged, ``make lint``, ``make elab`` and the cluster testbench fail to build, and only
-       the unit tests of the hub and the power agent run. After the merge, the cluster testbench's
-       power controller still expects every request to be denied and never wakes a core it put to
-       sleep, so its tests that make power requests fail until it is updated.
    * - Prefetcher (zt_pref) not built
      - The L2 TLB prefetch port is tied off in the slice, and the prefetch targets cannot be
        measured.
@@ -39,10 +32,6 @@ Rules and figures not met
 
    * - Item
      - Reason
-   * - Replayed fences run all five steps
-     - The fence unit on this branch executes fences with the replay bit like any other, one at a
-       time. The hub sends them at one a cycle, and the pipelined replay that skips steps 1 to 3
-       comes with the fence unit change.
    * - Replay target measured in the unit testbench only
      - pwr_latency measures 24 cycles for 16 fences against a slice model whose replay round trip
        is 4 cycles, and 27 cycles at 7 cycles. The figure with the real slice is for the cluster
@@ -59,6 +48,11 @@ Rules and figures not met
      - The SymbiYosys proof of replay ordering at two cores and queue depth 4 does not exist yet.
        The sleep queue checker compares every replayed fence with a copy of the queue in
        simulation only.
+   * - The power agent's side of the wake rules is not checked
+     - No assertion checks that a wake pulse reaches a slice after its retention freeze has
+       dropped, that lookups stay closed until the wake invalidation has taken effect, or that
+       replayed fences reach only a slice woken since its reset. The fence unit checker sees only
+       the fence unit's ports.
    * - Fills one per 5 cycles
      - The L2 writes walk results one at a time, so a result reaches the L1 at least 5 cycles after
        the walk ends, and a slice takes at least 5 cycles for each walk result it stores.
