@@ -348,7 +348,7 @@ def main():
     # starved and the compilers stay within memory
     jobs_per_build = args.jobs
     counter = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=3) as build_pool, \
+    with concurrent.futures.ThreadPoolExecutor(max_workers=min(3, args.jobs)) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as test_pool:
         # Start the cluster testbench builds first, because they take longest
         order = sorted(builds.values(), key=lambda build: not build.dir.startswith("dv/tb"))

@@ -100,6 +100,7 @@ module tb_cluster
     $display("[%0t] test %s, CORES=%0d DTLB_ENTRIES=%0d WALK_CTX=%0d SQ_DEPTH=%0d", $time, name,
              CORES, DTLB_ENTRIES, WALK_CTX, SQ_DEPTH);
     env = new(bus, cfg);
+    zt_tb_pwr::install(env);
     test.attach(env);
     test.build();
     test.start_up();

@@ -909,7 +909,7 @@ package zt_tb_pkg;
       this.core = core;
     endfunction
 
-    function void sample();
+    virtual function void sample();
       zt_pwr_rsp_t rsp;
       rsp = vif.pwr_pctl_rsp[core];
       if (!vif.rst_n) begin
@@ -937,7 +937,7 @@ package zt_tb_pkg;
       endcase
     endfunction
 
-    function void drive();
+    virtual function void drive();
       zt_pwr_req_t req;
       if (phase == 0 && queue.size() != 0) begin
         state = queue.pop_front();
@@ -949,7 +949,7 @@ package zt_tb_pkg;
       vif.pctl_pwr_req[core] = req;
     endfunction
 
-    function bit idle();
+    virtual function bit idle();
       return phase == 0 && queue.size() == 0;
     endfunction
   endclass

@@ -1,10 +1,13 @@
 dv/model/zt_ref_pkg.sv
 dv/tb/zt_tb_if.sv
 dv/tb/zt_tb_pkg.sv
+dv/tb/zt_tb_pwr.sv
 dv/tb/tests/zt_tb_tests.sv
 dv/tb/tests/zt_dir_base.sv
 dv/tb/tests/zt_dir_walk.sv
 dv/tb/tests/zt_dir_fence.sv
 dv/tb/tests/zt_dir_reset.sv
 dv/tb/tests/zt_dir_mode.sv
+dv/tb/tests/zt_dir_power.sv
+dv/tb/tests/zt_rand_power.sv
 dv/tb/tb_cluster.sv
