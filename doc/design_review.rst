@@ -46,7 +46,11 @@ Architecture review
      - medium
      - The slice keeps a broadcast-pending flag until sync done, and the power agent denies sleep
        while it is set.
-     - Not built yet (power agent). ``make model`` covers it today in both models.
+     - pwr_deny_bcast (dv/tb) requests RET 0 to 4 cycles after the core's own broadcast is taken,
+       with the hub busy and idle, and presents a broadcast in each of the first DRAINING cycles.
+       The power controller model fails every sleep accepted with a fence in flight. The test is
+       a known failure until the power agent is on main. ``make model`` covers the case in both
+       models.
    * - DR-5
      - Prefetches could hold 8 of the 16 MSHRs while 10 L1 misses need one each, and an L1 miss was
        lost because the L2 cannot refuse it.
@@ -60,7 +64,10 @@ Architecture review
        the L1s kept entries that had not been fenced.
      - medium
      - A wake from OFF invalidates the L1s, L2 and walk caches explicitly.
-     - Not built yet (power agent). ``make model`` covers it today in the message model.
+     - pwr_off_ret_high (dv/tb) sleeps in OFF with ``core_ret_rst_n`` held high while the
+       pages a core holds are edited, half of them fenced, and requires the new frames after the
+       wake. pwr_random runs the same controller variant at random. Both are known failures until
+       the power agent is on main. ``make model`` covers the case in the message model.
    * - DR-7
      - A single-address HFENCE.GVMA needed a VMID-wide L2 sweep of 256 to 512 cycles, far over the
        40-cycle shootdown target.
@@ -106,7 +113,11 @@ Architecture review
        queue and acknowledged, and the core opened lookups with a stale entry.
      - high
      - Leaving REPLAY is a commit under the hub's start interlock, decided on the queue's next state.
-     - Not built yet (sleep queues and replay). ``make model`` covers it today in both models.
+     - pwr_replay_sweep and pwr_replay_sweep_full (dv/tb), and the same sweep at queue depths 4
+       and 32, take a covering broadcast at every cycle from 2 before RUN reaches the power port
+       to 64 after it, past the end of replay, with 4 fences or a full queue waiting. They are
+       known failures until the sleep queues are on main. ``make model`` covers the case in both
+       models. The SymbiYosys replay-ordering proof has not been written.
    * - DR-14
      - A lookup of page P in the cycle P's fill arrived merged into the freed miss-queue entry, or
        the entry was reused for another page and the load woke with that page's address.

@@ -321,7 +321,7 @@ package zt_tb_pwr;
           wake_measured = 1'b1;
           first_take_at = zt_cycle;
           wake_latency = zt_cycle - run_at;
-          note($sformatf("first lookup taken %0d cycles after RUN reached the port", wake_latency));
+          note($sformatf("first lookup taken %0d cycles after the wake began", wake_latency));
         end
       end
 

@@ -81,7 +81,9 @@ package zt_dir_power;
     task sleep_now(int unsigned core, zt_pwr_state_e state);
       bit accepted;
       sleep_wait(core, state, 1, accepted);
-      require(accepted, $sformatf("core %0d %s request was not accepted", core, state.name()));
+
+      // Stop at once, because every later step of the test needs the core asleep
+      if (!accepted) $fatal(1, "core %0d %s request was not accepted", core, state.name());
     endtask
 
     task request_wait(int unsigned core, zt_pwr_state_e state, int wanted, output bit accepted);
@@ -299,7 +301,7 @@ package zt_dir_power;
         // it is queued
         ctl(1).wake();
         pushed = zt_cycle;
-        while (zt_cycle < pushed + GAP + offset) wait_cycles(1);
+        while (longint'(zt_cycle) < longint'(pushed) + longint'(GAP) + longint'(offset)) wait_cycles(1);
         send_fence(0, page_fence(page));
         wait_cycles(1);
         while (ctl(1).view != PV_AWAKE || ctl(1).phase != 0) wait_cycles(1);
@@ -532,8 +534,12 @@ package zt_dir_power;
           hold(0, first, 4);
           ctl(0).run_gap_min = gaps[g];
           ctl(0).run_gap_max = gaps[g];
-          if (k < 2) sleep_now(0, (k == 0) ? PWR_RET : PWR_OFF);
-          else ctl(0).reset(30, k == 3);
+          if (k < 2) begin
+            sleep_now(0, (k == 0) ? PWR_RET : PWR_OFF);
+            if (!ctl(0).asleep()) continue;
+          end else begin
+            ctl(0).reset(30, k == 3);
+          end
           wait_cycles(6);
 
           // lookups wait on every port while the core is down
@@ -666,6 +672,48 @@ package zt_dir_power;
       reads = ar_reads(0);
       check_pages(0, 0, 4, "after the cluster reset");
       require(ar_reads(0) > reads, "the L1s kept entries through the cluster reset");
+    endtask
+  endclass
+
+  // Broadcasts that complete while a core is reset without a handshake, over pages it holds
+  class zt_pwr_reset_bcast extends zt_power_test;
+    virtual function string name();
+      return "pwr_reset_bcast";
+    endfunction
+
+    static function zt_test_base make();
+      zt_pwr_reset_bcast test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual task run();
+      int unsigned holds[4] = '{12, 60, 250, 700};
+      int unsigned first;
+      int unsigned fenced;
+      setup(2);
+      foreach (holds[h]) begin
+        for (int ret = 0; ret < 2; ret++) begin
+          first = 32 * (2 * h + ret);
+          hold(1, first, 16);
+          ctl(1).reset(holds[h], ret);
+          wait_cycles(4);
+
+          // fence as many held pages as the reset lasts, one broadcast at a time
+          fenced = 0;
+          while (ctl(1).resetting && fenced < 16) begin
+            remap(first + fenced);
+            fence_wait(0, page_fence(first + fenced));
+            fenced++;
+          end
+          while (ctl(1).resetting) wait_cycles(1);
+          wait_ready(1);
+          zt_info($sformatf("core 1 reset for %0d cycles%s, %0d broadcasts done during it",
+                            holds[h], ret ? " with retention" : "", fenced));
+          check_pages(1, first, 16, $sformatf("after a %0d-cycle reset%s", holds[h],
+                                               ret ? " with retention" : ""));
+        end
+      end
     endtask
   endclass
 
