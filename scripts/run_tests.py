@@ -86,6 +86,14 @@ class Build:
         return text
 
 
+def build_cores(build):
+    for item in build.params:
+        name, _, value = item.partition("=")
+        if name == "CORES" and value.isdigit():
+            return int(value)
+    return 4
+
+
 def run_limited(command, handle, limit):
     # Kill the whole process group at the limit, so that no compiler is left running
     process = subprocess.Popen(command, cwd=REPO, stdout=handle, stderr=subprocess.STDOUT,
@@ -350,8 +358,10 @@ def main():
     counter = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=min(3, args.jobs)) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as test_pool:
-        # Start the cluster testbench builds first, because they take longest
-        order = sorted(builds.values(), key=lambda build: not build.dir.startswith("dv/tb"))
+        # Start the cluster testbench builds first, the most cores first, because the design is
+        # flattened into each build and they take longest
+        order = sorted(builds.values(), key=lambda build: (not build.dir.startswith("dv/tb"),
+                                                           -build_cores(build)))
         waiting = {build_pool.submit(run_build, build, rtl, out, jobs_per_build,
                                      args.build_timeout) for build in order}
         while waiting:

@@ -311,20 +311,6 @@ package zt_tb_pwr;
         end
       end
 
-      // first ready cycle and first lookup after a wake
-      if (view == PV_AWAKE && !wake_measured && run_at != 0) begin
-        if (!ready_seen && lookup_ready()) begin
-          ready_seen = 1'b1;
-          first_ready_at = zt_cycle;
-        end
-        if (lookup_taken()) begin
-          wake_measured = 1'b1;
-          first_take_at = zt_cycle;
-          wake_latency = zt_cycle - run_at;
-          note($sformatf("first lookup taken %0d cycles after the wake began", wake_latency));
-        end
-      end
-
       // handshake
       unique case (phase)
         1: begin
@@ -343,6 +329,20 @@ package zt_tb_pwr;
         default: if (rsp.accept || rsp.deny)
             zt_error($sformatf("core %0d power answer with no request", core));
       endcase
+
+      // first ready cycle and first lookup after a wake
+      if (view == PV_AWAKE && !wake_measured && run_at != 0) begin
+        if (!ready_seen && lookup_ready()) begin
+          ready_seen = 1'b1;
+          first_ready_at = zt_cycle;
+        end
+        if (lookup_taken()) begin
+          wake_measured = 1'b1;
+          first_take_at = zt_cycle;
+          wake_latency = zt_cycle - run_at;
+          note($sformatf("first lookup taken %0d cycles after the wake began", wake_latency));
+        end
+      end
 
       // the ports stay closed from the accept of a sleep until RUN is accepted, and may open in
       // the cycle the accept is seen
