@@ -91,6 +91,20 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``pwr_sleep_wake``, ``pwr_queue``, ``pwr_replay_sweep``, ``pwr_replay_sweep_full``,
+       ``pwr_deny_bcast``, ``pwr_deny_state``, ``pwr_drain``, ``pwr_off_ret_high``,
+       ``pwr_first_lookup``, ``pwr_resets`` and ``replay_latency``, and their runs in the small,
+       pair and large builds
+     - The power agent is not built, so every sleep request is denied. Each test stops at its
+       first refused sleep. ``pwr_resets`` passes its resets without a handshake and stops at the
+       sleep before its replay resets.
+   * - ``pwr_reset_bcast`` and ``pwr_reset_bcast_pair``
+     - A slice reset with ``core_rst_n`` alone keeps the L1 entries, and broadcasts that complete
+       during the reset do not remove the entries they cover. After the reset the core hits the
+       old translations, where the interface specification (Slice reset without a handshake)
+       requires the L1s to be invalidated at the end of every slice reset until the sleep queues
+       exist, and the queued fences to be replayed once they do. ``pwr_deny_state`` meets the
+       same fault in its second round.
    * - ``dir_iss_implicit_mxr``
      - With sstatus.MXR set, the cluster refuses the implicit read of a first-stage page table
        through an execute-only G-stage leaf, where the specification and the model allow it (see

@@ -58,7 +58,7 @@ built yet. doc/known_issues.rst lists them with every other open item.
 | Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | met, worst slack +101 ps (855,000 cells) | make synth |
 | Demand walks per 100 cycles per slice | 8 | not measured (walk caches not built) | |
 | Prefetch cut of demand walks | 50% | not measured (prefetcher not built) | |
-| Full sleep queue replay | 64 cycles | not measured (sleep queues not built) | |
+| Full sleep queue replay, RUN at the power port to the first lookup | 64 cycles | not measured (sleep queues not built) | make test (replay_latency) |
 
 ## Running
 
