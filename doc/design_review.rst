@@ -48,10 +48,13 @@ Architecture review
        while it is set.
      - pwr_deny_pending (dv/unit/pwr), and the assertion of the power agent checker that sleep is
        accepted only with no broadcast pending (rtl/assert/zt_pwr_checker.sv). ``make model`` in
-       both models. The test at the top level is left to the cluster testbench.
+       both models.
        Slice side at unit level: slice_pwr (dv/unit/fence) takes a broadcast in the cycle of the
        drain request and 1 and 2 cycles before it, and checks that ``closed`` never reports ahead
        of ``bcast_pending``.
+       pwr_deny_bcast (dv/tb) requests RET 0 to 4 cycles after the core's own broadcast is taken,
+       with the hub busy and idle, and presents a broadcast in each of the first DRAINING cycles.
+       The power controller model fails every sleep accepted with a fence in flight.
    * - DR-5
      - Prefetches could hold 8 of the 16 MSHRs while 10 L1 misses need one each, and an L1 miss was
        lost because the L2 cannot refuse it.
@@ -67,11 +70,13 @@ Architecture review
      - A wake from OFF invalidates the L1s, L2 and walk caches explicitly.
      - pwr_off_noret (dv/unit/pwr) holds OFF with ``core_ret_rst_n`` high and checks that no
        lookup after the wake sees a completed fence, and pwr_random does the same at random.
-       ``make model`` in the message model. The power-controller variant at the top level is left
-       to the cluster testbench.
+       ``make model`` in the message model.
        Slice side at unit level: fence_wake (dv/unit/fence) and slice_pwr check the L2 flash, the
        walk-cache flush and the unfiltered L1 flush of ``wake_off`` in one cycle, with the L1s
        untouched by ``wake_ret``.
+       pwr_off_ret_high (dv/tb) sleeps in OFF with ``core_ret_rst_n`` held high while the
+       pages a core holds are edited, half of them fenced, and requires the new frames after the
+       wake. pwr_random runs the same controller variant at random.
    * - DR-7
      - A single-address HFENCE.GVMA needed a VMID-wide L2 sweep of 256 to 512 cycles, far over the
        40-cycle shootdown target.
@@ -120,8 +125,10 @@ Architecture review
      - pwr_replay_end (dv/unit/pwr) starts a broadcast at 48 offsets around the end of replay, and
        the checkers assert the start interlock (rtl/assert/zt_hub_checker.sv) and the exit from
        REPLAY (rtl/assert/zt_pwr_checker.sv). ``make model`` in both models. The SymbiYosys
-       replay-ordering proof is not written, and the sweep at the top level is left to the cluster
-       testbench.
+       replay-ordering proof is not written.
+       pwr_replay_sweep and pwr_replay_sweep_full (dv/tb), and the same sweep at queue depths 4
+       and 32, take a covering broadcast at every cycle from 2 before RUN reaches the power port
+       to 64 after it, past the end of replay, with 4 fences or a full queue waiting.
    * - DR-14
      - A lookup of page P in the cycle P's fill arrived merged into the freed miss-queue entry, or
        the entry was reused for another page and the load woke with that page's address.
