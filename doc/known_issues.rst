@@ -92,4 +92,14 @@ them without failing.
 Failing tests
 -------------
 
-No test is listed as failing. Every line of the test lists has status ``pass``.
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - ``pwr_resets``
+     - The power controller model of the cluster testbench expects a deny for a RUN request that
+       was raised before a slice reset without a handshake and is still held when the core becomes
+       AWAKE. The specification (Slice reset without a handshake) keeps that request and accepts
+       it, and the cluster does so, so the test's model is to be corrected.
