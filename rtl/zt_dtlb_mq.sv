@@ -46,12 +46,6 @@ module zt_dtlb_mq
     zt_priv_e priv;
   } mq_key_t;
 
-  typedef struct packed {
-    zt_ppn_t ppn;
-    logic [1:0] pbmt;
-    zt_fault_t fault;
-  } mq_answer_t;
-
   // Entry state
   logic [DEPTH-1:0] valid_q;
   logic [DEPTH-1:0] sent_q;
@@ -65,7 +59,7 @@ module zt_dtlb_mq
   mq_key_t [PORTS-1:0] staged_key_q;
   logic [PORTS-1:0][DEPTH-1:0] staged_slot_q;
   zt_ctx_t [DEPTH-1:0] ctx_q;
-  mq_answer_t [DEPTH-1:0] answer_q;
+  zt_mq_answer_t [DEPTH-1:0] answer_q;
 
   zt_ctx_t ctx_prev_q;
   logic ctx_stable;
@@ -105,7 +99,7 @@ module zt_dtlb_mq
   logic [MQ_TAG_W-1:0] drain_ptr_q;
   logic drain_found;
   zt_mq_tag_t drain_tag;
-  mq_answer_t [DEPTH-1:0] answer_d;
+  zt_mq_answer_t [DEPTH-1:0] answer_d;
   zt_miss_rsp_t miss_rsp_q;
   logic [EVENT_W-1:0] event_count_q;
   logic event_miss_q;
@@ -276,48 +270,14 @@ module zt_dtlb_mq
   // Check each answered entry's own access against the returned leaf
   always_comb begin
     for (int unsigned e = 0; e < DEPTH; e++) begin
-      zt_check_t check;
-      zt_check_t s1_check;
-      zt_ppn_t   mask;
-      s1_check = zt_perm_check(
-        l2_rsp.entry.leaf,
+      answer_d[e] = zt_mq_answer(
+        l2_rsp,
+        entry_key[e].vpn,
         entry_key[e].virt,
-        l2_rsp.entry.tag.s1_bare,
-        1'b1,
         entry_key[e].access,
         entry_key[e].priv,
         ctx_q[e]
       );
-      check = zt_perm_check(
-        l2_rsp.entry.leaf,
-        entry_key[e].virt,
-        l2_rsp.entry.tag.s1_bare,
-        l2_rsp.entry.tag.g_bare,
-        entry_key[e].access,
-        entry_key[e].priv,
-        ctx_q[e]
-      );
-      mask = {{(PPN_W - VPN_W) {1'b1}}, zt_size_mask(l2_rsp.entry.tag.size)};
-      answer_d[e].ppn = (l2_rsp.entry.leaf.ppn & mask) |
-          ({{(PPN_W - VPN_W) {1'b0}}, entry_key[e].vpn} & ~mask);
-      answer_d[e].pbmt = l2_rsp.entry.leaf.pbmt;
-      answer_d[e].fault = '0;
-
-      // Report a first-stage fault on the leaf ahead of a G-stage fault on the final GPA
-      if (zt_final_gpa_fault(l2_rsp.fault) && (s1_check.exc != EXC_NONE)) begin
-        answer_d[e].fault.exc = s1_check.exc;
-        answer_d[e].fault.reason = s1_check.reason;
-      end else if (l2_rsp.fault.exc != EXC_NONE) begin
-        answer_d[e].fault = l2_rsp.fault;
-      end else if (check.exc != EXC_NONE) begin
-        answer_d[e].fault.exc = check.exc;
-        answer_d[e].fault.reason = check.reason;
-        if (check.exc == EXC_GUEST_PAGE) answer_d[e].fault.gpa = l2_rsp.gpa;
-      end
-      if (answer_d[e].fault.exc != EXC_NONE) begin
-        answer_d[e].ppn  = '0;
-        answer_d[e].pbmt = '0;
-      end
     end
   end
 

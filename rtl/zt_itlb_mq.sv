@@ -49,12 +49,6 @@ module zt_itlb_mq
     zt_priv_e priv;
   } mq_key_t;
 
-  typedef struct packed {
-    zt_ppn_t ppn;
-    logic [1:0] pbmt;
-    zt_fault_t fault;
-  } mq_answer_t;
-
   // Entry state
   logic [DEPTH-1:0] valid_q;
   logic [DEPTH-1:0] sent_q;
@@ -66,8 +60,8 @@ module zt_itlb_mq
   logic [DEPTH-1:0] demand_q;
   mq_key_t [DEPTH-1:0] key_q;
   zt_ctx_t [DEPTH-1:0] ctx_q;
-  mq_answer_t [DEPTH-1:0] answer_q;
-  mq_answer_t [DEPTH-1:0] answer_d;
+  zt_mq_answer_t [DEPTH-1:0] answer_q;
+  zt_mq_answer_t [DEPTH-1:0] answer_d;
 
   zt_ctx_t ctx_prev_q;
   logic ctx_stable;
@@ -179,48 +173,14 @@ module zt_itlb_mq
   // Check each answered entry's own access against the returned leaf
   always_comb begin
     for (int unsigned e = 0; e < DEPTH; e++) begin
-      zt_check_t check;
-      zt_check_t s1_check;
-      zt_ppn_t   mask;
-      s1_check = zt_perm_check(
-        l2_rsp.entry.leaf,
+      answer_d[e] = zt_mq_answer(
+        l2_rsp,
+        key_q[e].vpn,
         key_q[e].virt,
-        l2_rsp.entry.tag.s1_bare,
-        1'b1,
         key_q[e].access,
         key_q[e].priv,
         ctx_q[e]
       );
-      check = zt_perm_check(
-        l2_rsp.entry.leaf,
-        key_q[e].virt,
-        l2_rsp.entry.tag.s1_bare,
-        l2_rsp.entry.tag.g_bare,
-        key_q[e].access,
-        key_q[e].priv,
-        ctx_q[e]
-      );
-      mask = {{(PPN_W - VPN_W) {1'b1}}, zt_size_mask(l2_rsp.entry.tag.size)};
-      answer_d[e].ppn = (l2_rsp.entry.leaf.ppn & mask) |
-          ({{(PPN_W - VPN_W) {1'b0}}, key_q[e].vpn} & ~mask);
-      answer_d[e].pbmt = l2_rsp.entry.leaf.pbmt;
-      answer_d[e].fault = '0;
-
-      // Report a first-stage fault on the leaf ahead of a G-stage fault on the final GPA
-      if (zt_final_gpa_fault(l2_rsp.fault) && (s1_check.exc != EXC_NONE)) begin
-        answer_d[e].fault.exc = s1_check.exc;
-        answer_d[e].fault.reason = s1_check.reason;
-      end else if (l2_rsp.fault.exc != EXC_NONE) begin
-        answer_d[e].fault = l2_rsp.fault;
-      end else if (check.exc != EXC_NONE) begin
-        answer_d[e].fault.exc = check.exc;
-        answer_d[e].fault.reason = check.reason;
-        if (check.exc == EXC_GUEST_PAGE) answer_d[e].fault.gpa = l2_rsp.gpa;
-      end
-      if (answer_d[e].fault.exc != EXC_NONE) begin
-        answer_d[e].ppn  = '0;
-        answer_d[e].pbmt = '0;
-      end
     end
   end
 

@@ -598,6 +598,46 @@ package zt_pkg;
     return (fault.exc == EXC_GUEST_PAGE) && !fault.implicit;
   endfunction
 
+  // Miss-queue answer of one waiting entry, checked for its own access
+  typedef struct packed {
+    zt_ppn_t ppn;
+    logic [1:0] pbmt;
+    zt_fault_t fault;
+  } zt_mq_answer_t;
+
+  function automatic zt_mq_answer_t zt_mq_answer(input zt_l2_rsp_t rsp, input zt_vpn_t vpn,
+                                                 input logic virt, input zt_access_e access,
+                                                 input zt_priv_e priv, input zt_ctx_t ctx);
+    zt_mq_answer_t answer;
+    zt_check_t check;
+    zt_check_t s1_check;
+    zt_ppn_t mask;
+    s1_check = zt_perm_check(rsp.entry.leaf, virt, rsp.entry.tag.s1_bare, 1'b1, access, priv, ctx);
+    check = zt_perm_check(rsp.entry.leaf, virt, rsp.entry.tag.s1_bare, rsp.entry.tag.g_bare, access,
+                          priv, ctx);
+    mask = {{(PPN_W - VPN_W) {1'b1}}, zt_size_mask(rsp.entry.tag.size)};
+    answer.ppn = (rsp.entry.leaf.ppn & mask) | ({{(PPN_W - VPN_W) {1'b0}}, vpn} & ~mask);
+    answer.pbmt = rsp.entry.leaf.pbmt;
+    answer.fault = '0;
+
+    // report a first-stage fault on the leaf ahead of a G-stage fault on the final GPA
+    if (zt_final_gpa_fault(rsp.fault) && (s1_check.exc != EXC_NONE)) begin
+      answer.fault.exc = s1_check.exc;
+      answer.fault.reason = s1_check.reason;
+    end else if (rsp.fault.exc != EXC_NONE) begin
+      answer.fault = rsp.fault;
+    end else if (check.exc != EXC_NONE) begin
+      answer.fault.exc = check.exc;
+      answer.fault.reason = check.reason;
+      if (check.exc == EXC_GUEST_PAGE) answer.fault.gpa = rsp.gpa;
+    end
+    if (answer.fault.exc != EXC_NONE) begin
+      answer.ppn  = '0;
+      answer.pbmt = '0;
+    end
+    return answer;
+  endfunction
+
   // RISC-V exception cause of a fault
   function automatic logic [4:0] zt_cause(input zt_exc_e exc, input zt_access_e access);
     unique case (exc)
