@@ -19,6 +19,11 @@ rtl/zt_itlb.sv
 // L2 TLB
 rtl/zt_l2tlb_array.sv
 rtl/zt_l2tlb_mshr.sv
+rtl/zt_l2tlb_arb.sv
+rtl/zt_l2tlb_l3.sv
+rtl/zt_l2tlb_fill.sv
+rtl/zt_l2tlb_repl.sv
+rtl/zt_l2tlb_drain.sv
 rtl/zt_l2tlb.sv
 
 // walker

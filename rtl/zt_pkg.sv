@@ -331,6 +331,58 @@ package zt_pkg;
     zt_fence_t fence;
   } zt_l2_fence_req_t;
 
+  // L2 TLB pipeline slot, fill write and replacement widths
+  localparam int unsigned L2_SET_W = $clog2(L2_SETS);
+  localparam int unsigned L2_SP_SET_W = $clog2(L2_SP_SETS);
+  localparam int unsigned L2_WAY_W = $clog2(L2_WAYS);
+  localparam int unsigned L2_SP_WAY_1G = L2_SP_WAYS - 1;
+
+  typedef enum logic [2:0] {
+    L2OP_LOOKUP = 3'd0,
+    L2OP_PREF   = 3'd1,
+    L2OP_FILL   = 3'd2,
+    L2OP_PROBE  = 3'd3,
+    L2OP_SWEEP  = 3'd4
+  } zt_l2_op_e;
+
+  typedef struct packed {
+    logic valid;
+    zt_l2_op_e kind;
+    logic itlb;
+    zt_mq_tag_t tag;
+    zt_access_e access;
+    zt_priv_e priv;
+    logic nofill;
+    logic sp_read;
+    logic virt;
+    zt_vpn_t vpn;
+    zt_vmid_t vmid;
+    zt_asid_t asid;
+    logic s1_bare;
+    logic g_bare;
+    zt_ctx_t ctx;
+    zt_mshr_id_t mshr;
+    logic [L2_SET_W-1:0] set;
+    logic [L2_SP_SET_W-1:0] set_2m;
+    logic [L2_SP_SET_W-1:0] set_1g;
+    zt_fence_t fence;
+  } zt_l2_op_t;
+
+  // Fill write; sp selects the superpage array, where way 3 holds 1 GiB pages
+  typedef struct packed {
+    logic valid;
+    logic sp;
+    logic [L2_WAY_W-1:0] way;
+    logic [L2_SET_W-1:0] set;
+    logic [L2_SP_SET_W-1:0] set_2m;
+    logic [L2_SP_SET_W-1:0] set_1g;
+    zt_entry_t entry;
+    logic pref;
+    logic [L2_WAYS-1:0] dup;
+    logic [L2_SP_WAYS-1:0] dup_sp;
+    zt_mshr_id_t mshr;
+  } zt_l2_write_t;
+
   // AXI4 read channels
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;

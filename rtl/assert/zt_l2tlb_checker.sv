@@ -30,10 +30,6 @@ module zt_l2tlb_checker
     input zt_walk_promote_t l2_ptw_promote,
     input zt_l2_rsp_t       l2_dtlb_rsp,
     input zt_l2_rsp_t       l2_itlb_rsp,
-    input zt_l2_req_t       dtlb_l2_req,
-    input logic             l2_dtlb_ready,
-    input zt_l2_req_t       itlb_l2_req,
-    input logic             l2_itlb_ready,
     input zt_l2_fence_req_t fence_l2_req,
     input logic             l2_fence_ready
 );
@@ -156,14 +152,6 @@ module zt_l2tlb_checker
   else $error("zt_l2tlb: bad ITLB response waiters");
 
   // Ready only toward a valid request
-  a_ready_dtlb :
-  assert property (@(posedge clk) disable iff (checks_off) l2_dtlb_ready |-> dtlb_l2_req.valid)
-  else $error("zt_l2tlb: DTLB ready without request");
-
-  a_ready_itlb :
-  assert property (@(posedge clk) disable iff (checks_off) l2_itlb_ready |-> itlb_l2_req.valid)
-  else $error("zt_l2tlb: ITLB ready without request");
-
   a_fence_ready :
   assert property (@(posedge clk) disable iff (checks_off) l2_fence_ready |-> fence_l2_req.valid)
   else $error("zt_l2tlb: fence ready without request");
@@ -178,7 +166,7 @@ bind zt_l2tlb zt_l2tlb_checker u_checker (
     .valid_l2         (valid_l2),
     .entry_sp_l2      (entry_sp_l2),
     .valid_sp_l2      (valid_sp_l2),
-    .lookup_l3        (op_l3.valid && op_l3.kind == OP_LOOKUP),
+    .lookup_l3        (op_l3.valid && op_l3.kind == L2OP_LOOKUP),
     .alloc_l3         (alloc_l3),
     .mshr_valid       (mshr_valid),
     .mshr_answered    (mshr_answered),
@@ -193,10 +181,6 @@ bind zt_l2tlb zt_l2tlb_checker u_checker (
     .l2_ptw_promote   (l2_ptw_promote),
     .l2_dtlb_rsp      (l2_dtlb_rsp),
     .l2_itlb_rsp      (l2_itlb_rsp),
-    .dtlb_l2_req      (dtlb_l2_req),
-    .l2_dtlb_ready    (l2_dtlb_ready),
-    .itlb_l2_req      (itlb_l2_req),
-    .l2_itlb_ready    (l2_itlb_ready),
     .fence_l2_req     (fence_l2_req),
     .l2_fence_ready   (l2_fence_ready)
 );

@@ -1,0 +1,248 @@
+// L2 TLB L3 decision
+
+module zt_l2tlb_l3
+  import zt_pkg::*;
+(
+    // slot and what it read
+    // the fence and set fields of the slot are used elsewhere
+    /* verilator lint_off UNUSEDSIGNAL */
+    input zt_l2_op_t                  op_l3,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input zt_entry_t [   L2_WAYS-1:0] entry_l3,
+    input logic      [   L2_WAYS-1:0] pref_l3,
+    input zt_entry_t [L2_SP_WAYS-1:0] entry_sp_l3,
+    input logic      [L2_SP_WAYS-1:0] pref_sp_l3,
+    input logic      [   L2_WAYS-1:0] match_l3,
+    input logic      [L2_SP_WAYS-1:0] match_sp_l3,
+    input logic      [   L2_WAYS-1:0] fence_hit_l3,
+    input logic      [L2_SP_WAYS-1:0] fence_hit_sp_l3,
+    input logic      [  L2_MSHRS-1:0] mshr_match_l3,
+
+    // fence start in this cycle
+    input logic      fence_start,
+    input zt_fence_t fence,
+
+    // MSHR state
+    input logic         [L2_MSHRS-1:0]                    mshr_open,
+    input logic         [L2_MSHRS-1:0]                    mshr_answered,
+    input logic         [L2_MSHRS-1:0]                    mshr_pref,
+    input logic         [L2_MSHRS-1:0]                    mshr_nofill,
+    input logic         [L2_MSHRS-1:0][DTLB_MQ_DEPTH-1:0] mshr_wait_dtlb,
+    input logic         [L2_MSHRS-1:0][ITLB_MQ_DEPTH-1:0] mshr_wait_itlb,
+    input zt_walk_rsp_t [L2_MSHRS-1:0]                    mshr_result,
+
+    // MSHR actions
+    output logic                            nofill_l3,
+    output logic                            alloc_l3,
+    output logic                            alloc_pref_l3,
+    output logic                            merge_l3,
+    output zt_mshr_id_t                     merge_id_l3,
+    output logic        [DTLB_MQ_DEPTH-1:0] wait_dtlb_l3,
+    output logic        [ITLB_MQ_DEPTH-1:0] wait_itlb_l3,
+    output logic                            answer_l3,
+    output logic                            retire_l3,
+
+    // array actions
+    output logic                       fill_l3,
+    output zt_entry_t                  fill_entry_l3,
+    output logic                       fill_pref_l3,
+    output logic      [   L2_WAYS-1:0] clear_l3,
+    output logic      [L2_SP_WAYS-1:0] clear_sp_l3,
+    output logic      [   L2_WAYS-1:0] used_l3,
+    output logic      [L2_SP_WAYS-1:0] used_sp_l3,
+    output logic                       hit_touch_l3,
+    output logic                       hit_touch_sp_l3,
+    output logic      [  L2_WAY_W-1:0] hit_way_l3,
+
+    // answers, training and events
+    input  logic           array_useless,
+    output zt_l2_rsp_t     dtlb_rsp_d,
+    output zt_l2_rsp_t     itlb_rsp_d,
+    output zt_pref_train_t train_d,
+    output logic           event_miss_d
+);
+
+  logic hit_l3;
+  logic hit_sp_l3;
+  zt_entry_t hit_entry_l3;
+  logic hit_pref_l3;
+  logic [L2_WAYS-1:0] first_l3;
+  logic [L2_SP_WAYS-1:0] first_sp_l3;
+  zt_check_t check_l3;
+  logic good_hit_l3;
+  logic [L2_MSHRS-1:0] open_l3;
+  zt_walk_rsp_t fill_result_l3;
+
+  // Decide whether a walk result is held
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic result_writable(input zt_walk_rsp_t result);
+    logic fractured;
+    fractured = result.entry.tag.virt && !result.entry.tag.s1_bare && !result.entry.tag.g_bare &&
+        (result.entry.leaf.vs_size > result.entry.tag.size);
+    return !result.nofill && (result.fault.exc == EXC_NONE) &&
+        (result.entry.tag.size != SIZE_512G) && !fractured;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Select the hit, 4 KiB ways first
+  always_comb begin
+    first_l3 = '0;
+    first_sp_l3 = '0;
+    for (int way = L2_WAYS - 1; way >= 0; way--) begin
+      if (match_l3[way]) first_l3 = L2_WAYS'(1) << way;
+    end
+    for (int way = L2_SP_WAYS - 1; way >= 0; way--) begin
+      if (match_sp_l3[way]) first_sp_l3 = L2_SP_WAYS'(1) << way;
+    end
+    hit_sp_l3 = !(|match_l3) && (|match_sp_l3);
+    hit_l3 = (|match_l3) || (|match_sp_l3);
+    hit_entry_l3 = '0;
+    hit_pref_l3 = 1'b0;
+    hit_way_l3 = '0;
+    for (int way = 0; way < L2_WAYS; way++) begin
+      if (first_l3[way]) begin
+        hit_entry_l3 |= entry_l3[way];
+        hit_pref_l3 |= pref_l3[way];
+        hit_way_l3 = L2_WAY_W'(way);
+      end
+    end
+    for (int way = 0; way < L2_SP_WAYS; way++) begin
+      if (hit_sp_l3 && first_sp_l3[way]) begin
+        hit_entry_l3 |= entry_sp_l3[way];
+        hit_pref_l3 |= pref_sp_l3[way];
+        hit_way_l3 = L2_WAY_W'(way);
+      end
+    end
+    check_l3 = zt_perm_check(
+      hit_entry_l3.leaf,
+      op_l3.virt,
+      op_l3.s1_bare,
+      op_l3.g_bare,
+      op_l3.access,
+      op_l3.priv,
+      op_l3.ctx
+    );
+    good_hit_l3 = hit_l3 && !zt_check_rewalk(check_l3);
+  end
+
+  // Act on the slot
+  always_comb begin
+    nofill_l3 = op_l3.nofill ||
+        (fence_start && zt_fence_hits_ctx(fence, op_l3.virt, op_l3.vmid, op_l3.asid));
+    open_l3 = mshr_match_l3 & mshr_open;
+    merge_id_l3 = '0;
+    for (int i = L2_MSHRS - 1; i >= 0; i--) begin
+      if (open_l3[i]) merge_id_l3 = zt_mshr_id_t'(i);
+    end
+    fill_result_l3 = mshr_result[op_l3.mshr];
+    alloc_l3 = 1'b0;
+    alloc_pref_l3 = 1'b0;
+    merge_l3 = 1'b0;
+    wait_dtlb_l3 = '0;
+    wait_itlb_l3 = '0;
+    answer_l3 = 1'b0;
+    retire_l3 = 1'b0;
+    fill_l3 = 1'b0;
+    fill_entry_l3 = fill_result_l3.entry;
+    fill_pref_l3 = mshr_pref[op_l3.mshr];
+    clear_l3 = '0;
+    clear_sp_l3 = '0;
+    used_l3 = '0;
+    used_sp_l3 = '0;
+    hit_touch_l3 = 1'b0;
+    hit_touch_sp_l3 = 1'b0;
+    dtlb_rsp_d = '0;
+    itlb_rsp_d = '0;
+    train_d = '0;
+    event_miss_d = 1'b0;
+
+    if (op_l3.valid) begin
+      unique case (op_l3.kind)
+        L2OP_LOOKUP: begin
+          zt_l2_rsp_t rsp;
+          rsp = '0;
+          rsp.valid = 1'b1;
+          rsp.waiters = DTLB_MQ_DEPTH'(1) << op_l3.tag;
+          if (good_hit_l3) begin
+            // answer from the array
+            rsp.entry = hit_entry_l3;
+            rsp.nofill = nofill_l3;
+            hit_touch_l3 = !(hit_sp_l3 && (32'(hit_way_l3) == L2_SP_WAY_1G));
+            hit_touch_sp_l3 = hit_sp_l3;
+            if (hit_pref_l3) begin
+              used_l3 = hit_sp_l3 ? '0 : first_l3;
+              used_sp_l3 = hit_sp_l3 ? first_sp_l3 : '0;
+              train_d.valid = 1'b1;
+              train_d.pref_hit = 1'b1;
+              train_d.useful = 1'b1;
+            end
+          end else if (!nofill_l3 && (|open_l3) && mshr_answered[merge_id_l3]) begin
+            // answer from a walk result whose fill has not landed yet
+            rsp.entry = mshr_result[merge_id_l3].entry;
+            rsp.gpa = mshr_result[merge_id_l3].gpa;
+            rsp.fault = mshr_result[merge_id_l3].fault;
+            rsp.nofill = mshr_result[merge_id_l3].nofill;
+          end else begin
+            rsp.valid = 1'b0;
+            if (op_l3.itlb) wait_itlb_l3 = ITLB_MQ_DEPTH'(1) << op_l3.tag;
+            else wait_dtlb_l3 = DTLB_MQ_DEPTH'(1) << op_l3.tag;
+            if (!nofill_l3 && (|open_l3)) begin
+              merge_l3 = 1'b1;
+            end else begin
+              alloc_l3 = 1'b1;
+              event_miss_d = 1'b1;
+              train_d.valid = 1'b1;
+              train_d.demand_miss = 1'b1;
+            end
+          end
+          if (op_l3.itlb) itlb_rsp_d = rsp;
+          else dtlb_rsp_d = rsp;
+        end
+
+        L2OP_PREF: begin
+          if (!nofill_l3 && !hit_l3 && !(|open_l3)) begin
+            alloc_l3 = 1'b1;
+            alloc_pref_l3 = 1'b1;
+          end
+        end
+
+        L2OP_FILL: begin
+          answer_l3 = 1'b1;
+          fill_l3 = result_writable(fill_result_l3) && !mshr_nofill[op_l3.mshr] && !nofill_l3;
+          retire_l3 = !fill_l3;
+          dtlb_rsp_d.valid = |mshr_wait_dtlb[op_l3.mshr];
+          dtlb_rsp_d.waiters = mshr_wait_dtlb[op_l3.mshr];
+          itlb_rsp_d.valid = |mshr_wait_itlb[op_l3.mshr];
+          itlb_rsp_d.waiters = DTLB_MQ_DEPTH'(mshr_wait_itlb[op_l3.mshr]);
+          for (int port = 0; port < 2; port++) begin
+            zt_l2_rsp_t rsp;
+            rsp = (port == 0) ? dtlb_rsp_d : itlb_rsp_d;
+            rsp.entry = fill_result_l3.entry;
+            rsp.gpa = fill_result_l3.gpa;
+            rsp.fault = fill_result_l3.fault;
+            rsp.nofill = fill_result_l3.nofill || mshr_nofill[op_l3.mshr] || nofill_l3;
+            if (port == 0) dtlb_rsp_d = rsp;
+            else itlb_rsp_d = rsp;
+          end
+        end
+
+        default: begin
+          // clear what the probe or sweep step matched
+          clear_l3 = fence_hit_l3;
+          clear_sp_l3 = op_l3.sp_read ? fence_hit_sp_l3 : '0;
+        end
+      endcase
+    end
+
+    // report useless prefetches
+    if (array_useless) begin
+      train_d.valid   = 1'b1;
+      train_d.useless = 1'b1;
+    end
+    train_d.vpn  = op_l3.vpn;
+    train_d.virt = op_l3.virt;
+    train_d.vmid = op_l3.vmid;
+    train_d.asid = op_l3.asid;
+  end
+
+endmodule
