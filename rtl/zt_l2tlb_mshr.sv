@@ -112,6 +112,7 @@ module zt_l2tlb_mshr
   logic walk_found;
   zt_mshr_id_t walk_id;
   logic [L2_MSHRS-1:0] covered;
+  logic [L2_MSHRS-1:0] cancel;
   logic [L2_MSHRS-1:0] need_walk;
   logic [L2_MSHRS-1:0] walk_demand;
   logic [L2_MSHRS-1:0] walk_pref;
@@ -228,10 +229,14 @@ module zt_l2tlb_mshr
   end
 
   // Find the entries a fence start covers
+  // A covered prefetch that has not gone to the walker is cancelled at once. No demand merges
+  // into it in this cycle, because the lookup at L3 has the same context and is covered too.
   always_comb begin
     for (int i = 0; i < L2_MSHRS; i++) begin
       covered[i] = fence_start && zt_fence_hits_ctx(
           fence, virt_q[i], zt_ctx_vmid(ctx_q[i], virt_q[i]), zt_ctx_asid(ctx_q[i], virt_q[i]));
+      cancel[i] = covered[i] && valid_q[i] && pref_q[i] && !sent_q[i] && !result_q[i] &&
+          !retiring_q[i] && !(walk_load && (walk_id == zt_mshr_id_t'(i)));
     end
   end
 
@@ -298,6 +303,9 @@ module zt_l2tlb_mshr
         accepted_q[ptw_l2_rsp.mshr] <= 1'b0;
       end
       if (rsp_drop) valid_q[ptw_l2_rsp.mshr] <= 1'b0;
+      for (int i = 0; i < L2_MSHRS; i++) begin
+        if (cancel[i]) valid_q[i] <= 1'b0;
+      end
       if (rsp_store) result_q[ptw_l2_rsp.mshr] <= 1'b1;
 
       // answer, then retire

@@ -327,6 +327,7 @@ module tb_l2tlb
   bit walk_reverse;
   bit kill_prefetch;
   bit walk_throttle;
+  bit pref_gate;
   int walk_gate = -1;
   int unsigned walks_per_page[longint unsigned];
   zt_walk_req_t walk_log[$];
@@ -335,7 +336,8 @@ module tb_l2tlb
     bit stall;
     stall = walk_throttle && ($urandom % 3 == 0);
     ptw_l2_ready <= rst_n && !stall && (walks.size() < WALK_CTX) && (walk_gate != 0);
-    ptw_l2_pref_ready <= rst_n && !stall && (walks.size() + 3 <= WALK_CTX) && (walk_gate != 0);
+    ptw_l2_pref_ready <= rst_n && !stall && (walks.size() + 3 <= WALK_CTX) && (walk_gate != 0) &&
+        !pref_gate;
   end
 
   always @(posedge clk) begin
@@ -413,6 +415,9 @@ module tb_l2tlb
   int unsigned train_useful;
   int unsigned train_miss;
   int unsigned train_useless;
+  int unsigned train_pref_hit;
+  int unsigned pref_accept_cycle;
+  int unsigned write_cycles[$];
   int unsigned event_misses;
   zt_pref_req_t pref_queue[$];
 
@@ -420,11 +425,14 @@ module tb_l2tlb
     if (rst_n) begin
       if (pref_l2_req.valid && l2_pref_ready) begin
         pref_accepts++;
+        pref_accept_cycle = cycle;
         void'(pref_queue.pop_front());
       end
       if (l2_pref_train.valid && l2_pref_train.useful) train_useful++;
       if (l2_pref_train.valid && l2_pref_train.demand_miss) train_miss++;
       if (l2_pref_train.valid && l2_pref_train.useless) train_useless++;
+      if (l2_pref_train.valid && l2_pref_train.pref_hit) train_pref_hit++;
+      if (dut.write_q.valid) write_cycles.push_back(cycle);
       if (l2_event_miss) event_misses++;
     end
   end
@@ -1118,6 +1126,265 @@ module tb_l2tlb
     expect_hit(0, vpn_of(20, 130));
   endtask
 
+  // Count the valid prefetched-unused entries of the 4 KiB array
+  function automatic int unsigned pref_unused();
+    int unsigned count;
+    count = 0;
+    for (int set = 0; set < L2_SETS; set++) begin
+      for (int way = 0; way < L2_WAYS; way++) begin
+        count += int'(dut.u_array.valid_q[set][way] && dut.u_array.pref_q[set][way]);
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned mshrs_held();
+    int unsigned count;
+    count = 0;
+    for (int i = 0; i < L2_MSHRS; i++) count += int'(dut.mshr_valid[i]);
+    return count;
+  endfunction
+
+  task automatic test_hot_entry();
+    zt_vpn_t hot;
+    zt_vpn_t hot_2m;
+    $display("l2_hot_entry: a hot 4 KiB entry survives 24 fills to its set");
+    hot = vpn_of(150, 400);
+    touch(0, hot);
+    for (int i = 0; i < 24; i++) begin
+      touch(0, vpn_of(150, 500 + i));
+      expect_hit(0, hot);
+    end
+
+    $display("l2_hot_entry: a hot 2 MiB entry survives 10 fills to its index");
+    hot_2m = zt_vpn_t'({8'h01, 30'h0}) + zt_vpn_t'(9 * 512);
+    touch(1, hot_2m);
+    for (int i = 1; i <= 10; i++) begin
+      touch(1, hot_2m + zt_vpn_t'(i * 32768));
+      expect_hit(1, hot_2m + 5);
+    end
+  endtask
+
+  task automatic test_fill_rate();
+    int unsigned first;
+    int unsigned span;
+    $display("fill_rate: 8 walk results in 8 cycles, then 8 into one full set");
+    for (int round = 0; round < 2; round++) begin
+      walk_hold = 1'b1;
+      for (int i = 0; i < 8; i++) begin
+        send(0, i, 0, (round == 0) ? vpn_of(10 + 20 * i, 600) : vpn_of(77, 610 + i));
+      end
+      while (walks.size() != 8) @(posedge clk);
+      wait_cycles(walk_max_delay);
+      first = write_cycles.size();
+      @(negedge clk);
+      walk_hold = 1'b0;
+      wait_quiet();
+      if (write_cycles.size() - first != 8) begin
+        fail($sformatf("fill_rate: %0d writes for 8 results", write_cycles.size() - first));
+      end else begin
+        // Fills read four sets, then write four ways, so the writes come in groups of four
+        span = write_cycles[write_cycles.size()-1] - write_cycles[first];
+        $display("fill_rate: round %0d, 8 fills written over %0d cycles, %0.2f cycles apart",
+                 round, span, real'(span) / 7.0);
+        if (span > 14) fail($sformatf("fill_rate: 8 fills over %0d cycles, at most 14 expected",
+                                      span));
+      end
+      // fill the set at set 77 first, so that the second round evicts
+      if (round == 0) for (int i = 0; i < 8; i++) touch(0, vpn_of(77, 620 + i));
+    end
+    for (int i = 0; i < 8; i++) expect_hit(0, vpn_of(77, 610 + i));
+    for (int i = 0; i < 8; i++) expect_hit(0, vpn_of(10 + 20 * i, 600));
+  endtask
+
+  task automatic test_pref_fill();
+    int unsigned answers_before;
+    int unsigned walks_before;
+    int unsigned useful_before;
+    $display("pref_fill: a prefetch walks as a prefetch, fills the L2 only and trains once");
+    answers_before = answers;
+    walks_before = walk_count;
+    prefetch(0, vpn_of(33, 700));
+    wait_quiet();
+    if (walk_count != walks_before + 1 || !walk_log[walk_log.size()-1].prefetch) begin
+      fail("pref_fill: no prefetch-class walk");
+    end
+    if (answers != answers_before) fail("pref_fill: a prefetch answered an L1");
+    if (pref_unused() != 1) fail($sformatf("pref_fill: %0d prefetched entries", pref_unused()));
+    useful_before = train_useful;
+    expect_hit(0, vpn_of(33, 700));
+    if (train_useful != useful_before + 1 || train_pref_hit != 1) begin
+      fail("pref_fill: first demand hit did not train");
+    end
+    if (pref_unused() != 0) fail("pref_fill: bit still set after the demand hit");
+    expect_hit(0, vpn_of(33, 700));
+    if (train_useful != useful_before + 1) fail("pref_fill: second demand hit trained again");
+    // a prefetch fault is dropped, and the page walks again on demand
+    walk_fault[page_key(0, vpn_of(34, 700))] = 1'b1;
+    prefetch(0, vpn_of(34, 700));
+    wait_quiet();
+    if (answers != answers_before + 2) fail("pref_fill: a prefetch fault reached an L1");
+    expect_walk(0, vpn_of(34, 700));
+    if (last_rsp[0][1].fault.exc != EXC_PAGE) fail("pref_fill: demand walk lost the fault");
+  endtask
+
+  task automatic test_pref_cap();
+    int unsigned walks_before;
+    $display("pref_cap: six prefetch MSHRs, then full DTLB and ITLB miss queues");
+    walk_hold = 1'b1;
+    walks_before = walk_count;
+    for (int i = 0; i < 10; i++) prefetch(1, vpn_of(40 + i, 710));
+    wait_cycles(40);
+    $display("pref_cap: %0d probes taken, %0d prefetch MSHRs", pref_accepts, dut.pref_count);
+    if (pref_accepts != 6 || dut.pref_count != 6) fail("pref_cap: prefetches not held at six");
+    for (int i = 0; i < 8; i++) send(0, i, i % CTXS, vpn_of(60 + i, 711));
+    for (int i = 0; i < 2; i++) send(1, i, 0, vpn_of(70 + i, 711));
+    wait_cycles(30);
+    $display("pref_cap: %0d MSHRs held, %0d probes waiting", mshrs_held(), pref_queue.size());
+    for (int port = 0; port < 2; port++) begin
+      for (int tag = 0; tag < ((port == 0) ? DTLB_MQ_DEPTH : ITLB_MQ_DEPTH); tag++) begin
+        if (outstanding[port][tag].accept == 0) begin
+          fail($sformatf("pref_cap: miss %0d of port %0d not taken", tag, port));
+        end
+      end
+    end
+    if (mshrs_held() != L2_MSHRS) fail("pref_cap: misses did not take the other ten MSHRs");
+    if (pref_queue.size() != 4) fail("pref_cap: a probe passed the cap");
+    walk_hold = 1'b0;
+    wait_quiet();
+    if (walk_count - walks_before != 20) begin
+      fail($sformatf("pref_cap: %0d walks, 20 expected", walk_count - walks_before));
+    end
+    for (int i = 0; i < 8; i++) expect_hit(i % CTXS, vpn_of(60 + i, 711));
+  endtask
+
+  task automatic test_pref_promote();
+    zt_vpn_t vpn;
+    int unsigned promotes_before;
+    int unsigned walks_before;
+    $display("pref_promote: a demand miss on a faulting prefetch walk gets the fault");
+    vpn = vpn_of(90, 720);
+    walk_fault[page_key(0, vpn)] = 1'b1;
+    walk_hold = 1'b1;
+    promotes_before = promotes;
+    walks_before = walk_count;
+    prefetch(0, vpn);
+    while (walks.size() == 0) @(posedge clk);
+    send(0, 3, 0, vpn, ACC_STORE);
+    wait_cycles(12);
+    if (promotes != promotes_before + 1) fail("pref_promote: no promotion of the running walk");
+    if (walks[0].req.prefetch) fail("pref_promote: walk still a prefetch after the merge");
+    walk_hold = 1'b0;
+    wait_quiet();
+    if (busy[0][3]) fail("pref_promote: the load never got an answer");
+    if (last_rsp[0][3].fault.exc != EXC_PAGE) fail("pref_promote: the fault was dropped");
+    if (walk_count != walks_before + 1) fail("pref_promote: the demand miss walked again");
+
+    $display("pref_promote: a merge before the walk starts sends it as demand");
+    vpn = vpn_of(91, 720);
+    walk_fault[page_key(0, vpn)] = 1'b1;
+    pref_gate = 1'b1;
+    prefetch(0, vpn);
+    wait_cycles(10);
+    send(0, 4, 0, vpn);
+    wait_cycles(10);
+    pref_gate = 1'b0;
+    wait_quiet();
+    if (walk_log[walk_log.size()-1].prefetch) fail("pref_promote: merged walk sent as prefetch");
+    if (last_rsp[0][4].fault.exc != EXC_PAGE) fail("pref_promote: the fault was dropped");
+  endtask
+
+  task automatic test_pref_train();
+    int unsigned useful_before;
+    int unsigned useless_before;
+    int unsigned misses_before;
+    $display("pref_train: demand miss, useful and useless pulses");
+    misses_before = train_miss;
+    touch(0, vpn_of(100, 730));
+    if (train_miss != misses_before + 1) fail("pref_train: no demand-miss pulse");
+
+    // useful on the first demand hit
+    prefetch(0, vpn_of(101, 730));
+    wait_quiet();
+    useful_before = train_useful;
+    useless_before = train_useless;
+    expect_hit(0, vpn_of(101, 730));
+    expect_hit(0, vpn_of(101, 730));
+    if (train_useful != useful_before + 1) fail("pref_train: useful pulses wrong");
+
+    // useless on a fence clear of an unused entry
+    prefetch(0, vpn_of(102, 730));
+    wait_quiet();
+    fence_op(L2F_START, sfence(1, vpn_of(102, 730), 1, ASID_W'(1)));
+    fence_op(L2F_PROBE, sfence(1, vpn_of(102, 730), 1, ASID_W'(1)));
+    fence_op(L2F_DRAIN, sfence(1, vpn_of(102, 730), 1, ASID_W'(1)));
+    wait_cycles(4);
+    if (train_useless != useless_before + 1) fail("pref_train: no useless pulse on a fence clear");
+
+    // useless on eviction, and a used entry evicts silently
+    prefetch(0, vpn_of(103, 730));
+    wait_quiet();
+    for (int i = 0; i < 9; i++) touch(0, vpn_of(103, 740 + i));
+    if (train_useless != useless_before + 2) begin
+      fail($sformatf("pref_train: %0d useless pulses, 2 expected", train_useless - useless_before));
+    end
+    expect_walk(0, vpn_of(103, 730));
+    for (int i = 0; i < 9; i++) touch(0, vpn_of(101, 750 + i));
+    if (train_useless != useless_before + 2) fail("pref_train: a used entry trained as useless");
+    expect_walk(0, vpn_of(101, 730));
+  endtask
+
+  task automatic test_pref_fence_cancel();
+    zt_fence_t fence;
+    $display("pref_fence_cancel: a fence start frees covered prefetch MSHRs before they walk");
+    fence = sfence(0, '0, 1, ASID_W'(1));
+    pref_gate = 1'b1;
+    for (int i = 0; i < 4; i++) prefetch(0, vpn_of(110 + i, 760));
+    for (int i = 0; i < 2; i++) prefetch(1, vpn_of(120 + i, 760));
+    wait_cycles(30);
+    if (dut.pref_count != 6) fail("pref_fence_cancel: prefetches not held");
+    fence_op(L2F_START, fence);
+    wait_cycles(1);
+    if (dut.pref_count != 2) begin
+      fail($sformatf("pref_fence_cancel: %0d prefetch MSHRs left, 2 expected", dut.pref_count));
+    end
+    pref_gate = 1'b0;
+    wait_quiet();
+    for (int i = 0; i < 4; i++) begin
+      if (walks_per_page.exists(page_key(0, vpn_of(110 + i, 760)))) begin
+        fail("pref_fence_cancel: a cancelled prefetch walked");
+      end
+    end
+    for (int i = 0; i < 2; i++) expect_hit(1, vpn_of(120 + i, 760));
+
+    // a probe taken at or before the start never walks
+    for (int offset = 0; offset < 5; offset++) begin
+      zt_vpn_t vpn;
+      bit walked;
+      vpn = vpn_of(130 + offset, 760);
+      pref_gate = 1'b1;
+      fork
+        prefetch(0, vpn);
+        begin
+          wait_cycles(offset);
+          fence_op(L2F_START, fence);
+        end
+      join
+      wait_cycles(6);
+      pref_gate = 1'b0;
+      wait_quiet();
+      walked = walks_per_page.exists(page_key(0, vpn));
+      $display("pref_fence_cancel: probe taken at %0d, start at %0d, walked %0d", pref_accept_cycle,
+               fence_done_cycle, walked);
+      if (fence_done_cycle >= pref_accept_cycle && walked) begin
+        fail("pref_fence_cancel: a probe taken before the start walked");
+      end
+      if (fence_done_cycle < pref_accept_cycle && !walked) begin
+        fail("pref_fence_cancel: a probe taken after the start was dropped");
+      end
+    end
+  endtask
+
   // Run the test named by +test=
   initial begin
     errors = 0;
@@ -1149,6 +1416,13 @@ module tb_l2tlb
       "start_nofill": test_start_nofill();
       "random": test_random();
       "reset": test_reset();
+      "l2_hot_entry": test_hot_entry();
+      "fill_rate": test_fill_rate();
+      "pref_fill": test_pref_fill();
+      "pref_cap": test_pref_cap();
+      "pref_promote": test_pref_promote();
+      "pref_train": test_pref_train();
+      "pref_fence_cancel": test_pref_fence_cancel();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_quiet();
