@@ -53,8 +53,10 @@ Architecture review
      - medium
      - Prefetches hold at most 6 MSHRs.
      - The L2 checker asserts that every L1 request finds or merges into an MSHR
-       (rtl/assert/zt_l2tlb_checker.sv), and prefetch (dv/unit/l2tlb) holds six prefetches with
-       demand misses waiting.
+       (rtl/assert/zt_l2tlb_checker.sv). At unit level, pref_cap (dv/unit/l2tlb) holds six
+       prefetch MSHRs, then fills the 8 DTLB and 2 ITLB miss-queue entries and checks that all ten
+       misses take the other MSHRs. The random stream with full L1 queues at top level needs the
+       prefetcher.
    * - DR-6
      - OFF was accepted but the retention reset never asserted. The queue was discarded on wake and
        the L1s kept entries that had not been fenced.
@@ -73,7 +75,10 @@ Architecture review
      - high
      - Fills go ahead of lookups, the fence start drops covered queued fills, and the drain step
        waits for every L2 answer issued before the last clear.
-     - dir_fence_under_hits (dv/tb/tests)
+     - dir_fence_under_hits (dv/tb/tests). At unit level, the arbiter checker
+       (rtl/assert/zt_l2tlb_arb_checker.sv) asserts that a waiting fill always takes the next free
+       slot and that a fence step passed over by a lookup takes the next slot without a fill, in
+       every L2 unit test, and fill_rate (dv/unit/l2tlb) writes fills back to back.
    * - DR-9
      - Streams trained only on demand misses could cut demand walks by at most half, and found no
        free walker context when demand saturated the walker.
@@ -81,7 +86,9 @@ Architecture review
      - Streams also advance on the first demand hit to a prefetched entry, and a demand miss that
        merges into a prefetch promotes it. A walker saturated by demand alone is reported as a
        figure beside the target.
-     - Not built yet (prefetcher). Nothing covers it today.
+     - Not built yet (prefetcher), so the measurement is not run. At unit level, pref_fill and
+       pref_train (dv/unit/l2tlb) check the training report on the first demand hit to a
+       prefetched entry, and pref_promote checks the promotion on a merge.
    * - DR-10
      - Every fence killed every walk, so a burst of broadcasts stalled all walks in every slice.
      - medium
@@ -99,8 +106,10 @@ Architecture review
        fault, and the load waited forever.
      - high
      - A merge promotes the prefetch to demand, so it returns faults.
-     - Not built yet (prefetcher). The promotion of a prefetch MSHR by a demand merge runs today
-       in prefetch (dv/unit/l2tlb) and ptw_promote (dv/unit/ptw).
+     - At unit level, pref_promote (dv/unit/l2tlb) merges a demand miss into a running prefetch walk
+       and into one not yet requested, both of which fault, and checks that the miss gets the page
+       fault. ptw_promote (dv/unit/ptw) covers the walker side. The directed page-stride test needs
+       the prefetcher and is not built yet.
    * - DR-13
      - A broadcast started in the cycle a replaying core became AWAKE, was appended to the finished
        queue and acknowledged, and the core opened lookups with a stale entry.
@@ -120,7 +129,8 @@ Architecture review
      - medium
      - MSHRs are keyed by context and VPN, walks do not depend on the access type, and a fill
        overwrites a way that already holds the page.
-     - dir_one_walk (dv/tb/tests)
+     - dir_one_walk (dv/tb/tests). At unit level, the L2 checker asserts that no set holds a page
+       twice, including while fills are written back to back (fill_rate, dv/unit/l2tlb).
 
 Two limits were kept. Concurrent broadcasts still wait for each other in the hub, and a page-stride
 stream that saturates the walker with demand misses cannot be cut by prefetching. The

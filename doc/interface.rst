@@ -444,10 +444,10 @@ VA and the effective PBMT, so the physical address is ``{ppn, va[11:0]}``. For a
 the fault report for the access class of the entry.
 
 The L1 stores a translation one cycle before it sends the miss response, so a lookup of that page
-taken in the cycle of the miss response already hits. The L2 writes walk results one at a time, at
-most one every 5 cycles, and a result reaches the L1 no sooner than 5 cycles after its walk ends.
-A lookup of a page whose result has reached the L2 but is not yet written there is answered from
-that result, without a second walk.
+taken in the cycle of the miss response already hits. A walk result reaches the L1 five cycles after
+its walk ends when no other fill is waiting in the L2 (see `L2 TLB`_). A lookup of a page whose
+result has reached the L2 but is not yet written there is answered from that result, without a
+second walk.
 
 Translation context
 ~~~~~~~~~~~~~~~~~~~
@@ -748,6 +748,116 @@ base of the guest-physical address, with bits 11 to 0 zero, and the core adds ``
 fault on a VS page-table read (``implicit`` 1) it holds the full guest-physical address of that PTE.
 An access fault reports ``gpa`` 0 and ``implicit`` 0.
 
+L2 TLB
+------
+
+The L2 TLB holds the final translations of 4 KiB, 2 MiB and 1 GiB pages for both L1s. Its 4 KiB
+array has 256 sets of 8 ways, indexed by VA[19:12]. Its superpage array has 4 ways of 64 entries,
+and each way has its own index: ways 0 to 2 hold 2 MiB pages indexed by VA[26:21], and way 3 holds
+1 GiB pages indexed by VA[35:30]. A page is held at most once in a set. Each L2 slot (L0) serves
+one of the following, in this order of priority:
+
+1. the write of a fill decided in the previous cycle,
+2. the read of the next fill in the fill queue,
+3. a fence probe or sweep step, alternating one to one with L1 misses while both wait,
+4. an L1 miss, the DTLB and the ITLB taking turns,
+5. a prefetch probe.
+
+A lookup taken in cycle t is answered in cycle t+4, and the L2 takes one lookup a cycle while no
+fill and no fence step wants the slot.
+
+Replacement
+~~~~~~~~~~~
+
+Replacement state is kept in flops, per set, as a tree pseudo-LRU.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Ways
+     - State
+     - Victim
+   * - 4 KiB, 8 ways
+     - 7 tree bits for each of the 256 sets
+     - the way the tree points to
+   * - 2 MiB, ways 0 to 2
+     - 2 bits for each of the 64 indexes: one picks way 2 or the pair of ways 0 and 1, the other
+       picks within the pair
+     - the way the bits point to
+   * - 1 GiB, way 3
+     - none
+     - the only way of its index
+
+A hit of a lookup from an L1, and every fill, points the state of its set away from the way it used.
+Prefetch probes and fence steps leave the state alone. A fill takes, in order, the way that already
+holds its page, the lowest free way, and then the victim. A 4 KiB fill never takes a way that
+another fill has written with another page since its own read, and a 2 MiB fill avoids such a way
+while one of the three is left.
+A prefetched entry that is still unused is not preferred as a victim, and a prefetch fill updates the
+state like a demand fill. A page-stride stream uses a prefetched page only a few fills after it is
+written, and the prefetch targets depend on the page surviving that long. Replacement state is reset
+by ``core_rst_n`` and is not changed by fences or flashes.
+
+Fill rate
+~~~~~~~~~
+
+A fill takes two slots: one to read its set and one, four cycles later, to write its way. Fills are
+read back to back, so a burst of walk results is written as four reads followed by four writes, one
+fill every 2 cycles on average. Walk results that arrive faster wait in the fill queue, which holds
+up to 16. The way choice of a fill takes account of the writes decided in the three cycles before
+it, which its read could not see. Because fills go ahead of fence steps and lookups and every fill
+comes from an MSHR, a burst of fills ends once the MSHRs are answered, so fence steps and lookups
+are never held off for more than 32 slots at a time.
+
+Prefetch
+~~~~~~~~
+
+The prefetch port (``pref_l2_req``, ``l2_pref_ready``) takes a probe only in a slot that nothing
+else wants. A probe that hits, or finds an open MSHR for its page, ends there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Case
+     - Behaviour
+   * - Probe misses
+     - The probe takes an MSHR if fewer than 6 MSHRs hold prefetches, counting probes still in the
+       pipeline, and an MSHR is left for every lookup in flight. Otherwise it waits at the port.
+       The walk is requested in the prefetch class, behind every waiting demand walk.
+   * - Walk result
+     - It is written to the L2 only, with the prefetched-unused bit set. No L1 gets an answer. A
+       fault, a no-fill result or a killed walk frees the MSHR without a trace.
+   * - Demand miss merges
+     - The MSHR becomes a demand MSHR. If its walk has been accepted, ``l2_ptw_promote`` carries the
+       MSHR index in the next cycle, and otherwise the walk is requested as a demand walk. From then
+       on the MSHR answers its waiters with the translation or the fault, like any demand miss.
+   * - Fence start
+     - A covered prefetch MSHR whose walk has not been requested is freed in the start cycle. One
+       whose walk is requested or running ends with a no-fill result and is dropped. A probe in
+       the pipeline at the start takes no MSHR.
+
+Six is the 16 MSHRs less the 8 DTLB and 2 ITLB miss-queue entries, so every L1 miss always finds or
+merges into an MSHR. ``l2_pref_train`` is registered and carries at most one report a cycle. Its
+``vpn``, ``virt``, ``vmid`` and ``asid`` fields name the page of the lookup.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Bits set
+     - Event
+   * - ``demand_miss``
+     - A lookup from an L1 missed and took a new MSHR. A lookup that merges reports nothing.
+   * - ``pref_hit``, ``useful``
+     - The first hit of a lookup from an L1 on a prefetched-unused entry. The bit is cleared, so later
+       hits on that entry report nothing.
+   * - ``useless``
+     - A prefetched-unused entry was overwritten by a fill, cleared as a copy of a newer fill, or
+       invalidated by a fence step or flash. Entries dropped in one cycle give one report, and the
+       page fields do not name the dropped entry. It may come in the same report as another event.
+
 Fences
 ------
 
@@ -999,6 +1109,12 @@ Where requests meet
    * - A lookup of page P in the cycle P's walk result reaches the L1
      - The lookup hits in the next cycle, unless the answer is a fault or a fence made it no-fill. It
        never merges into the answered entry, and it never gets the tag that is being freed.
+   * - A lookup of a page whose walk result is queued in the L2
+     - The lookup is answered from the result, without a second walk.
+   * - A demand miss and a prefetch probe of one page
+     - They share one MSHR and one walk. The demand miss gets the translation or the fault.
+   * - A prefetch probe and a covering fence start in one cycle
+     - The probe takes no MSHR and makes no walk.
    * - A lookup racing a fence before done
      - The order is free. The lookup may return the old or the new translation.
    * - A lookup after a fence's done
@@ -1084,6 +1200,10 @@ table. A target is the specification's limit for that figure.
      - 4 cycles
      - none set
      - hit_latency (dv/unit/l2tlb)
+   * - L2 fill writes for 8 walk results arriving on 8 cycles in a row, spread sets and one full set
+     - 8 fills over 11 cycles in both
+     - none set
+     - fill_rate (dv/unit/l2tlb)
    * - Walker cycles added to each read, 8 walks in flight
      - 5
      - none set

@@ -38,12 +38,6 @@ Rules and figures not met
    * - Replayed fences run all five steps
      - Fences with the replay bit are executed like any other, because the pipelined replay that
        skips steps 1 to 3 is not built. No fence is replayed until the sleep queues exist.
-   * - Fills one per 5 cycles
-     - The L2 writes walk results one at a time, so a result reaches the L1 at least 5 cycles after
-       the walk ends, and a slice takes at least 5 cycles for each walk result it stores.
-   * - L2 replacement is round-robin
-     - One global round-robin counter picks the victim way for every set, so replacement does not
-       follow the use of the entries in a set.
    * - Layout flow not run
      - ``make pnr`` has not been run, so there are no placed and routed results, no timing after
        routing and no GDS.
