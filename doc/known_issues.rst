@@ -38,6 +38,18 @@ Rules and figures not met
    * - Replayed fences run all five steps
      - Fences with the replay bit are executed like any other, because the pipelined replay that
        skips steps 1 to 3 is not built. No fence is replayed until the sleep queues exist.
+   * - ITLB next-page hints train the prefetcher as demand
+     - The L2 does not tell a hint from a demand miss, so a hint that misses reports
+       ``demand_miss`` and counts as an L2 miss, and a hint that hits a prefetched entry reports it
+       as useful. The specification does not say how hints train the prefetcher.
+   * - Useless reports undercount flashes
+     - A flash, or a fill that drops a prefetched entry and its copy together, gives one useless
+       report however many prefetched-unused entries it drops, and the report does not name their
+       pages. The accuracy count of the prefetcher therefore sees fewer useless prefetches than
+       there were.
+   * - Prefetch MSHRs are not cancelled when the slice drains for sleep
+     - The L2 has no drain input. Prefetch MSHRs already taken finish their walks, and the idle
+       report of a draining slice waits for them. Only a covering fence start cancels them.
    * - Layout flow not run
      - ``make pnr`` has not been run, so there are no placed and routed results, no timing after
        routing and no GDS.
