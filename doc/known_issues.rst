@@ -32,10 +32,6 @@ Rules and figures not met
 
    * - Item
      - Reason
-   * - Replay target measured in the unit testbench only
-     - pwr_latency measures 24 cycles for 16 fences against a slice model whose replay round trip
-       is 4 cycles, and 27 cycles at 7 cycles. The figure with the real slice is for the cluster
-       test of replay latency, which is not on this branch.
    * - Power agent settle time assumed of the slice
      - The power agent waits 6 cycles after each change of state. This assumes that the slice
        finishes its wake invalidation within 3 cycles of the pulse at its input and that its closed
@@ -53,12 +49,18 @@ Rules and figures not met
        dropped, that lookups stay closed until the wake invalidation has taken effect, or that
        replayed fences reach only a slice woken since its reset. The fence unit checker sees only
        the fence unit's ports.
-   * - Fills one per 5 cycles
-     - The L2 writes walk results one at a time, so a result reaches the L1 at least 5 cycles after
-       the walk ends, and a slice takes at least 5 cycles for each walk result it stores.
-   * - L2 replacement is round-robin
-     - One global round-robin counter picks the victim way for every set, so replacement does not
-       follow the use of the entries in a set.
+   * - ITLB next-page hints train the prefetcher as demand
+     - The L2 does not tell a hint from a demand miss, so a hint that misses reports
+       ``demand_miss`` and counts as an L2 miss, and a hint that hits a prefetched entry reports it
+       as useful. The specification does not say how hints train the prefetcher.
+   * - Useless reports undercount flashes
+     - A flash, or a fill that drops a prefetched entry and its copy together, gives one useless
+       report however many prefetched-unused entries it drops, and the report does not name their
+       pages. The accuracy count of the prefetcher therefore sees fewer useless prefetches than
+       there were.
+   * - Prefetch MSHRs are not cancelled when the slice drains for sleep
+     - The L2 has no drain input. Prefetch MSHRs already taken finish their walks, and the idle
+       report of a draining slice waits for them. Only a covering fence start cancels them.
    * - Layout flow not run
      - ``make pnr`` has not been run, so there are no placed and routed results, no timing after
        routing and no GDS.
