@@ -216,7 +216,11 @@ def build_command(build, rtl, obj_dir, jobs):
     for include in (build.dir, "dv/model", "dv/tb"):
         if (REPO / include).is_dir():
             command.append(f"+incdir+{include}")
+    # Name the packages ahead of everything, because a package found through -y is read after
+    # the module that first imports it
     command.append(f"{rtl_rel}/zt_pkg.sv")
+    command += sorted(f"{rtl_rel}/{path.name}" for path in Path(rtl).glob("*_pkg.sv")
+                      if path.name != "zt_pkg.sv")
     for folder in ("", "/lib", "/macros"):
         command += ["-y", f"{rtl_rel}{folder}"]
     command += sorted(os.path.relpath(path, REPO) for path in Path(rtl, "assert").glob("*.sv"))
