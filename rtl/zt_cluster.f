@@ -2,6 +2,7 @@
 
 // shared definitions
 rtl/zt_pkg.sv
+rtl/zt_ptw_pkg.sv
 
 // wrappers
 rtl/lib/zt_sync.sv
@@ -24,6 +25,10 @@ rtl/zt_l2tlb.sv
 // walker
 rtl/zt_ptw_arb.sv
 rtl/zt_ptw_pte_decode.sv
+rtl/zt_ptw_beat.sv
+rtl/zt_ptw_step.sv
+rtl/zt_ptw_issue.sv
+rtl/zt_wcache.sv
 rtl/zt_ptw.sv
 
 // fences

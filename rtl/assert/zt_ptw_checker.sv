@@ -2,6 +2,7 @@
 
 module zt_ptw_checker
   import zt_pkg::*;
+  import zt_ptw_pkg::*;
 #(
     parameter int unsigned WALK_CTX = WALK_CTX_DEFAULT
 ) (

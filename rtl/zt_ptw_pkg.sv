@@ -1,0 +1,393 @@
+// Walker types and step functions
+
+package zt_ptw_pkg;
+  import zt_pkg::*;
+
+  localparam int unsigned LEVEL_BITS = 9;
+
+  // Walk-cache prefixes: VS VPN bits 35:9 and G-stage GPA page bits 37:9
+  localparam int unsigned VS_PREFIX_W = 27;
+  localparam int unsigned G_PREFIX_W = 29;
+
+  // Walk-cache sizes
+  localparam int unsigned WC_VS_ENTRIES = 64;
+  localparam int unsigned WC_GNODE_ENTRIES = 32;
+  localparam int unsigned WC_GLEAF_ENTRIES = 128;
+
+  typedef enum logic [2:0] {
+    CTX_IDLE = 3'd0,
+    CTX_STEP = 3'd1,
+    CTX_LOOK = 3'd2,
+    CTX_PMP  = 3'd3,
+    CTX_ARQ  = 3'd4,
+    CTX_READ = 3'd5,
+    CTX_DONE = 3'd6
+  } ctx_state_e;
+
+  // Table being read: the first stage, or the G stage for the GPA in gpa
+  typedef enum logic [1:0] {
+    STAGE_S1 = 2'd0,
+    STAGE_G  = 2'd1
+  } walk_stage_e;
+
+  // lookup: the next step looks up the walk caches; otherwise addr holds the next PTE address
+  typedef struct packed {
+    ctx_state_e       state;
+    walk_stage_e      stage;
+    logic             lookup;
+    zt_mshr_id_t      mshr;
+    zt_vpn_t          vpn;
+    logic             virt;
+    zt_ctx_t          ctx;
+    logic             prefetch;
+    logic             nofill;
+    logic             killed;
+    logic             restart;
+    logic             drop;
+    logic [1:0]       level;
+    logic [PA_W-1:0]  addr;
+    logic             glob;
+    logic             nested;
+    logic             g_final;
+    logic [1:0]       vs_level;
+    logic [GPA_W-1:0] gpa;
+    zt_size_e         vs_size;
+    zt_perm_t         vs_perm;
+    logic [1:0]       vs_pbmt;
+    zt_size_e         size;
+    zt_leaf_t         leaf;
+    zt_fault_t        fault;
+  } walk_ctx_t;
+
+  // First-stage non-leaf entry; level is that of the pointer PTE, glob covers the whole path
+  typedef struct packed {
+    logic                   virt;
+    zt_vmid_t               vmid;
+    zt_asid_t               asid;
+    logic                   glob;
+    logic                   g_bare;
+    logic                   sv48;
+    logic [1:0]             level;
+    logic [VS_PREFIX_W-1:0] prefix;
+    zt_ppn_t                ppn;
+  } wc_vs_entry_t;
+
+  // any_asid is set for a global fill, which overlaps the entries of every ASID
+  typedef struct packed {
+    logic                   virt;
+    zt_vmid_t               vmid;
+    zt_asid_t               asid;
+    logic                   any_asid;
+    logic                   g_bare;
+    logic                   sv48;
+    logic [VS_PREFIX_W-1:0] prefix;
+  } wc_vs_key_t;
+
+  typedef struct packed {
+    zt_vmid_t              vmid;
+    logic                  sv48;
+    logic [1:0]            level;
+    logic [G_PREFIX_W-1:0] prefix;
+    zt_ppn_t               ppn;
+  } wc_gnode_entry_t;
+
+  // ppn is the aligned base of the G leaf
+  typedef struct packed {
+    zt_vmid_t   vmid;
+    logic       sv48;
+    zt_size_e   size;
+    zt_vpn_t    vpn;
+    zt_ppn_t    ppn;
+    zt_perm_t   perm;
+    logic [1:0] pbmt;
+  } wc_gleaf_entry_t;
+
+  // G-stage key: GPA page; size widens the compare for a superpage fill
+  typedef struct packed {
+    zt_vmid_t vmid;
+    logic     sv48;
+    zt_size_e size;
+    zt_vpn_t  vpn;
+  } wc_g_key_t;
+
+  typedef struct packed {
+    logic       hit;
+    logic [1:0] level;
+    zt_ppn_t    ppn;
+    logic       glob;
+  } wc_vs_result_t;
+
+  typedef struct packed {
+    logic       leaf_hit;
+    zt_size_e   leaf_size;
+    zt_ppn_t    leaf_ppn;
+    zt_perm_t   leaf_perm;
+    logic [1:0] leaf_pbmt;
+    logic       node_hit;
+    logic [1:0] node_level;
+    zt_ppn_t    node_ppn;
+  } wc_g_result_t;
+
+  // Address of the PTE for a VPN at one level; the G-stage root takes two more index bits
+  function automatic logic [PA_W-1:0] pte_address(input zt_ppn_t ppn, input zt_vpn_t vpn,
+                                                  input logic [1:0] level, input logic wide);
+    logic [LEVEL_BITS+1:0] index;
+    unique case (level)
+      2'd0: index = {2'b00, vpn[LEVEL_BITS-1:0]};
+      2'd1: index = {2'b00, vpn[2*LEVEL_BITS-1:LEVEL_BITS]};
+      2'd2:
+      index = {wide ? vpn[3*LEVEL_BITS+1:3*LEVEL_BITS] : 2'b00, vpn[3*LEVEL_BITS-1:2*LEVEL_BITS]};
+      default:
+      index = {wide ? vpn[4*LEVEL_BITS+1:4*LEVEL_BITS] : 2'b00, vpn[4*LEVEL_BITS-1:3*LEVEL_BITS]};
+    endcase
+    return {
+      ppn[PPN_W-1:2],
+      wide ? index[LEVEL_BITS+1:LEVEL_BITS] : ppn[1:0],
+      index[LEVEL_BITS-1:0],
+      3'b000
+    };
+  endfunction
+
+  function automatic logic [1:0] top_level(input logic [3:0] mode);
+    return (mode == MODE_SV48) ? 2'd3 : 2'd2;
+  endfunction
+
+  function automatic logic paged(input logic [3:0] mode);
+    return (mode == MODE_SV39) || (mode == MODE_SV48);
+  endfunction
+
+  // Sign extension of the VA bits that the VPN still holds
+  function automatic logic vpn_canonical(input logic [VPN_W-1:26] upper, input logic [3:0] mode);
+    if (mode == MODE_SV39) return (&upper) || !(|upper);
+    return (&upper[VPN_W-1:35]) || !(|upper[VPN_W-1:35]);
+  endfunction
+
+  function automatic logic [GPA_W-1:0] page_base(input zt_vpn_t vpn);
+    return {vpn, {OFFSET_W{1'b0}}};
+  endfunction
+
+  // A GPA must fit the x4 mode of the G stage
+  function automatic logic gpa_fits(input logic [PA_W-1:0] gpa, input logic [3:0] mode);
+    if (mode == MODE_SV39) return !(|gpa[PA_W-1:41]);
+    return !(|gpa[PA_W-1:GPA_W]);
+  endfunction
+
+  function automatic zt_size_e smaller(input zt_size_e first, input zt_size_e second);
+    return (first < second) ? first : second;
+  endfunction
+
+  // PPN of the 4 KiB page inside a leaf, taking the low bits from the VPN
+  function automatic zt_ppn_t leaf_page(input zt_ppn_t base, input zt_vpn_t vpn,
+                                        input zt_size_e size);
+    zt_vpn_t offset_bits;
+    zt_ppn_t low;
+    offset_bits = ~zt_size_mask(size);
+    low = zt_ppn_t'(offset_bits);
+    return (base & ~low) | (zt_ppn_t'(vpn) & low);
+  endfunction
+
+  // The G leaf of a VS page table must allow a user read
+  function automatic logic implicit_ok(input zt_perm_t perm);
+    return perm.r && perm.u;
+  endfunction
+
+  function automatic zt_fault_t make_fault(input zt_exc_e exc, input zt_reason_e reason,
+                                           input logic [GPA_W-1:0] gpa, input logic implicit);
+    zt_fault_t fault;
+    fault.exc = exc;
+    fault.reason = reason;
+    fault.gpa = gpa;
+    fault.implicit = implicit;
+    return fault;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Each of these reads a few fields of a whole context
+  function automatic zt_ppn_t walk_root(input walk_ctx_t walk);
+    if (walk.stage == STAGE_G) return walk.ctx.hgatp.ppn;
+    return walk.virt ? walk.ctx.vsatp.ppn : walk.ctx.satp.ppn;
+  endfunction
+
+  function automatic logic [3:0] walk_mode(input walk_ctx_t walk);
+    if (walk.stage == STAGE_G) return walk.ctx.hgatp.mode;
+    return walk.virt ? walk.ctx.vsatp.mode : walk.ctx.satp.mode;
+  endfunction
+
+  function automatic logic walk_pbmte(input walk_ctx_t walk);
+    return (walk.virt && walk.stage == STAGE_S1) ? walk.ctx.henv_pbmte : walk.ctx.menv_pbmte;
+  endfunction
+
+  function automatic logic walk_vs_bare(input walk_ctx_t walk);
+    return walk.virt && (walk.ctx.vsatp.mode == MODE_BARE);
+  endfunction
+
+  // Walk-cache keys of the next step
+  function automatic wc_vs_key_t vs_key(input walk_ctx_t walk);
+    wc_vs_key_t key;
+    key.virt = walk.virt;
+    key.vmid = zt_ctx_vmid(walk.ctx, walk.virt);
+    key.asid = zt_ctx_asid(walk.ctx, walk.virt);
+    key.any_asid = 1'b0;
+    key.g_bare = !walk.nested;
+    key.sv48 = (walk_mode(walk) == MODE_SV48);
+    key.prefix = walk.vpn[VS_PREFIX_W+LEVEL_BITS-1:LEVEL_BITS];
+    return key;
+  endfunction
+
+  function automatic wc_g_key_t g_key(input walk_ctx_t walk);
+    wc_g_key_t key;
+    key.vmid = walk.ctx.hgatp.vmid;
+    key.sv48 = (walk.ctx.hgatp.mode == MODE_SV48);
+    key.size = SIZE_4K;
+    key.vpn = walk.gpa[GPA_W-1:OFFSET_W];
+    return key;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Restart from the top, dropping what the walk has seen. The first step looks up the walk
+  // caches: the first-stage cache, or the G-stage caches when vsatp is Bare.
+  function automatic walk_ctx_t restart_walk(input walk_ctx_t walk);
+    walk_ctx_t next;
+    next = walk;
+    next.state = CTX_STEP;
+    next.lookup = 1'b1;
+    next.glob = 1'b0;
+    next.restart = 1'b0;
+    next.g_final = walk_vs_bare(walk);
+    next.stage = walk_vs_bare(walk) ? STAGE_G : STAGE_S1;
+    next.gpa = page_base(walk.vpn);
+    next.level = top_level(walk_mode(next));
+    return next;
+  endfunction
+
+  function automatic walk_ctx_t finish_fault(input walk_ctx_t walk, input zt_exc_e exc,
+                                             input zt_reason_e reason);
+    walk_ctx_t next;
+    next = walk;
+    next.state = CTX_DONE;
+    next.lookup = 1'b0;
+    if (exc == EXC_GUEST_PAGE) begin
+      next.fault = make_fault(
+          exc,
+          reason,
+          walk.g_final ? page_base(
+              walk.gpa[GPA_W-1:OFFSET_W]
+          ) : walk.gpa,
+          !walk.g_final
+      );
+    end else begin
+      next.fault = make_fault(exc, reason, '0, 1'b0);
+    end
+    next.leaf = '0;
+    next.size = SIZE_4K;
+    next.glob = 1'b0;
+
+    // Keep the VS leaf when the final GPA fails, so that the requester can check the first
+    // stage before it reports this fault, as the privileged architecture orders them
+    if (walk.nested && walk.g_final) begin
+      next.leaf.vs_size = walk.vs_size;
+      next.leaf.perm_vs = walk.vs_perm;
+    end
+    return next;
+  endfunction
+
+  // Start the G-stage translation of a VS table entry or of the final GPA
+  function automatic walk_ctx_t start_g(input walk_ctx_t walk, input logic [PA_W-1:0] gpa,
+                                        input logic final_gpa);
+    walk_ctx_t next;
+    next = walk;
+    next.g_final = final_gpa;
+    next.gpa = GPA_W'(gpa);
+    if (!gpa_fits(gpa, walk.ctx.hgatp.mode)) begin
+      return finish_fault(next, EXC_GUEST_PAGE, RSN_GPA_RANGE);
+    end
+    next.state = CTX_STEP;
+    next.stage = STAGE_G;
+    next.lookup = 1'b1;
+    next.level = top_level(walk.ctx.hgatp.mode);
+    return next;
+  endfunction
+
+  // End the walk with a leaf of the stage being read (ppn already holds the 4 KiB page)
+  function automatic walk_ctx_t finish_leaf(input walk_ctx_t walk, input zt_ppn_t ppn,
+                                            input zt_perm_t perm, input logic [1:0] pbmt,
+                                            input zt_size_e size);
+    walk_ctx_t next;
+    next = walk;
+    next.state = CTX_DONE;
+    next.lookup = 1'b0;
+    next.fault = make_fault(EXC_NONE, RSN_NONE, '0, 1'b0);
+    next.leaf.ppn = ppn;
+    next.leaf.perm_g = (walk.stage == STAGE_G) ? perm : '1;
+    if (walk.nested) begin
+      next.size = smaller(walk.vs_size, size);
+      next.leaf.vs_size = walk.vs_size;
+      next.leaf.perm_vs = walk.vs_perm;
+      next.leaf.pbmt = zt_pbmt_combine(walk.vs_pbmt, pbmt);
+    end else begin
+      next.glob = (walk.stage == STAGE_S1) && (walk.glob || perm.g);
+      next.size = size;
+      next.leaf.vs_size = size;
+      next.leaf.perm_vs = (walk.stage == STAGE_G) ? '1 : perm;
+      next.leaf.pbmt = pbmt;
+    end
+    return next;
+  endfunction
+
+  // Second cycle of a step: begin below the deepest cache hit, or from the root
+  function automatic walk_ctx_t step_walk(input walk_ctx_t walk, input wc_vs_result_t vs,
+                                          input wc_g_result_t g);
+    walk_ctx_t next;
+    zt_vpn_t gpa_vpn;
+    zt_ppn_t table_ppn;
+    zt_ppn_t page;
+    logic [1:0] level;
+    logic [PA_W-1:0] addr;
+    next = walk;
+    next.state = CTX_PMP;
+    next.lookup = 1'b0;
+    gpa_vpn = walk.gpa[GPA_W-1:OFFSET_W];
+    if (!walk.lookup) return next;
+
+    // first stage
+    if (walk.stage == STAGE_S1) begin
+      if (vs.hit) begin
+        table_ppn = vs.ppn;
+        level = vs.level - 2'd1;
+        next.glob = vs.glob;
+      end else begin
+        table_ppn = walk_root(walk);
+        level = top_level(walk_mode(walk));
+      end
+      next.level = level;
+      addr = pte_address(table_ppn, walk.vpn, level, 1'b0);
+      if (walk.nested) begin
+        next.vs_level = level;
+        return start_g(next, addr, 1'b0);
+      end
+      next.addr = addr;
+      return next;
+    end
+
+    // G stage: a leaf hit skips the whole translation
+    if (g.leaf_hit && zt_pbmt_ok(g.leaf_pbmt, walk.ctx.menv_pbmte)) begin
+      page = leaf_page(g.leaf_ppn, gpa_vpn, g.leaf_size);
+      if (walk.g_final) return finish_leaf(walk, page, g.leaf_perm, g.leaf_pbmt, g.leaf_size);
+      if (!implicit_ok(g.leaf_perm)) return finish_fault(walk, EXC_GUEST_PAGE, RSN_PERMISSION);
+      next.stage = STAGE_S1;
+      next.level = walk.vs_level;
+      next.addr  = {page, walk.gpa[OFFSET_W-1:0]};
+      return next;
+    end
+    if (g.node_hit) begin
+      level = g.node_level - 2'd1;
+      next.addr = pte_address(g.node_ppn, gpa_vpn, level, 1'b0);
+    end else begin
+      level = top_level(walk.ctx.hgatp.mode);
+      next.addr = pte_address(walk.ctx.hgatp.ppn, gpa_vpn, level, 1'b1);
+    end
+    next.level = level;
+    return next;
+  endfunction
+
+endpackage

@@ -1,0 +1,86 @@
+// Walker step pipeline
+
+module zt_ptw_step
+  import zt_pkg::*;
+  import zt_ptw_pkg::*;
+#(
+    parameter  int unsigned WALK_CTX = WALK_CTX_DEFAULT,
+    localparam int unsigned CTX_W    = (WALK_CTX > 1) ? $clog2(WALK_CTX) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // first cycle: a decoded beat goes first, then the contexts waiting for a step
+    input  logic                     beat_step,
+    input  logic                     beat_busy,
+    input  logic      [   CTX_W-1:0] beat_index,
+    input  walk_ctx_t                beat_walk_d,
+    input  logic      [WALK_CTX-1:0] step_request,
+    input  logic      [WALK_CTX-1:0] ctx_demand,
+    input  walk_ctx_t [WALK_CTX-1:0] ctx_q,
+    output logic                     grant_valid,
+    output logic      [   CTX_W-1:0] grant_index,
+
+    // walk-cache lookups
+    output logic          vs_lookup_valid,
+    output wc_vs_key_t    vs_lookup_key,
+    output logic          g_lookup_valid,
+    output wc_g_key_t     g_lookup_key,
+    input  wc_vs_result_t vs_result,
+    input  wc_g_result_t  g_result,
+
+    // second cycle: the step's outcome; the index is also that of a fill from the beat
+    output logic                  step_valid,
+    output logic      [CTX_W-1:0] step_index,
+    output walk_ctx_t             step_walk_d
+);
+
+  logic arb_valid;
+  logic [CTX_W-1:0] arb_index;
+  logic s0_valid;
+  logic [CTX_W-1:0] s0_index;
+  walk_ctx_t s0_walk;
+  logic s1_valid_q;
+  logic [CTX_W-1:0] s1_index_q;
+
+  zt_ptw_arb #(
+      .COUNT(WALK_CTX)
+  ) u_step_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (step_request),
+      .urgent     (ctx_demand),
+      .advance    (!beat_busy),
+      .grant_valid(arb_valid),
+      .grant_index(arb_index)
+  );
+
+  assign grant_valid = arb_valid && !beat_busy;
+  assign grant_index = arb_index;
+
+  // Pick the step and look up the caches its stage needs
+  assign s0_valid = beat_step || grant_valid;
+  assign s0_index = beat_busy ? beat_index : arb_index;
+  assign s0_walk = beat_step ? beat_walk_d : ctx_q[arb_index];
+
+  assign vs_lookup_valid = s0_valid && s0_walk.lookup && (s0_walk.stage == STAGE_S1);
+  assign vs_lookup_key = vs_key(s0_walk);
+  assign g_lookup_valid = s0_valid && s0_walk.lookup && (s0_walk.stage == STAGE_G);
+  assign g_lookup_key = g_key(s0_walk);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s1_valid_q <= 1'b0;
+    else s1_valid_q <= s0_valid;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s1_index_q <= '0;
+    else if (s0_valid || beat_busy) s1_index_q <= s0_index;
+  end
+
+  // Finish the step from the cache answers
+  assign step_valid = s1_valid_q;
+  assign step_index = s1_index_q;
+  assign step_walk_d = step_walk(ctx_q[s1_index_q], vs_result, g_result);
+
+endmodule

@@ -1,0 +1,446 @@
+// Walk caches
+
+module zt_wcache
+  import zt_pkg::*;
+  import zt_ptw_pkg::*;
+#(
+    parameter int unsigned VS_ENTRIES    = WC_VS_ENTRIES,
+    parameter int unsigned GNODE_ENTRIES = WC_GNODE_ENTRIES,
+    parameter int unsigned GLEAF_ENTRIES = WC_GLEAF_ENTRIES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // lookups, answered in the next cycle
+    input  logic          vs_lookup_valid,
+    input  wc_vs_key_t    vs_lookup_key,
+    output wc_vs_result_t vs_result,
+    input  logic          g_lookup_valid,
+    input  wc_g_key_t     g_lookup_key,
+    output wc_g_result_t  g_result,
+
+    // fills, written in the next cycle unless cancelled then
+    input logic            vs_fill_valid,
+    input wc_vs_entry_t    vs_fill,
+    input logic            gnode_fill_valid,
+    input wc_gnode_entry_t gnode_fill,
+    input logic            gleaf_fill_valid,
+    input wc_gleaf_entry_t gleaf_fill,
+    input logic            fill_cancel,
+
+    // invalidation by fence filter
+    input zt_fence_req_t fence
+);
+
+  localparam int unsigned VS_INDEX_W = $clog2(VS_ENTRIES);
+  localparam int unsigned GNODE_INDEX_W = $clog2(GNODE_ENTRIES);
+  localparam int unsigned GLEAF_INDEX_W = $clog2(GLEAF_ENTRIES);
+  localparam int unsigned LEVELS = 4;
+
+  // VPN prefix bits above the index of the table below a pointer at this level
+  function automatic logic [VS_PREFIX_W-1:0] vs_mask(input logic [1:0] level);
+    return {VS_PREFIX_W{1'b1}} << (LEVEL_BITS * (int'(level) - 1));
+  endfunction
+
+  function automatic logic [G_PREFIX_W-1:0] g_mask(input logic [1:0] level);
+    return {G_PREFIX_W{1'b1}} << (LEVEL_BITS * (int'(level) - 1));
+  endfunction
+
+  function automatic logic vs_match(input wc_vs_entry_t entry, input wc_vs_key_t key);
+    return (entry.virt == key.virt) && (!key.virt || (entry.vmid == key.vmid)) &&
+        (entry.glob || key.any_asid || (entry.asid == key.asid)) &&
+        (entry.g_bare == key.g_bare) && (entry.sv48 == key.sv48) &&
+        (((entry.prefix ^ key.prefix) & vs_mask(entry.level)) == '0);
+  endfunction
+
+  function automatic logic gnode_match(input wc_gnode_entry_t entry, input wc_g_key_t key);
+    return (entry.vmid == key.vmid) && (entry.sv48 == key.sv48) &&
+        (((entry.prefix ^ key.vpn[VPN_W-1:LEVEL_BITS]) & g_mask(entry.level)) == '0);
+  endfunction
+
+  function automatic logic gleaf_match(input wc_gleaf_entry_t entry, input wc_g_key_t key);
+    return (entry.vmid == key.vmid) && (entry.sv48 == key.sv48) &&
+        (((entry.vpn ^ key.vpn) & zt_size_mask(entry.size) & zt_size_mask(key.size)) == '0);
+  endfunction
+
+  // Fence coverage of each kind of entry; an address fence spares no non-leaf entry
+  function automatic logic vs_fenced(input zt_fence_t filter, input wc_vs_entry_t entry);
+    logic asid_ok;
+    asid_ok = !filter.has_asid || (!entry.glob && (entry.asid == filter.asid));
+    unique case (filter.kind)
+      FENCE_SFENCE_VMA: return !entry.virt && asid_ok;
+      FENCE_HFENCE_VVMA: return entry.virt && (entry.vmid == filter.vmid) && asid_ok;
+      FENCE_HFENCE_GVMA: return 1'b0;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  function automatic logic g_fenced(input zt_fence_t filter, input zt_vmid_t vmid);
+    unique case (filter.kind)
+      FENCE_HFENCE_GVMA: return !filter.has_vmid || (vmid == filter.vmid);
+      FENCE_FLUSH_ALL: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic gleaf_fenced(input zt_fence_t filter, input wc_gleaf_entry_t entry);
+    zt_vpn_t mask;
+    mask = zt_size_mask(entry.size);
+    if (filter.kind != FENCE_HFENCE_GVMA) return g_fenced(filter, entry.vmid);
+    return g_fenced(filter, entry.vmid) &&
+        (!filter.has_addr || (((entry.vpn ^ zt_va_vpn(filter.addr)) & mask) == '0));
+  endfunction
+
+  function automatic logic [VS_INDEX_W-1:0] vs_first(input logic [VS_ENTRIES-1:0] bits);
+    logic [VS_INDEX_W-1:0] index;
+    index = '0;
+    for (int i = VS_ENTRIES - 1; i >= 0; i--) if (bits[i]) index = VS_INDEX_W'(i);
+    return index;
+  endfunction
+
+  function automatic logic [GNODE_INDEX_W-1:0] gnode_first(input logic [GNODE_ENTRIES-1:0] bits);
+    logic [GNODE_INDEX_W-1:0] index;
+    index = '0;
+    for (int i = GNODE_ENTRIES - 1; i >= 0; i--) if (bits[i]) index = GNODE_INDEX_W'(i);
+    return index;
+  endfunction
+
+  function automatic logic [GLEAF_INDEX_W-1:0] gleaf_first(input logic [GLEAF_ENTRIES-1:0] bits);
+    logic [GLEAF_INDEX_W-1:0] index;
+    index = '0;
+    for (int i = GLEAF_ENTRIES - 1; i >= 0; i--) if (bits[i]) index = GLEAF_INDEX_W'(i);
+    return index;
+  endfunction
+
+  // Entries
+  logic            [   VS_ENTRIES-1:0]                  vs_valid_q;
+  logic            [   VS_ENTRIES-1:0]                  vs_valid_d;
+  wc_vs_entry_t    [   VS_ENTRIES-1:0]                  vs_entry_q;
+  logic            [GNODE_ENTRIES-1:0]                  gnode_valid_q;
+  logic            [GNODE_ENTRIES-1:0]                  gnode_valid_d;
+  wc_gnode_entry_t [GNODE_ENTRIES-1:0]                  gnode_entry_q;
+  logic            [GLEAF_ENTRIES-1:0]                  gleaf_valid_q;
+  logic            [GLEAF_ENTRIES-1:0]                  gleaf_valid_d;
+  wc_gleaf_entry_t [GLEAF_ENTRIES-1:0]                  gleaf_entry_q;
+
+  // First cycle: compare keys
+  wc_vs_key_t                                           vs_compare_key;
+  wc_g_key_t                                            gnode_compare_key;
+  wc_g_key_t                                            gleaf_compare_key;
+  logic            [   VS_ENTRIES-1:0]                  vs_match_now;
+  logic            [GNODE_ENTRIES-1:0]                  gnode_match_now;
+  logic            [GLEAF_ENTRIES-1:0]                  gleaf_match_now;
+  logic                                                 vs_fill_match;
+  logic                                                 gnode_fill_match;
+  logic                                                 gleaf_fill_match;
+
+  // Second cycle: registered matches, fills and selection
+  logic                                                 vs_lookup_q;
+  logic                                                 g_lookup_q;
+  logic            [   VS_ENTRIES-1:0]                  vs_match_q;
+  logic            [GNODE_ENTRIES-1:0]                  gnode_match_q;
+  logic            [GLEAF_ENTRIES-1:0]                  gleaf_match_q;
+  logic                                                 vs_fill_q;
+  logic                                                 gnode_fill_q;
+  logic                                                 gleaf_fill_q;
+  wc_vs_entry_t                                         vs_fill_entry_q;
+  wc_gnode_entry_t                                      gnode_fill_entry_q;
+  wc_gleaf_entry_t                                      gleaf_fill_entry_q;
+
+  logic            [       LEVELS-1:0][ VS_ENTRIES-1:0] vs_level_hit;
+  logic            [       LEVELS-1:0][GNODE_ENTRIES-1:0] gnode_level_hit;
+  logic            [   VS_ENTRIES-1:0]                  vs_select;
+  logic            [GNODE_ENTRIES-1:0]                  gnode_select;
+  logic            [GLEAF_ENTRIES-1:0]                  gleaf_select;
+
+  logic            [   VS_ENTRIES-1:0]                  vs_write;
+  logic            [GNODE_ENTRIES-1:0]                  gnode_write;
+  logic            [GLEAF_ENTRIES-1:0]                  gleaf_write;
+  logic            [   VS_ENTRIES-1:0]                  vs_overlap;
+  logic            [GNODE_ENTRIES-1:0]                  gnode_overlap;
+  logic            [GLEAF_ENTRIES-1:0]                  gleaf_overlap;
+  logic            [   VS_INDEX_W-1:0]                  vs_victim;
+  logic            [GNODE_INDEX_W-1:0]                  gnode_victim;
+  logic            [GLEAF_INDEX_W-1:0]                  gleaf_victim;
+  logic            [   VS_INDEX_W-1:0]                  vs_fill_index;
+  logic            [GNODE_INDEX_W-1:0]                  gnode_fill_index;
+  logic            [GLEAF_INDEX_W-1:0]                  gleaf_fill_index;
+  logic            [1:0][   VS_ENTRIES-1:0]             vs_touch_q;
+  logic            [1:0][GNODE_ENTRIES-1:0]             gnode_touch_q;
+  logic            [1:0][GLEAF_ENTRIES-1:0]             gleaf_touch_q;
+
+  // Compare the fill key when a fill is present, else the lookup key. The walker never
+  // looks up an array in the cycle it fills that array.
+  always_comb begin
+    vs_compare_key = vs_lookup_key;
+    if (vs_fill_valid) begin
+      vs_compare_key.virt = vs_fill.virt;
+      vs_compare_key.vmid = vs_fill.vmid;
+      vs_compare_key.asid = vs_fill.asid;
+      vs_compare_key.any_asid = vs_fill.glob;
+      vs_compare_key.g_bare = vs_fill.g_bare;
+      vs_compare_key.sv48 = vs_fill.sv48;
+      vs_compare_key.prefix = vs_fill.prefix;
+    end
+    gnode_compare_key = g_lookup_key;
+    if (gnode_fill_valid) begin
+      gnode_compare_key.vmid = gnode_fill.vmid;
+      gnode_compare_key.sv48 = gnode_fill.sv48;
+      gnode_compare_key.size = SIZE_4K;
+      gnode_compare_key.vpn  = {gnode_fill.prefix, {LEVEL_BITS{1'b0}}};
+    end
+    gleaf_compare_key = g_lookup_key;
+    if (gleaf_fill_valid) begin
+      gleaf_compare_key.vmid = gleaf_fill.vmid;
+      gleaf_compare_key.sv48 = gleaf_fill.sv48;
+      gleaf_compare_key.size = gleaf_fill.size;
+      gleaf_compare_key.vpn  = gleaf_fill.vpn;
+    end
+  end
+
+  // Match the next contents of each entry, so that an entry written or invalidated at this
+  // edge answers with what it will hold. The entry being written is compared once, on the side.
+  always_comb begin
+    vs_fill_match = vs_match(vs_fill_entry_q, vs_compare_key);
+    gnode_fill_match = gnode_match(gnode_fill_entry_q, gnode_compare_key);
+    gleaf_fill_match = gleaf_match(gleaf_fill_entry_q, gleaf_compare_key);
+    for (int e = 0; e < VS_ENTRIES; e++) begin
+      vs_match_now[e] = vs_valid_d[e] &&
+          (vs_write[e] ? vs_fill_match : vs_match(vs_entry_q[e], vs_compare_key));
+    end
+    for (int e = 0; e < GNODE_ENTRIES; e++) begin
+      gnode_match_now[e] = gnode_valid_d[e] &&
+          (gnode_write[e] ? gnode_fill_match : gnode_match(gnode_entry_q[e], gnode_compare_key));
+    end
+    for (int e = 0; e < GLEAF_ENTRIES; e++) begin
+      gleaf_match_now[e] = gleaf_valid_d[e] &&
+          (gleaf_write[e] ? gleaf_fill_match : gleaf_match(gleaf_entry_q[e], gleaf_compare_key));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vs_lookup_q  <= 1'b0;
+      g_lookup_q   <= 1'b0;
+      vs_fill_q    <= 1'b0;
+      gnode_fill_q <= 1'b0;
+      gleaf_fill_q <= 1'b0;
+    end else begin
+      vs_lookup_q  <= vs_lookup_valid && !vs_fill_valid;
+      g_lookup_q   <= g_lookup_valid && !gnode_fill_valid && !gleaf_fill_valid;
+      vs_fill_q    <= vs_fill_valid;
+      gnode_fill_q <= gnode_fill_valid;
+      gleaf_fill_q <= gleaf_fill_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vs_match_q    <= '0;
+      gnode_match_q <= '0;
+      gleaf_match_q <= '0;
+    end else begin
+      vs_match_q    <= vs_match_now;
+      gnode_match_q <= gnode_match_now;
+      gleaf_match_q <= gleaf_match_now;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) vs_fill_entry_q <= '0;
+    else if (vs_fill_valid) vs_fill_entry_q <= vs_fill;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gnode_fill_entry_q <= '0;
+    else if (gnode_fill_valid) gnode_fill_entry_q <= gnode_fill;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gleaf_fill_entry_q <= '0;
+    else if (gleaf_fill_valid) gleaf_fill_entry_q <= gleaf_fill;
+  end
+
+  // Pick the deepest level that hits
+  always_comb begin
+    for (int l = 0; l < LEVELS; l++) begin
+      for (int e = 0; e < VS_ENTRIES; e++) begin
+        vs_level_hit[l][e] = vs_match_q[e] && (vs_entry_q[e].level == 2'(l));
+      end
+      for (int e = 0; e < GNODE_ENTRIES; e++) begin
+        gnode_level_hit[l][e] = gnode_match_q[e] && (gnode_entry_q[e].level == 2'(l));
+      end
+    end
+    vs_select = '0;
+    gnode_select = '0;
+    for (int l = LEVELS - 1; l >= 1; l--) begin
+      if (|vs_level_hit[l]) vs_select = vs_level_hit[l];
+      if (|gnode_level_hit[l]) gnode_select = gnode_level_hit[l];
+    end
+    if (!vs_lookup_q) vs_select = '0;
+    if (!g_lookup_q) gnode_select = '0;
+    gleaf_select = g_lookup_q ? gleaf_match_q : '0;
+  end
+
+  // Read the selected entry with a one-hot OR
+  always_comb begin
+    vs_result = '0;
+    for (int e = 0; e < VS_ENTRIES; e++) begin
+      if (vs_select[e]) begin
+        vs_result.hit   = 1'b1;
+        vs_result.level = vs_result.level | vs_entry_q[e].level;
+        vs_result.ppn   = vs_result.ppn | vs_entry_q[e].ppn;
+        vs_result.glob  = vs_result.glob | vs_entry_q[e].glob;
+      end
+    end
+    g_result = '0;
+    for (int e = 0; e < GNODE_ENTRIES; e++) begin
+      if (gnode_select[e]) begin
+        g_result.node_hit   = 1'b1;
+        g_result.node_level = g_result.node_level | gnode_entry_q[e].level;
+        g_result.node_ppn   = g_result.node_ppn | gnode_entry_q[e].ppn;
+      end
+    end
+    for (int e = 0; e < GLEAF_ENTRIES; e++) begin
+      if (gleaf_select[e]) begin
+        g_result.leaf_hit  = 1'b1;
+        g_result.leaf_size = zt_size_e'(g_result.leaf_size | gleaf_entry_q[e].size);
+        g_result.leaf_ppn  = g_result.leaf_ppn | gleaf_entry_q[e].ppn;
+        g_result.leaf_perm = g_result.leaf_perm | gleaf_entry_q[e].perm;
+        g_result.leaf_pbmt = g_result.leaf_pbmt | gleaf_entry_q[e].pbmt;
+      end
+    end
+  end
+
+  // Write a fill over the entry that holds its key, else over an invalid entry or the
+  // pseudo-LRU victim, and drop any other entry that overlaps it
+  always_comb begin
+    for (int e = 0; e < VS_ENTRIES; e++) begin
+      vs_overlap[e] = vs_match_q[e] && (vs_entry_q[e].level == vs_fill_entry_q.level);
+    end
+    for (int e = 0; e < GNODE_ENTRIES; e++) begin
+      gnode_overlap[e] = gnode_match_q[e] && (gnode_entry_q[e].level == gnode_fill_entry_q.level);
+    end
+    gleaf_overlap = gleaf_match_q;
+
+    if (|vs_overlap) vs_fill_index = vs_first(vs_overlap);
+    else if (!(&vs_valid_q)) vs_fill_index = vs_first(~vs_valid_q);
+    else vs_fill_index = vs_victim;
+    if (|gnode_overlap) gnode_fill_index = gnode_first(gnode_overlap);
+    else if (!(&gnode_valid_q)) gnode_fill_index = gnode_first(~gnode_valid_q);
+    else gnode_fill_index = gnode_victim;
+    if (|gleaf_overlap) gleaf_fill_index = gleaf_first(gleaf_overlap);
+    else if (!(&gleaf_valid_q)) gleaf_fill_index = gleaf_first(~gleaf_valid_q);
+    else gleaf_fill_index = gleaf_victim;
+
+    vs_write = '0;
+    gnode_write = '0;
+    gleaf_write = '0;
+    if (vs_fill_q && !fill_cancel) vs_write[vs_fill_index] = 1'b1;
+    if (gnode_fill_q && !fill_cancel) gnode_write[gnode_fill_index] = 1'b1;
+    if (gleaf_fill_q && !fill_cancel) gleaf_write[gleaf_fill_index] = 1'b1;
+  end
+
+  // Update valid bits; a fill wins over a fence in the same cycle, because a fence that
+  // covers the fill's key also kills its walk and so cancels the fill
+  always_comb begin
+    for (int e = 0; e < VS_ENTRIES; e++) begin
+      vs_valid_d[e] = vs_valid_q[e] && !(fence.valid && vs_fenced(fence.fence, vs_entry_q[e])) &&
+          !(vs_fill_q && !fill_cancel && vs_overlap[e]);
+    end
+    for (int e = 0; e < GNODE_ENTRIES; e++) begin
+      gnode_valid_d[e] = gnode_valid_q[e] &&
+          !(fence.valid && g_fenced(fence.fence, gnode_entry_q[e].vmid)) &&
+          !(gnode_fill_q && !fill_cancel && gnode_overlap[e]);
+    end
+    for (int e = 0; e < GLEAF_ENTRIES; e++) begin
+      gleaf_valid_d[e] = gleaf_valid_q[e] &&
+          !(fence.valid && gleaf_fenced(fence.fence, gleaf_entry_q[e])) &&
+          !(gleaf_fill_q && !fill_cancel && gleaf_overlap[e]);
+    end
+    vs_valid_d = vs_valid_d | vs_write;
+    gnode_valid_d = gnode_valid_d | gnode_write;
+    gleaf_valid_d = gleaf_valid_d | gleaf_write;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vs_valid_q <= '0;
+      gnode_valid_q <= '0;
+      gleaf_valid_q <= '0;
+    end else begin
+      vs_valid_q <= vs_valid_d;
+      gnode_valid_q <= gnode_valid_d;
+      gleaf_valid_q <= gleaf_valid_d;
+    end
+  end
+
+  // Store entries
+  for (genvar e = 0; e < VS_ENTRIES; e++) begin : g_vs_entry
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) vs_entry_q[e] <= '0;
+      else if (vs_write[e]) vs_entry_q[e] <= vs_fill_entry_q;
+    end
+  end
+
+  for (genvar e = 0; e < GNODE_ENTRIES; e++) begin : g_gnode_entry
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) gnode_entry_q[e] <= '0;
+      else if (gnode_write[e]) gnode_entry_q[e] <= gnode_fill_entry_q;
+    end
+  end
+
+  for (genvar e = 0; e < GLEAF_ENTRIES; e++) begin : g_gleaf_entry
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) gleaf_entry_q[e] <= '0;
+      else if (gleaf_write[e]) gleaf_entry_q[e] <= gleaf_fill_entry_q;
+    end
+  end
+
+  // Replacement follows hits and fills, one cycle late to keep the victim off the fill path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vs_touch_q <= '0;
+      gnode_touch_q <= '0;
+      gleaf_touch_q <= '0;
+    end else begin
+      vs_touch_q <= {vs_write, vs_select};
+      gnode_touch_q <= {gnode_write, gnode_select};
+      gleaf_touch_q <= {gleaf_write, gleaf_select};
+    end
+  end
+
+  zt_l1_plru #(
+      .ENTRIES(VS_ENTRIES),
+      .TOUCHES(2)
+  ) u_vs_plru (
+      .clk      (clk),
+      .ret_rst_n(rst_n),
+      .ret_hold (1'b0),
+      .touch    (vs_touch_q),
+      .victim   (vs_victim)
+  );
+
+  zt_l1_plru #(
+      .ENTRIES(GNODE_ENTRIES),
+      .TOUCHES(2)
+  ) u_gnode_plru (
+      .clk      (clk),
+      .ret_rst_n(rst_n),
+      .ret_hold (1'b0),
+      .touch    (gnode_touch_q),
+      .victim   (gnode_victim)
+  );
+
+  zt_l1_plru #(
+      .ENTRIES(GLEAF_ENTRIES),
+      .TOUCHES(2)
+  ) u_gleaf_plru (
+      .clk      (clk),
+      .ret_rst_n(rst_n),
+      .ret_hold (1'b0),
+      .touch    (gleaf_touch_q),
+      .victim   (gleaf_victim)
+  );
+
+endmodule
