@@ -54,6 +54,7 @@ module tb_ptw;
     bit killed;
     bit killed_prefetch;
     bit promoted;
+    int reads;
     bit prefetch;
     int accept_cycle;
   } track_t;
@@ -182,6 +183,7 @@ module tb_ptw;
   int event_kills;
   int ar_count;
   int busy_max;
+  int next_asid;
 
   initial begin
     clk = 1'b0;
@@ -784,6 +786,7 @@ module tb_ptw;
     end
     track[rsp.mshr].active = 0;
     walks_done++;
+    freed_at.push_back(cycle);
     if (rsp.nofill !== (t.req.nofill || t.killed)) begin
       fail($sformatf(
            "MSHR %0d nofill %0b, expected %0b", rsp.mshr, rsp.nofill, t.req.nofill || t.killed));
@@ -797,9 +800,9 @@ module tb_ptw;
     end
     e = tables.model_walk(t.req);
     reason_seen[rsp.fault.reason]++;
-    if (!t.killed && jitter == 0 && arready_percent == 100) begin
+    if (!t.killed && jitter == 0 && arready_percent == 100 && tables.regime_of(t.req).supported) begin
       int overhead;
-      overhead = cycle - t.accept_cycle - tables.model_reads * MEM_LATENCY;
+      overhead = cycle - t.accept_cycle - t.reads * MEM_LATENCY;
       overhead_sum += overhead;
       overhead_count++;
       if (overhead > overhead_max) overhead_max = overhead;
@@ -919,6 +922,7 @@ module tb_ptw;
         track[l2_ptw_req.mshr].killed = 0;
         track[l2_ptw_req.mshr].killed_prefetch = 0;
         track[l2_ptw_req.mshr].promoted = 0;
+        track[l2_ptw_req.mshr].reads = 0;
         track[l2_ptw_req.mshr].prefetch = l2_ptw_req.prefetch;
         track[l2_ptw_req.mshr].accept_cycle = cycle;
         void'(pending.pop_front());
@@ -933,7 +937,8 @@ module tb_ptw;
       if (active_count() > busy_max) busy_max = active_count();
       if (reads.size() > reads_max) reads_max = reads.size();
       for (int m = 0; m < MSHR_COUNT; m++) begin
-        if (ptw_idle && track[m].active && track[m].accept_cycle < cycle - 1) begin
+        // A walk answered while the slice is clamped is abandoned, not retired
+        if (ptw_idle && !slice_clamp && track[m].active && track[m].accept_cycle < cycle - 1) begin
           fail($sformatf("ptw_idle with MSHR %0d walking", m));
         end
       end
@@ -971,6 +976,7 @@ module tb_ptw;
         end
         ar_count++;
         m = owner_of(ptw_guard_ar.addr);
+        if (m >= 0) track[m].reads++;
         ar_order_mshr.push_back(m);
         ar_order_prefetch.push_back((m >= 0) ? int'(track[m].prefetch) : -1);
       end
@@ -1084,6 +1090,22 @@ module tb_ptw;
     repeat (count) @(posedge clk);
   endtask
 
+  // A fresh ASID for each new root, as software must use or fence when it reuses one
+  function automatic zt_asid_t new_asid();
+    next_asid++;
+    return zt_asid_t'(16'h1000 + next_asid);
+  endfunction
+
+  // Send one fence, as software does after it changes a table the walker may cache
+  task automatic send_fence(input zt_fence_kind_e kind, input bit has_vmid, input zt_vmid_t vmid);
+    kill_fence = '0;
+    kill_fence.kind = kind;
+    kill_fence.has_vmid = has_vmid;
+    kill_fence.vmid = vmid;
+    kill_now = 1;
+    step_cycles(2);
+  endtask
+
   // Wait for every walk to answer
   task automatic drain();
     int start;
@@ -1145,7 +1167,7 @@ module tb_ptw;
     addr = tables.map_page(root, mode, vpn, level,
                            tables.make_pte(tables.random_ppn(level), PTE_RWXAD, 2'd0));
     if (bad_level >= 0) tables.write_word(tables.path_address(root, mode, vpn, bad_level), bad_pte);
-    send(tables.make_ctx(mode, root, 16'h7, pbmte), vpn, 1'b0, 1'b0, 1'b0);
+    send(tables.make_ctx(mode, root, new_asid(), pbmte), vpn, 1'b0, 1'b0, 1'b0);
     $display("[%0d] fault case %s", cycle, label);
     throttle(8);
   endtask
@@ -1238,7 +1260,7 @@ module tb_ptw;
         ));
         addr = tables.path_address(root, mode, vpn, level);
         tables.pmp_deny[addr[PA_W-1:12]] = 1'b1;
-        send(tables.make_ctx(mode, root, 16'h9, 1'b1), vpn, 1'b0, 1'b0, 1'b0);
+        send(tables.make_ctx(mode, root, new_asid(), 1'b1), vpn, 1'b0, 1'b0, 1'b0);
         root = tables.new_table();
         vpn  = tables.random_vpn(mode);
         void'(tables.map_page(
@@ -1246,7 +1268,7 @@ module tb_ptw;
         ));
         addr = tables.path_address(root, mode, vpn, level);
         tables.bus_error[addr[PA_W-1:3]] = (level % 2 == 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
-        send(tables.make_ctx(mode, root, 16'h9, 1'b1), vpn, 1'b0, 1'b0, 1'b0);
+        send(tables.make_ctx(mode, root, new_asid(), 1'b1), vpn, 1'b0, 1'b0, 1'b0);
         throttle(6);
       end
       $display("[%0d] %s denial and bus-error walks sent", cycle,
@@ -1448,7 +1470,7 @@ module tb_ptw;
       void'(tables.map_page(
           root, MODE_SV39, vpn, 0, tables.make_pte(tables.random_ppn(0), PTE_RWXAD, 2'd0)
       ));
-      send(tables.make_ctx(MODE_SV39, root, 16'h5, 1'b1), vpn, (count < 3), 1'b0, 1'b0);
+      send(tables.make_ctx(MODE_SV39, root, new_asid(), 1'b1), vpn, (count < 3), 1'b0, 1'b0);
     end
     step_cycles(30);
     $display("[%0d] three prefetch and two demand walks wait on AR", cycle);
@@ -1620,7 +1642,7 @@ module tb_ptw;
       vpn[30] = 1'b1;
       send(tables.make_space_ctx(KIND_G, MODE_SV39, new_root(KIND_G), 16'h70, 14'h5, 1'b1), vpn,
            1'b0, 1'b0, 1'b1);
-      ctx = tables.make_space_ctx(KIND_VS, MODE_SV39, tables.new_table(), 16'h70, 14'h5, 1'b1);
+      ctx = tables.make_space_ctx(KIND_VS, MODE_SV39, tables.new_table(), 16'h70, 14'h6, 1'b1);
       ctx.hgatp.mode = MODE_SV39;
       send(ctx, tables.random_vpn(MODE_SV39), 1'b0, 1'b0, 1'b1);
       $display("[%0d] out-of-range GPA and nested walk sent", cycle);
@@ -1718,10 +1740,15 @@ module tb_ptw;
         logic [PA_W-1:0] addr;
         addr = tables.path_address(g_root, g_mode, zt_vpn_t'(vs_root), 0, 1);
         tables.write_word(addr, tables.read_word(addr) & ~64'(PTE_U));
+        send_fence(FENCE_HFENCE_GVMA, 1'b1, 14'h9);
         send(ctx, tables.random_vpn(vs_mode), 1'b0, 1'b0, 1'b1);
         send(ctx, tables.random_vpn(vs_mode), WALK_CTX > 2, 1'b0, 1'b1);
       end
       drain();
+
+      // The next pair reuses the VMID and ASID with new roots
+      send_fence(FENCE_HFENCE_GVMA, 1'b1, 14'h9);
+      send_fence(FENCE_HFENCE_VVMA, 1'b1, 14'h9);
     end
     if (reason_seen[RSN_PERMISSION] == 0) fail("no implicit G-stage permission fault");
   endtask
@@ -1810,6 +1837,169 @@ module tb_ptw;
     end
   endtask
 
+  // Guest memory for the throughput test: 256 MiB at guest_base, backed by 2 MiB G pages at
+  // host_base, with the VS tables in its first 2 MiB
+  localparam int unsigned GUEST_PAGES = 65536;
+  localparam int unsigned TABLE_PAGES = 512;
+  localparam logic [7:0] PTE_GUEST = PTE_V | PTE_R | PTE_W | PTE_X | PTE_U | PTE_A | PTE_D;
+
+  zt_ppn_t guest_base;
+  zt_ppn_t host_base;
+  zt_ppn_t guest_next_table;
+  int freed_at[$];
+  int path_cycles;
+
+  function automatic logic [PA_W-1:0] guest_to_host(input logic [PA_W-1:0] gpa);
+    return gpa - {guest_base, 12'd0} + {host_base, 12'd0};
+  endfunction
+
+  // Map one VA page to a guest page in VS tables that live in guest memory
+  function automatic void guest_map(input zt_ppn_t vs_root, input zt_vpn_t vpn,
+                                    input zt_ppn_t data_page);
+    zt_ppn_t table_page;
+    logic [PA_W-1:0] addr;
+    logic [63:0] pte;
+    table_page = vs_root;
+    for (int level = 3; level > 0; level--) begin
+      addr = guest_to_host(tables.entry_address(table_page, vpn, level, 0));
+      pte  = tables.read_word(addr);
+      if (pte[0] == 1'b0) begin
+        pte = tables.make_pte(guest_next_table, PTE_V, 2'd0);
+        guest_next_table++;
+        tables.write_word(addr, pte);
+      end
+      table_page = pte[53:10];
+    end
+    addr = guest_to_host(tables.entry_address(table_page, vpn, 0, 0));
+    tables.write_word(addr, tables.make_pte(data_page, PTE_GUEST, 2'd0));
+  endfunction
+
+  // Keep at most limit walks open, counting a slot as busy for path_cycles after its answer
+  task automatic throttle_path(input int limit);
+    forever begin
+      while (freed_at.size() > 0 && freed_at[0] <= cycle - path_cycles) void'(freed_at.pop_front());
+      if (pending.size() + active_count() + freed_at.size() < limit) break;
+      @(posedge clk);
+    end
+  endtask
+
+  // Demand walks per 100 cycles with warm walk caches, eight walks open as the DTLB miss
+  // queue allows: nested Sv48 over Sv48x4, random 4 KiB guest pages over 256 MiB of guest
+  // memory that the G stage maps with 2 MiB pages
+  task automatic test_throughput();
+    zt_ppn_t g_root;
+    zt_ctx_t ctx;
+    bit mapped[int];
+    int warm_walks;
+    int measured_walks;
+    int start_cycle;
+    int start_done;
+    int start_reads;
+    int walks;
+    int reads;
+    int cycles;
+    int rate_x100;
+    guest_base = 44'h40000;
+    host_base = 44'h100000;
+    guest_next_table = guest_base + 1;
+    g_root = new_root(KIND_G);
+    for (int i = 0; i < GUEST_PAGES / 512; i++) begin
+      void'(tables.map_page(g_root, MODE_SV48, zt_vpn_t'(guest_base + 44'(i * 512)), 1,
+                            tables.make_pte(host_base + 44'(i * 512), PTE_GUEST, 2'd0), 1));
+    end
+    ctx = '0;
+    ctx.vsatp.mode = MODE_SV48;
+    ctx.vsatp.asid = 16'h0077;
+    ctx.vsatp.ppn = guest_base;
+    ctx.hgatp.mode = MODE_SV48;
+    ctx.hgatp.vmid = 14'h3;
+    ctx.hgatp.ppn = g_root;
+    ctx.henv_pbmte = 1'b1;
+    ctx.menv_pbmte = 1'b1;
+    if (!$value$plusargs("warm=%d", warm_walks)) warm_walks = 1500;
+    if (!$value$plusargs("measure=%d", measured_walks)) measured_walks = 3000;
+    $display("[%0d] G stage maps 256 MiB with 2 MiB pages, path latency %0d cycles", cycle,
+             path_cycles);
+    for (int count = 0; count < warm_walks + measured_walks; count++) begin
+      zt_vpn_t vpn;
+      int page;
+      page = $urandom_range(GUEST_PAGES - 1, 0);
+      vpn = zt_vpn_t'(38'h10_0000 + page);
+      if (!mapped.exists(page)) begin
+        guest_map(guest_base, vpn, guest_base + 44'($urandom_range(GUEST_PAGES - 1, TABLE_PAGES)));
+        mapped[page] = 1;
+      end
+      throttle_path(DTLB_MQ_DEPTH);
+      if (count == warm_walks) begin
+        start_cycle = cycle;
+        start_done  = walks_done;
+        start_reads = ar_count;
+        $display("[%0d] %0d warm-up walks sent, %0d reads", cycle, warm_walks, ar_count);
+      end
+      send(ctx, vpn, 1'b0, 1'b0, 1'b1);
+    end
+    throttle_path(1);
+    walks = walks_done - start_done;
+    reads = ar_count - start_reads;
+    cycles = cycle - start_cycle;
+    rate_x100 = walks * 10000 / cycles;
+    $display("[%0d] throughput: %0d.%02d demand walks per 100 cycles, %0d walks in %0d cycles",
+             cycle, rate_x100 / 100, rate_x100 % 100, walks, cycles);
+    $display("[%0d] throughput: %0d.%02d reads per walk, %0d VS table pages", cycle,
+             reads / walks, (reads * 100 / walks) % 100, guest_next_table - guest_base);
+    drain();
+    if (rate_x100 < 800) fail("fewer than 8 demand walks per 100 cycles");
+  endtask
+
+  // A cold nested Sv48 walk over Sv48x4 whose tables share no G-stage path takes 24 reads, and
+  // a second walk through the same tables takes one
+  task automatic test_cold_worst();
+    zt_ppn_t g_root;
+    zt_ctx_t ctx;
+    zt_ppn_t guest_page[5];
+    zt_ppn_t host_page[5];
+    zt_vpn_t vpn;
+    zt_vpn_t other_vpn;
+    int reads_before;
+    g_root = new_root(KIND_G);
+    for (int i = 0; i < 5; i++) begin
+      guest_page[i] = zt_ppn_t'(i + 1) << 27;
+      host_page[i] = tables.new_table();
+      void'(tables.map_page(g_root, MODE_SV48, zt_vpn_t'(guest_page[i]), 0,
+                            tables.make_pte(host_page[i], PTE_GUEST, 2'd0), 1));
+    end
+    vpn = tables.random_vpn(MODE_SV48);
+    other_vpn = vpn;
+    other_vpn[8:0] = ~vpn[8:0];
+    for (int level = 3; level >= 0; level--) begin
+      tables.write_word(tables.entry_address(host_page[3-level], vpn, level, 0),
+                        tables.make_pte(guest_page[4-level], (level == 0) ? PTE_GUEST : PTE_V,
+                                        2'd0));
+    end
+    tables.write_word(tables.entry_address(host_page[3], other_vpn, 0, 0),
+                      tables.make_pte(guest_page[4], PTE_GUEST, 2'd0));
+    ctx = '0;
+    ctx.vsatp.mode = MODE_SV48;
+    ctx.vsatp.asid = 16'h0055;
+    ctx.vsatp.ppn = guest_page[0];
+    ctx.hgatp.mode = MODE_SV48;
+    ctx.hgatp.vmid = 14'hc;
+    ctx.hgatp.ppn = g_root;
+    ctx.henv_pbmte = 1'b1;
+    ctx.menv_pbmte = 1'b1;
+    reads_before = ar_count;
+    send(ctx, vpn, 1'b0, 1'b0, 1'b1);
+    drain();
+    $display("[%0d] cold walk took %0d reads", cycle, ar_count - reads_before);
+    if (ar_count - reads_before != 24) fail("the cold worst walk did not take 24 reads");
+    reads_before = ar_count;
+    send(ctx, other_vpn, 1'b0, 1'b0, 1'b1);
+    drain();
+    $display("[%0d] warm walk took %0d reads", cycle, ar_count - reads_before);
+    if (ar_count - reads_before != 1) fail("the warm walk did not take 1 read");
+    if (reason_seen[RSN_NONE] != 2) fail("expected two translations");
+  endtask
+
   // Added cycles per read with eight Sv48 walks in flight
   task automatic test_latency();
     zt_ppn_t root;
@@ -1846,6 +2036,8 @@ module tb_ptw;
     promote_mshr = -1;
     kill_now = 0;
     errors = 0;
+    next_asid = 0;
+    if (!$value$plusargs("path=%d", path_cycles)) path_cycles = 0;
     cycle = 0;
     tables = new();
     tables.next_free = TABLE_BASE[PA_W-1:12];
@@ -1891,6 +2083,8 @@ module tb_ptw;
       "virt": test_virt();
       "nested": test_nested();
       "latency": test_latency();
+      "throughput": test_throughput();
+      "cold_worst": test_cold_worst();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     step_cycles(4);
