@@ -11,6 +11,8 @@ rtl/assert/zt_dtlb_checker.sv
 rtl/assert/zt_itlb_checker.sv
 rtl/assert/zt_l2tlb_checker.sv
 rtl/assert/zt_ptw_checker.sv
+rtl/assert/zt_ptw_issue_checker.sv
+rtl/assert/zt_wcache_checker.sv
 rtl/assert/zt_fence_checker.sv
 rtl/assert/zt_axi_guard_checker.sv
 rtl/assert/zt_hub_checker.sv
