@@ -2000,6 +2000,165 @@ module tb_ptw;
     if (reason_seen[RSN_NONE] != 2) fail("expected two translations");
   endtask
 
+  // Walk one page alone and check how many reads it took
+  task automatic walk_reads(input string label, input zt_ctx_t ctx, input zt_vpn_t vpn,
+                            input bit virt, input int expected);
+    int reads_start;
+    reads_start = ar_count;
+    send(ctx, vpn, 1'b0, 1'b0, virt);
+    drain();
+    $display("[%0d] %s: %0d reads", cycle, label, ar_count - reads_start);
+    if (ar_count - reads_start != expected) begin
+      fail($sformatf("%s took %0d reads, expected %0d", label, ar_count - reads_start, expected));
+    end
+  endtask
+
+  task automatic fence_filter(input zt_fence_kind_e kind, input bit has_asid,
+                              input zt_asid_t asid, input bit has_vmid, input zt_vmid_t vmid,
+                              input bit has_addr, input logic [VA_W-1:0] addr);
+    kill_fence = '0;
+    kill_fence.kind = kind;
+    kill_fence.has_asid = has_asid;
+    kill_fence.asid = asid;
+    kill_fence.has_vmid = has_vmid;
+    kill_fence.vmid = vmid;
+    kill_fence.has_addr = has_addr;
+    kill_fence.addr = addr;
+    kill_now = 1;
+    step_cycles(2);
+  endtask
+
+  // Each fence kind against warm walk caches, counted in reads
+  task automatic test_fence_cache();
+    zt_ppn_t root;
+    zt_ppn_t g_root;
+    zt_vpn_t vpn;
+    zt_vpn_t near;
+    zt_ctx_t ctx;
+    logic [PA_W-1:0] pointer_addr;
+    zt_ppn_t new_level0;
+
+    // SFENCE.VMA with an address drops every non-leaf entry of its ASID
+    root = tables.new_table();
+    vpn = tables.random_vpn(MODE_SV39);
+    near = vpn;
+    near[8:0] = ~vpn[8:0];
+    void'(tables.map_page(root, MODE_SV39, vpn, 0, tables.make_pte(44'h1234, PTE_RWXAD, 2'd0)));
+    void'(tables.map_page(root, MODE_SV39, near, 0, tables.make_pte(44'h1235, PTE_RWXAD, 2'd0)));
+    ctx = tables.make_ctx(MODE_SV39, root, 16'h0a1, 1'b1);
+    walk_reads("Sv39 cold", ctx, vpn, 1'b0, 3);
+    walk_reads("Sv39 warm", ctx, near, 1'b0, 1);
+    pointer_addr = tables.path_address(root, MODE_SV39, near, 1);
+    new_level0 = tables.new_table();
+    tables.write_word(pointer_addr, tables.make_pte(new_level0, PTE_V, 2'd0));
+    tables.write_word(tables.entry_address(new_level0, vpn, 0, 0),
+                      tables.make_pte(44'h1234, PTE_RWXAD, 2'd0));
+    tables.write_word(tables.entry_address(new_level0, near, 0, 0),
+                      tables.make_pte(44'h5678, PTE_RWXAD, 2'd0));
+    fence_filter(FENCE_SFENCE_VMA, 1'b1, 16'h0a2, 1'b0, '0, 1'b1, {near, 12'd0});
+    walk_reads("Sv39 after a fence of another ASID", ctx, vpn, 1'b0, 1);
+    fence_filter(FENCE_SFENCE_VMA, 1'b1, 16'h0a1, 1'b0, '0, 1'b1, {near, 12'd0});
+    walk_reads("Sv39 after an address fence", ctx, near, 1'b0, 3);
+
+    // Global pointers survive an ASID fence but not an unfiltered one
+    root = tables.new_table();
+    vpn = tables.random_vpn(MODE_SV39);
+    near = vpn;
+    near[8:0] = ~vpn[8:0];
+    void'(tables.map_page(root, MODE_SV39, vpn, 0, tables.make_pte(44'h2234, PTE_RWXAD, 2'd0)));
+    void'(tables.map_page(root, MODE_SV39, near, 0, tables.make_pte(44'h2235, PTE_RWXAD, 2'd0)));
+    pointer_addr = tables.path_address(root, MODE_SV39, vpn, 2);
+    tables.write_word(pointer_addr, tables.read_word(pointer_addr) | 64'(PTE_G));
+    ctx = tables.make_ctx(MODE_SV39, root, 16'h0b1, 1'b1);
+    walk_reads("global cold", ctx, vpn, 1'b0, 3);
+    fence_filter(FENCE_SFENCE_VMA, 1'b1, 16'h0b1, 1'b0, '0, 1'b0, '0);
+    walk_reads("global after an ASID fence", ctx, near, 1'b0, 1);
+    fence_filter(FENCE_SFENCE_VMA, 1'b0, '0, 1'b0, '0, 1'b0, '0);
+    walk_reads("global after an unfiltered fence", ctx, vpn, 1'b0, 3);
+
+    // HFENCE.VVMA covers its VMID only
+    root = tables.new_table();
+    vpn = tables.random_vpn(MODE_SV48);
+    near = vpn;
+    near[8:0] = ~vpn[8:0];
+    void'(tables.map_page(root, MODE_SV48, vpn, 0, tables.make_pte(44'h3234, PTE_RWXAD | PTE_U,
+                                                                     2'd0)));
+    void'(tables.map_page(root, MODE_SV48, near, 0, tables.make_pte(44'h3235, PTE_RWXAD | PTE_U,
+                                                                      2'd0)));
+    ctx = tables.make_space_ctx(KIND_VS, MODE_SV48, root, 16'h0c1, 14'h15, 1'b1);
+    walk_reads("VS Sv48 cold", ctx, vpn, 1'b1, 4);
+    fence_filter(FENCE_HFENCE_VVMA, 1'b0, '0, 1'b1, 14'h16, 1'b0, '0);
+    walk_reads("VS after HFENCE.VVMA of another VMID", ctx, near, 1'b1, 1);
+    fence_filter(FENCE_HFENCE_GVMA, 1'b0, '0, 1'b1, 14'h15, 1'b0, '0);
+    walk_reads("VS after HFENCE.GVMA of its VMID", ctx, vpn, 1'b1, 1);
+    fence_filter(FENCE_HFENCE_VVMA, 1'b1, 16'h0c1, 1'b1, 14'h15, 1'b0, '0);
+    walk_reads("VS after HFENCE.VVMA of its VMID and ASID", ctx, near, 1'b1, 4);
+
+    // HFENCE.GVMA with an address drops the G leaf of its page and every G non-leaf entry
+    g_root = new_root(KIND_G);
+    vpn = tables.random_gpa_vpn(MODE_SV39);
+    near = vpn;
+    near[8:0] = ~vpn[8:0];
+    void'(tables.map_page(g_root, MODE_SV39, vpn, 0, tables.make_pte(44'h4234, PTE_RWXAD | PTE_U,
+                                                                       2'd0), 1));
+    void'(tables.map_page(g_root, MODE_SV39, near, 0, tables.make_pte(44'h4235, PTE_RWXAD | PTE_U,
+                                                                        2'd0), 1));
+    ctx = tables.make_space_ctx(KIND_G, MODE_SV39, g_root, 16'h0d1, 14'h17, 1'b1);
+    walk_reads("G-stage cold", ctx, vpn, 1'b1, 3);
+    walk_reads("G-stage leaf hit", ctx, vpn, 1'b1, 0);
+    walk_reads("G-stage pointer hit", ctx, near, 1'b1, 1);
+    fence_filter(FENCE_SFENCE_VMA, 1'b0, '0, 1'b0, '0, 1'b0, '0);
+    fence_filter(FENCE_HFENCE_VVMA, 1'b0, '0, 1'b1, 14'h17, 1'b0, '0);
+    walk_reads("G-stage after first-stage fences", ctx, vpn, 1'b1, 0);
+    fence_filter(FENCE_HFENCE_GVMA, 1'b0, '0, 1'b1, 14'h17, 1'b1, {near, 12'd0});
+    walk_reads("G-stage leaf of another page after an address fence", ctx, vpn, 1'b1, 0);
+    walk_reads("G-stage after an address fence", ctx, near, 1'b1, 3);
+    fence_filter(FENCE_HFENCE_GVMA, 1'b0, '0, 1'b1, 14'h18, 1'b0, '0);
+    walk_reads("G-stage after HFENCE.GVMA of another VMID", ctx, near, 1'b1, 0);
+    fence_filter(FENCE_HFENCE_GVMA, 1'b0, '0, 1'b0, '0, 1'b0, '0);
+    walk_reads("G-stage after HFENCE.GVMA of every VMID", ctx, vpn, 1'b1, 3);
+
+    // A flush empties every cache
+    fence_filter(FENCE_FLUSH_ALL, 1'b0, '0, 1'b0, '0, 1'b0, '0);
+    walk_reads("G-stage after a flush", ctx, near, 1'b1, 3);
+  endtask
+
+  // A fence at every cycle of a walk while software moves a pointer: a killed walk must not
+  // leave the old pointer in the cache, even when its kill meets a PTE
+  task automatic test_kill_fill();
+    for (int offset = 0; offset < 150; offset++) begin
+      zt_ppn_t root;
+      zt_vpn_t vpn;
+      zt_vpn_t near;
+      zt_ctx_t ctx;
+      zt_ppn_t new_level0;
+      logic [PA_W-1:0] pointer_addr;
+      root = tables.new_table();
+      vpn = tables.random_vpn(MODE_SV39);
+      near = vpn;
+      near[8:0] = ~vpn[8:0];
+      void'(tables.map_page(root, MODE_SV39, vpn, 0, tables.make_pte(44'h6000, PTE_RWXAD, 2'd0)));
+      ctx = tables.make_ctx(MODE_SV39, root, new_asid(), 1'b1);
+      send(ctx, vpn, 1'b0, 1'b0, 1'b0);
+      while (pending.size() > 0) @(posedge clk);
+      step_cycles(offset);
+
+      // Move the level-1 pointer to a copy that also maps the neighbour
+      pointer_addr = tables.path_address(root, MODE_SV39, vpn, 1);
+      new_level0 = tables.new_table();
+      tables.write_word(tables.entry_address(new_level0, vpn, 0, 0),
+                        tables.make_pte(44'h6000, PTE_RWXAD, 2'd0));
+      tables.write_word(tables.entry_address(new_level0, near, 0, 0),
+                        tables.make_pte(44'h7000, PTE_RWXAD, 2'd0));
+      tables.write_word(pointer_addr, tables.make_pte(new_level0, PTE_V, 2'd0));
+      fence_filter(FENCE_SFENCE_VMA, 1'b1, ctx.satp.asid, 1'b0, '0, 1'b0, '0);
+      drain();
+      send(ctx, near, 1'b0, 1'b0, 1'b0);
+      drain();
+    end
+    if (reason_seen[RSN_NONE] != 300) fail("a walk after a moved pointer did not translate");
+  endtask
+
   // Added cycles per read with eight Sv48 walks in flight
   task automatic test_latency();
     zt_ppn_t root;
@@ -2085,6 +2244,8 @@ module tb_ptw;
       "latency": test_latency();
       "throughput": test_throughput();
       "cold_worst": test_cold_worst();
+      "fence_cache": test_fence_cache();
+      "kill_fill": test_kill_fill();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     step_cycles(4);
