@@ -71,7 +71,6 @@ module zt_ptw
   walk_ctx_t beat_walk;
   walk_ctx_t beat_walk_d;
   logic beat_step;
-  logic beat_busy;
 
   logic vs_fill_valid;
   wc_vs_entry_t vs_fill;
@@ -81,9 +80,9 @@ module zt_ptw
   wc_gleaf_entry_t gleaf_fill;
   logic fill_cancel;
   logic vs_lookup_valid;
-  wc_vs_key_t vs_lookup_key;
+  wc_vs_key_t vs_compare_key;
   logic g_lookup_valid;
-  wc_g_key_t g_lookup_key;
+  wc_g_key_t g_compare_key;
   wc_vs_result_t vs_result;
   wc_g_result_t g_result;
 
@@ -217,8 +216,6 @@ module zt_ptw
       .gleaf_fill      (gleaf_fill)
   );
 
-  assign beat_busy = beat_step || vs_fill_valid || gnode_fill_valid || gleaf_fill_valid;
-
   // Pick the next step; a decoded beat goes first
   always_comb begin
     for (int i = 0; i < WALK_CTX; i++) begin
@@ -231,9 +228,11 @@ module zt_ptw
   ) u_step (
       .clk            (clk),
       .rst_n          (rst_n),
-      .beat_step      (beat_step),
-      .beat_busy      (beat_busy),
+      .beat_valid     (beat_valid),
       .beat_index     (beat_index),
+      .beat_walk      (beat_walk),
+      .beat_pte       (mem_ptw_r.data),
+      .beat_step      (beat_step),
       .beat_walk_d    (beat_walk_d),
       .step_request   (step_request),
       .ctx_demand     (ctx_demand),
@@ -241,9 +240,9 @@ module zt_ptw
       .grant_valid    (step_grant_valid),
       .grant_index    (step_grant_index),
       .vs_lookup_valid(vs_lookup_valid),
-      .vs_lookup_key  (vs_lookup_key),
+      .vs_compare_key  (vs_compare_key),
       .g_lookup_valid (g_lookup_valid),
-      .g_lookup_key   (g_lookup_key),
+      .g_compare_key   (g_compare_key),
       .vs_result      (vs_result),
       .g_result       (g_result),
       .step_valid     (step_valid),
@@ -258,10 +257,10 @@ module zt_ptw
       .clk             (clk),
       .rst_n           (rst_n),
       .vs_lookup_valid (vs_lookup_valid),
-      .vs_lookup_key   (vs_lookup_key),
+      .vs_compare_key   (vs_compare_key),
       .vs_result       (vs_result),
       .g_lookup_valid  (g_lookup_valid),
-      .g_lookup_key    (g_lookup_key),
+      .g_compare_key    (g_compare_key),
       .g_result        (g_result),
       .vs_fill_valid   (vs_fill_valid),
       .vs_fill         (vs_fill),

@@ -229,7 +229,7 @@ package zt_ptw_pkg;
     key.asid = zt_ctx_asid(walk.ctx, walk.virt);
     key.any_asid = 1'b0;
     key.g_bare = !walk.nested;
-    key.sv48 = (walk_mode(walk) == MODE_SV48);
+    key.sv48 = ((walk.virt ? walk.ctx.vsatp.mode : walk.ctx.satp.mode) == MODE_SV48);
     key.prefix = walk.vpn[VS_PREFIX_W+LEVEL_BITS-1:LEVEL_BITS];
     return key;
   endfunction

@@ -11,12 +11,12 @@ module zt_wcache
     input logic clk,
     input logic rst_n,
 
-    // lookups, answered in the next cycle
+    // The key of a lookup, or of a fill in its first cycle; lookups answer in the next cycle
+    input  wc_vs_key_t    vs_compare_key,
+    input  wc_g_key_t     g_compare_key,
     input  logic          vs_lookup_valid,
-    input  wc_vs_key_t    vs_lookup_key,
     output wc_vs_result_t vs_result,
     input  logic          g_lookup_valid,
-    input  wc_g_key_t     g_lookup_key,
     output wc_g_result_t  g_result,
 
     // fills, written in the next cycle unless cancelled then
@@ -124,9 +124,6 @@ module zt_wcache
   wc_gleaf_entry_t [GLEAF_ENTRIES-1:0]                  gleaf_entry_q;
 
   // First cycle: compare keys
-  wc_vs_key_t                                           vs_compare_key;
-  wc_g_key_t                                            gnode_compare_key;
-  wc_g_key_t                                            gleaf_compare_key;
   logic            [   VS_ENTRIES-1:0]                  vs_match_now;
   logic            [GNODE_ENTRIES-1:0]                  gnode_match_now;
   logic            [GLEAF_ENTRIES-1:0]                  gleaf_match_now;
@@ -169,52 +166,23 @@ module zt_wcache
   logic            [1:0][GNODE_ENTRIES-1:0]             gnode_touch_q;
   logic            [1:0][GLEAF_ENTRIES-1:0]             gleaf_touch_q;
 
-  // Compare the fill key when a fill is present, else the lookup key. The walker never
-  // looks up an array in the cycle it fills that array.
-  always_comb begin
-    vs_compare_key = vs_lookup_key;
-    if (vs_fill_valid) begin
-      vs_compare_key.virt = vs_fill.virt;
-      vs_compare_key.vmid = vs_fill.vmid;
-      vs_compare_key.asid = vs_fill.asid;
-      vs_compare_key.any_asid = vs_fill.glob;
-      vs_compare_key.g_bare = vs_fill.g_bare;
-      vs_compare_key.sv48 = vs_fill.sv48;
-      vs_compare_key.prefix = vs_fill.prefix;
-    end
-    gnode_compare_key = g_lookup_key;
-    if (gnode_fill_valid) begin
-      gnode_compare_key.vmid = gnode_fill.vmid;
-      gnode_compare_key.sv48 = gnode_fill.sv48;
-      gnode_compare_key.size = SIZE_4K;
-      gnode_compare_key.vpn  = {gnode_fill.prefix, {LEVEL_BITS{1'b0}}};
-    end
-    gleaf_compare_key = g_lookup_key;
-    if (gleaf_fill_valid) begin
-      gleaf_compare_key.vmid = gleaf_fill.vmid;
-      gleaf_compare_key.sv48 = gleaf_fill.sv48;
-      gleaf_compare_key.size = gleaf_fill.size;
-      gleaf_compare_key.vpn  = gleaf_fill.vpn;
-    end
-  end
-
   // Match the next contents of each entry, so that an entry written or invalidated at this
   // edge answers with what it will hold. The entry being written is compared once, on the side.
   always_comb begin
     vs_fill_match = vs_match(vs_fill_entry_q, vs_compare_key);
-    gnode_fill_match = gnode_match(gnode_fill_entry_q, gnode_compare_key);
-    gleaf_fill_match = gleaf_match(gleaf_fill_entry_q, gleaf_compare_key);
+    gnode_fill_match = gnode_match(gnode_fill_entry_q, g_compare_key);
+    gleaf_fill_match = gleaf_match(gleaf_fill_entry_q, g_compare_key);
     for (int e = 0; e < VS_ENTRIES; e++) begin
       vs_match_now[e] = vs_valid_d[e] &&
           (vs_write[e] ? vs_fill_match : vs_match(vs_entry_q[e], vs_compare_key));
     end
     for (int e = 0; e < GNODE_ENTRIES; e++) begin
       gnode_match_now[e] = gnode_valid_d[e] &&
-          (gnode_write[e] ? gnode_fill_match : gnode_match(gnode_entry_q[e], gnode_compare_key));
+          (gnode_write[e] ? gnode_fill_match : gnode_match(gnode_entry_q[e], g_compare_key));
     end
     for (int e = 0; e < GLEAF_ENTRIES; e++) begin
       gleaf_match_now[e] = gleaf_valid_d[e] &&
-          (gleaf_write[e] ? gleaf_fill_match : gleaf_match(gleaf_entry_q[e], gleaf_compare_key));
+          (gleaf_write[e] ? gleaf_fill_match : gleaf_match(gleaf_entry_q[e], g_compare_key));
     end
   end
 

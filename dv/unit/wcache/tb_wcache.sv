@@ -11,10 +11,10 @@ module tb_wcache;
   logic clk;
   logic rst_n;
   logic vs_lookup_valid;
-  wc_vs_key_t vs_lookup_key;
+  wc_vs_key_t vs_compare_key;
   wc_vs_result_t vs_result;
   logic g_lookup_valid;
-  wc_g_key_t g_lookup_key;
+  wc_g_key_t g_compare_key;
   wc_g_result_t g_result;
   logic vs_fill_valid;
   wc_vs_entry_t vs_fill;
@@ -28,11 +28,11 @@ module tb_wcache;
   zt_wcache u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
+      .vs_compare_key  (vs_compare_key),
+      .g_compare_key   (g_compare_key),
       .vs_lookup_valid (vs_lookup_valid),
-      .vs_lookup_key   (vs_lookup_key),
       .vs_result       (vs_result),
       .g_lookup_valid  (g_lookup_valid),
-      .g_lookup_key    (g_lookup_key),
       .g_result        (g_result),
       .vs_fill_valid   (vs_fill_valid),
       .vs_fill         (vs_fill),
@@ -155,6 +155,33 @@ module tb_wcache;
     return key;
   endfunction
 
+  // Keys that a fill presents on the compare port
+  function automatic wc_vs_key_t vs_fill_key(input wc_vs_entry_t entry);
+    wc_vs_key_t key;
+    key = vs_key_of(entry);
+    key.prefix = entry.prefix;
+    key.any_asid = entry.glob;
+    return key;
+  endfunction
+
+  function automatic wc_g_key_t gnode_fill_key(input wc_gnode_entry_t entry);
+    wc_g_key_t key;
+    key.vmid = entry.vmid;
+    key.sv48 = entry.sv48;
+    key.size = SIZE_4K;
+    key.vpn = {entry.prefix, 9'($urandom())};
+    return key;
+  endfunction
+
+  function automatic wc_g_key_t gleaf_fill_key(input wc_gleaf_entry_t entry);
+    wc_g_key_t key;
+    key.vmid = entry.vmid;
+    key.sv48 = entry.sv48;
+    key.size = entry.size;
+    key.vpn = entry.vpn;
+    return key;
+  endfunction
+
   // Random entries from small identifier spaces, so that filters meet often
   function automatic wc_vs_entry_t random_vs();
     wc_vs_entry_t entry;
@@ -211,6 +238,7 @@ module tb_wcache;
     idle();
     vs_fill_valid = 1'b1;
     vs_fill = entry;
+    vs_compare_key = vs_fill_key(entry);
     @(negedge clk);
     idle();
     fill_cancel = cancel;
@@ -231,6 +259,7 @@ module tb_wcache;
     idle();
     gnode_fill_valid = 1'b1;
     gnode_fill = entry;
+    g_compare_key = gnode_fill_key(entry);
     @(negedge clk);
     idle();
     fill_cancel = cancel;
@@ -255,6 +284,7 @@ module tb_wcache;
     idle();
     gleaf_fill_valid = 1'b1;
     gleaf_fill = entry;
+    g_compare_key = gleaf_fill_key(entry);
     @(negedge clk);
     idle();
     fill_cancel = cancel;
@@ -273,7 +303,7 @@ module tb_wcache;
     @(negedge clk);
     idle();
     vs_lookup_valid = 1'b1;
-    vs_lookup_key = key;
+    vs_compare_key = key;
     @(negedge clk);
     idle();
     result = vs_result;
@@ -283,7 +313,7 @@ module tb_wcache;
     @(negedge clk);
     idle();
     g_lookup_valid = 1'b1;
-    g_lookup_key = key;
+    g_compare_key = key;
     @(negedge clk);
     idle();
     result = g_result;
@@ -407,6 +437,7 @@ module tb_wcache;
     @(negedge clk);
     vs_fill_valid = 1'b1;
     vs_fill = entry;
+    vs_compare_key = vs_fill_key(entry);
     @(negedge clk);
     entry.ppn = entry.ppn ^ 44'h5;
     vs_fill = entry;
@@ -570,6 +601,7 @@ module tb_wcache;
     idle();
     vs_fill_valid = 1'b1;
     vs_fill = entry;
+    vs_compare_key = vs_fill_key(entry);
     @(negedge clk);
     idle();
     fence.valid = 1'b1;
@@ -577,7 +609,7 @@ module tb_wcache;
     @(negedge clk);
     idle();
     vs_lookup_valid = 1'b1;
-    vs_lookup_key = vs_key_of(entry);
+    vs_compare_key = vs_key_of(entry);
     @(negedge clk);
     idle();
     answer = vs_result;
@@ -602,8 +634,8 @@ module tb_wcache;
     checks = 0;
     cycle = 0;
     idle();
-    vs_lookup_key = '0;
-    g_lookup_key = '0;
+    vs_compare_key = '0;
+    g_compare_key = '0;
     vs_fill = '0;
     gnode_fill = '0;
     gleaf_fill = '0;
