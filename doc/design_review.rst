@@ -25,7 +25,8 @@ Architecture review
      - high
      - A killed walk answers only the misses already waiting on it and fills nothing. Covered
        misses take no merges once the fence starts.
-     - dir_asid_reuse (dv/tb/tests)
+     - dir_asid_reuse (dv/tb/tests), and for the walk caches ptw_kill_fill and ptw_ctx2_kill_fill
+       (dv/unit/ptw), which move a pointer and fence at every cycle of a walk
    * - DR-2
      - A guest store that hit a combined entry with the G stage read-only, or with D clear, was
        re-requested, hit the same L2 entry again and livelocked or faulted without its GPA.
@@ -60,7 +61,9 @@ Architecture review
        the L1s kept entries that had not been fenced.
      - medium
      - A wake from OFF invalidates the L1s, L2 and walk caches explicitly.
-     - Not built yet (power agent). ``make model`` covers it today in the message model.
+     - Not built yet (power agent). ``make model`` covers it today in the message model. The walk
+       caches empty on the FLUSH_ALL start that the wake sends: wcache_flush (dv/unit/wcache) and
+       ptw_fence_cache (dv/unit/ptw).
    * - DR-7
      - A single-address HFENCE.GVMA needed a VMID-wide L2 sweep of 256 to 512 cycles, far over the
        40-cycle shootdown target.

@@ -748,6 +748,159 @@ base of the guest-physical address, with bits 11 to 0 zero, and the core adds ``
 fault on a VS page-table read (``implicit`` 1) it holds the full guest-physical address of that PTE.
 An access fault reports ``gpa`` 0 and ``implicit`` 0.
 
+Walker and walk caches
+----------------------
+
+Each slice walks page tables with up to ``WALK_CTX`` walks at once, one per walker context. The
+contexts share one step pipeline that takes one step a cycle. A step looks up the walk caches,
+forms the next PTE address, and passes it to the PMP/PMA check and then to the AR arbiter, which
+serves demand walks before prefetch walks. R beats are decoded one a cycle, and a decoded beat
+takes the step pipeline ahead of any waiting context.
+
+The walk caches are three fully associative arrays of flops in each slice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 9 41 30
+
+   * - Cache
+     - Entries
+     - Key
+     - Holds
+   * - First-stage non-leaf
+     - 64
+     - V, VMID (V=1 only), ASID (not compared when the entry is global), ``g_bare``, first-stage
+       mode, level of the pointer PTE, VPN bits above the index of the next table
+     - next table PPN (a guest-physical page in a nested walk), and whether a pointer on the
+       path was global
+   * - G-stage non-leaf
+     - 32
+     - VMID, hgatp mode, level of the pointer PTE, GPA bits above the index of the next table
+     - next table PPN
+   * - G-stage leaf
+     - 128
+     - VMID, hgatp mode, GPA page and leaf size
+     - host PPN of the leaf, G-stage permissions (R, W, X, U, G, A, D) and PBMT
+
+``g_bare`` follows the entry tags of the TLBs. It is 1 for a walk with V=0 and for a walk with
+hgatp Bare, and 0 for a nested walk, because the same vsatp root names host pages in the first
+case and guest pages in the second. Walks with satp in Sv39 or Sv48 use the first-stage cache as
+well. No entry holds a root PPN, so when you give an ASID or VMID other page tables you must fence
+it, as the privileged architecture requires, or later walks can follow the old tables.
+
+Lookups
+~~~~~~~
+
+A walk looks up the first-stage cache with its VPN when it starts and when it restarts after a
+kill. It reads the table below the deepest hit, or the root table when nothing hits, so a hit at
+level 1 leaves only the leaf to read. In a nested walk the address of each VS page-table entry,
+and after the VS leaf the final GPA, are looked up in both G-stage caches in one step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - G-stage answer
+     - Next step
+   * - leaf hit
+     - no G-stage read. A VS page-table entry is read at once, and a final GPA ends the walk.
+   * - non-leaf hit, no leaf hit
+     - the G-stage walk starts below the deepest hit
+   * - miss
+     - the G-stage walk starts at the hgatp root
+
+A walk with V=1 and vsatp Bare looks up its GPA in the same way, so a G-stage leaf hit answers it
+without any read. A leaf hit is checked as if its PTE had been read. Its PBMT must be valid under
+menvcfg.PBMTE, or the hit counts as a miss and the PTE is read. The G-stage leaf of a VS page table
+must allow a U-mode read, or the walk ends with ``EXC_GUEST_PAGE``, ``RSN_PERMISSION`` and
+``implicit`` 1, as it does after a read.
+
+Fills and replacement
+~~~~~~~~~~~~~~~~~~~~~
+
+A walk writes a cache entry for each PTE it reads that passes the checks in `Fault order`_:
+first-stage pointers into the first-stage cache, G-stage pointers into the G-stage non-leaf cache,
+and G-stage leaves into the G-stage leaf cache. First-stage leaves are held only in the TLBs, and no
+fault is ever held. A G-stage leaf is held even when its permissions fail the access that read it,
+because permissions are checked on every use. A walk that is marked no-fill writes nothing, and
+neither does a walk that a fence has killed, even when the kill arrives in the cycle of the PTE's R
+beat or in the cycle after it.
+
+A fill takes the place of any entry that a lookup with the fill's key would hit at the same level,
+so a key is held at most once. A global first-stage fill replaces the entries of every ASID with
+its key. Otherwise a fill goes to an invalid entry, or to the tree pseudo-LRU victim, which is
+updated by hits and fills.
+
+Invalidation
+~~~~~~~~~~~~
+
+The walk caches are invalidated by the fence unit's start signal, in the cycle of the fence start
+(step 1 in `Fences`_). A lookup in the next cycle no longer hits a covered entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 20 30
+
+   * - Kind
+     - First-stage non-leaf
+     - G-stage non-leaf
+     - G-stage leaf
+   * - SFENCE.VMA
+     - entries with V=0, filtered by ASID
+     - none
+     - none
+   * - HFENCE.VVMA
+     - entries with V=1 of ``fence.vmid``, filtered by ASID
+     - none
+     - none
+   * - HFENCE.GVMA
+     - none
+     - entries of ``fence.vmid``, or all without ``has_vmid``
+     - entries of ``fence.vmid``, or all without ``has_vmid``, and with ``has_addr`` only the
+       leaves that contain the GPA page of ``fence.addr``
+   * - FLUSH_ALL
+     - all
+     - all
+     - all
+
+An ASID filter never covers a global entry. The address of SFENCE.VMA and HFENCE.VVMA is not
+compared, so an address fence invalidates every non-leaf entry that its other filters cover. The
+privileged architecture lets an address fence keep non-leaf entries, and invalidating them is
+allowed. The walker does so because the filter is then the same context filter that kills walks,
+so one cycle of compares without an address covers every entry. HFENCE.GVMA leaves the first-stage
+cache alone, because its entries hold guest-physical pointers that no G-stage change alters. A
+fill written in the cycle of the fence start is kept, because a fence that covers its key also
+kills its walk and so cancels the fill.
+
+After a wake from RET or OFF, the fence unit sends a FLUSH_ALL start, which empties all three
+caches in one cycle. A slice reset also empties them.
+
+Walker timing
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Step of one read
+   * - 0
+     - the walk is accepted, or its previous R beat is decoded, and the step compares its key
+       with every entry of the caches it needs
+   * - 1
+     - the deepest hit is chosen and the next PTE address is formed
+   * - 2
+     - the address is presented on the PMP/PMA check port
+   * - 3
+     - the check answers and the read enters the AR arbiter
+   * - 4
+     - AR is valid at the walker, and the AXI guard forwards it one cycle later
+
+A step that ends in another lookup, such as the G-stage lookup that follows a first-stage hit in a
+nested walk, returns to the step arbiter and takes two more cycles. A walk that ends with a leaf
+from memory answers the L2 three cycles after its last R beat reaches the walker, and one ending
+with a G-stage leaf hit answers one cycle later than that.
+
 Fences
 ------
 
@@ -782,7 +935,8 @@ A fence is executed in five steps.
 1. Start. Every walk whose context the fence covers is killed. A killed walk restarts from its root
    and answers only the misses already waiting on it. Covered misses in the L1 miss queues, the L2
    pipeline and the MSHRs take no more merges and write no TLB or walk cache when they complete.
-   Covered fills waiting to be written are dropped.
+   Covered fills waiting to be written are dropped, and the walk caches are invalidated as in
+   `Invalidation`_.
 2. L2. An address fence probes the 4 KiB set and the superpage sets of the address. A fence with
    an ASID or VMID filter and no address sweeps the 256 sets, one set per L2 slot, alternating with
    demand lookups. An unfiltered fence clears every valid bit in one cycle.
@@ -1085,9 +1239,26 @@ table. A target is the specification's limit for that figure.
      - none set
      - hit_latency (dv/unit/l2tlb)
    * - Walker cycles added to each read, 8 walks in flight
-     - 5
-     - none set
+     - 6
+     - 6
      - ptw_latency (dv/unit/ptw)
+   * - Demand walks per 100 cycles, nested Sv48 over Sv48x4, random 4 KiB guest pages over
+       256 MiB backed by 2 MiB G-stage pages, 40-cycle memory, warm walk caches, 8 walks open
+     - 10.06
+     - 8
+     - ptw_throughput (dv/unit/ptw)
+   * - The same with 12 more cycles between an answer and the next walk in its slot
+     - 9.03
+     - 8
+     - ptw_throughput_path12 (dv/unit/ptw)
+   * - Reads per walk in the same two runs
+     - 1.52 and 1.50
+     - none set
+     - ptw_throughput, ptw_throughput_path12 (dv/unit/ptw)
+   * - Reads of a cold nested Sv48 over Sv48x4 walk whose tables share no G-stage path
+     - 24
+     - 24
+     - ptw_cold_worst (dv/unit/ptw)
    * - Single-address broadcast, four cores awake
      - 20 cycles
      - 40 cycles
@@ -1109,16 +1280,16 @@ table. A target is the specification's limit for that figure.
      - none set
      - dir_bcast_burst (dv/tb/tests)
 
-A 4-read Sv48 walk takes 23 cycles beyond the memory latency, 5 before the first AR and 3 after
-the last R beat. The walker target of 8 demand walks per 100 cycles assumes warm walk caches, which
-are not built, and it has not been measured.
+A cold 4-read Sv48 walk takes 27 cycles beyond the memory latency of its reads (ptw_latency). The
+throughput figures come from the walker testbench, which feeds the walker directly and answers
+each read 40 cycles after AR. The second run stands for the rest of the miss path by keeping a
+slot busy for 12 cycles after each answer. Neither run includes the L1 and L2 TLBs of a slice.
 
 Features not built yet
 ----------------------
 
 The following parts are specified above but not built. Their rules stay as written.
 
-* The walk caches. Every walk reads every level from memory.
 * The sleep queues, replay and the power agent. Every power request is denied, and a slice reset
   ends as a wake from OFF.
 * The prefetcher.

@@ -14,9 +14,6 @@ Features not built
 
    * - Item
      - Reason
-   * - Walk caches (zt_wcache) not built
-     - The walker reads every level of every walk from memory. The walker target assumes warm walk
-       caches, and it has not been measured.
    * - Sleep queues, replay and the power agent not built
      - Every power request is denied. A slice reset is handled as a wake from OFF, so the L1s are
        invalidated and retained entries are not used.
@@ -44,6 +41,21 @@ Rules and figures not met
    * - L2 replacement is round-robin
      - One global round-robin counter picks the victim way for every set, so replacement does not
        follow the use of the entries in a set.
+   * - MXR not applied to the G-stage leaf of a VS page table
+     - The specification lets sstatus.MXR make an execute-only G-stage leaf readable for the
+       implicit read of a VS page table. The walker checks R and U only, for a leaf read from memory
+       and for a G-stage leaf cache hit alike, and the walker testbench's reference walk does the
+       same, so no test covers the difference.
+   * - Walker throughput measured in the walker testbench only
+     - ``ptw_throughput`` feeds the walker directly (10.06 demand walks per 100 cycles, and 9.03
+       with 12 cycles of miss path per walk in ``ptw_throughput_path12``). The throughput of a whole
+       slice, with the L1 and L2 TLBs in the miss path, has not been measured.
+   * - Walker timing checked by a unit synthesis outside the flow
+     - The full-size cluster has not been synthesized with the walk caches. A synthesis of zt_ptw
+       alone at 320 MHz and the slow corner, run by hand with its own constraints and not kept in
+       the flow, met the clock with 83 ps of slack (4 ps by the synthesis tool's estimate of the
+       layout). Its longest path runs from a walker context through the walk-cache compare, so
+       that margin is small.
    * - Layout flow not run
      - ``make pnr`` has not been run, so there are no placed and routed results, no timing after
        routing and no GDS.
