@@ -1886,19 +1886,8 @@ module tb_ptw;
   // Demand walks per 100 cycles with warm walk caches, eight walks open as the DTLB miss
   // queue allows: nested Sv48 over Sv48x4, random 4 KiB guest pages over 256 MiB of guest
   // memory that the G stage maps with 2 MiB pages
-  task automatic test_throughput();
+  task automatic build_guest(output zt_ctx_t ctx);
     zt_ppn_t g_root;
-    zt_ctx_t ctx;
-    bit mapped[int];
-    int warm_walks;
-    int measured_walks;
-    int start_cycle;
-    int start_done;
-    int start_reads;
-    int walks;
-    int reads;
-    int cycles;
-    int rate_x100;
     guest_base = 44'h40000;
     host_base = 44'h100000;
     guest_next_table = guest_base + 1;
@@ -1916,6 +1905,21 @@ module tb_ptw;
     ctx.hgatp.ppn = g_root;
     ctx.henv_pbmte = 1'b1;
     ctx.menv_pbmte = 1'b1;
+  endtask
+
+  task automatic test_throughput();
+    zt_ctx_t ctx;
+    bit mapped[int];
+    int warm_walks;
+    int measured_walks;
+    int start_cycle;
+    int start_done;
+    int start_reads;
+    int walks;
+    int reads;
+    int cycles;
+    int rate_x100;
+    build_guest(ctx);
     if (!$value$plusargs("warm=%d", warm_walks)) warm_walks = 1500;
     if (!$value$plusargs("measure=%d", measured_walks)) measured_walks = 3000;
     $display("[%0d] G stage maps 256 MiB with 2 MiB pages, path latency %0d cycles", cycle,
@@ -1949,6 +1953,97 @@ module tb_ptw;
              reads / walks, (reads * 100 / walks) % 100, guest_next_table - guest_base);
     drain();
     if (rate_x100 < 800) fail("fewer than 8 demand walks per 100 cycles");
+  endtask
+
+  // Guest address of the level-1 PTE that points at a page's level-0 table
+  function automatic logic [PA_W-1:0] guest_pointer(input zt_vpn_t vpn);
+    zt_ppn_t table_page;
+    table_page = guest_base;
+    for (int level = 3; level > 1; level--) begin
+      table_page = tables.read_word(guest_to_host(tables.entry_address(table_page, vpn, level, 0)))
+          [53:10];
+    end
+    return tables.entry_address(table_page, vpn, 1, 0);
+  endfunction
+
+  function automatic bit page_in_flight(input zt_vpn_t vpn);
+    foreach (pending[i]) if (pending[i].vpn == vpn) return 1;
+    for (int m = 0; m < MSHR_COUNT; m++) if (track[m].active && track[m].req.vpn == vpn) return 1;
+    return 0;
+  endfunction
+
+  // Nested walks through warm caches with back-pressure, prefetches, kills of every kind, and
+  // level-0 tables that software moves and remaps under an HFENCE.VVMA
+  task automatic test_nested_random(input int walks);
+    zt_ctx_t ctx;
+    zt_vpn_t mapped_pages[$];
+    int moves;
+    build_guest(ctx);
+    moves = 0;
+    for (int count = 0; count < walks; count++) begin
+      zt_vpn_t vpn;
+      vpn = zt_vpn_t'(38'h10_0000 + $urandom_range(4095, 0) * 7);
+      if (tables.read_word(guest_to_host(guest_pointer(vpn))) [0] == 1'b0 ||
+          tables.read_word(guest_to_host(tables.entry_address(
+              tables.read_word(guest_to_host(guest_pointer(vpn))) [53:10], vpn, 0, 0))) [0] == 1'b0)
+      begin
+        guest_map(guest_base, vpn, guest_base + 44'($urandom_range(GUEST_PAGES - 1, TABLE_PAGES)));
+        mapped_pages.push_back(vpn);
+      end
+      throttle(DTLB_MQ_DEPTH);
+      send(ctx, vpn, (WALK_CTX > 2) && ($urandom_range(4, 0) == 0), ($urandom_range(19, 0) == 0),
+           1'b1);
+
+      // Kill with a random fence now and then
+      if ($urandom_range(39, 0) == 0) begin
+        kill_fence = '0;
+        kill_fence.kind = zt_fence_kind_e'($urandom_range(3, 0));
+        kill_fence.has_asid = 1'($urandom());
+        kill_fence.asid = $urandom_range(1, 0) ? 16'h0077 : 16'h0078;
+        kill_fence.has_vmid = 1'($urandom());
+        kill_fence.vmid = $urandom_range(1, 0) ? 14'h3 : 14'h4;
+        kill_fence.has_addr = 1'($urandom());
+        kill_fence.addr = {guest_base + 44'($urandom_range(GUEST_PAGES - 1, 0)), 12'd0};
+        kill_now = 1;
+      end
+
+      // Move a level-0 table to a copy that maps one page elsewhere
+      if ($urandom_range(49, 0) == 0 && mapped_pages.size() > 0) begin
+        zt_vpn_t moved;
+        logic [PA_W-1:0] pointer;
+        zt_ppn_t old_table;
+        zt_ppn_t new_table;
+        moved = mapped_pages[$urandom_range(mapped_pages.size() - 1, 0)];
+        pointer = guest_to_host(guest_pointer(moved));
+        if (!page_in_flight(moved) && !kill_now && guest_next_table < guest_base + TABLE_PAGES) begin
+          old_table = tables.read_word(pointer) [53:10];
+          new_table = guest_next_table;
+          guest_next_table++;
+          for (int i = 0; i < 512; i++) begin
+            tables.write_word(guest_to_host({new_table, 12'd0} + PA_W'(i * 8)),
+                              tables.read_word(guest_to_host({old_table, 12'd0} + PA_W'(i * 8))));
+          end
+          tables.write_word(guest_to_host(tables.entry_address(new_table, moved, 0, 0)),
+                            tables.make_pte(guest_base + 44'($urandom_range(GUEST_PAGES - 1,
+                                                                             TABLE_PAGES)),
+                                            PTE_GUEST, 2'd0));
+          tables.write_word(pointer, tables.make_pte(new_table, PTE_V, 2'd0));
+          kill_fence = '0;
+          kill_fence.kind = FENCE_HFENCE_VVMA;
+          kill_fence.has_vmid = 1'b1;
+          kill_fence.vmid = 14'h3;
+          kill_fence.has_asid = 1'b1;
+          kill_fence.asid = 16'h0077;
+          kill_now = 1;
+          moves++;
+        end
+      end
+      step_cycles($urandom_range(3, 0));
+      if (count % 1000 == 999) $display("[%0d] %0d walks sent, %0d tables moved", cycle, count + 1,
+                                        moves);
+    end
+    drain();
+    if (moves == 0) fail("no table was moved");
   endtask
 
   // A cold nested Sv48 walk over Sv48x4 whose tables share no G-stage path takes 24 reads, and
@@ -2246,6 +2341,11 @@ module tb_ptw;
       "cold_worst": test_cold_worst();
       "fence_cache": test_fence_cache();
       "kill_fill": test_kill_fill();
+      "nested_random": begin
+        jitter = 24;
+        arready_percent = 70;
+        test_nested_random(walks);
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     step_cycles(4);
