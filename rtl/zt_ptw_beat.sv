@@ -59,8 +59,7 @@ module zt_ptw_beat
   assign beat_exc = (beat_walk.stage == STAGE_G) ? EXC_GUEST_PAGE : EXC_PAGE;
   assign beat_vs_gpa = pte_address(pte_next_ppn, beat_walk.vpn, beat_walk.level - 2'd1, 1'b0);
   assign beat_final_gpa = {pte_leaf_ppn, {OFFSET_W{1'b0}}};
-  assign beat_ok = !beat_walk.restart && !beat_walk.drop && !beat_error &&
-      (pte_reason == RSN_NONE);
+  assign beat_ok = !beat_walk.restart && !beat_walk.drop && !beat_error && (pte_reason == RSN_NONE);
 
   always_comb begin
     next = beat_walk;
@@ -99,9 +98,9 @@ module zt_ptw_beat
       next = start_g(next, beat_vs_gpa, 1'b0);
     end else begin
       next.state = CTX_STEP;
-      next.glob = beat_walk.glob || ((beat_walk.stage == STAGE_S1) && pte_perm.g);
+      next.glob  = beat_walk.glob || ((beat_walk.stage == STAGE_S1) && pte_perm.g);
       next.level = beat_walk.level - 2'd1;
-      next.addr = pte_address(pte_next_ppn, beat_vpn, beat_walk.level - 2'd1, 1'b0);
+      next.addr  = pte_address(pte_next_ppn, beat_vpn, beat_walk.level - 2'd1, 1'b0);
     end
 
     // A continuing walk takes the step pipeline at once

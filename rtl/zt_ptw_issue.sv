@@ -44,17 +44,17 @@ module zt_ptw_issue
   localparam logic [2:0] AXI_SIZE_8B = 3'd3;
   localparam logic [2:0] AXI_PROT_PRIV_DATA = 3'b001;
 
-  logic             check_valid_q;
-  logic [CTX_W-1:0] check_index_q;
-  logic [ PA_W-1:0] check_addr_q;
-  logic             answer_valid_q;
-  logic [CTX_W-1:0] answer_index_q;
-  logic             answer_to_ar;
-  logic [WALK_CTX-1:0] ar_request;
-  logic ar_grant_valid;
-  logic arvalid_q;
-  zt_axi_ar_t ar_q;
-  logic ar_prefetch_q;
+  logic                      check_valid_q;
+  logic       [   CTX_W-1:0] check_index_q;
+  logic       [    PA_W-1:0] check_addr_q;
+  logic                      answer_valid_q;
+  logic       [   CTX_W-1:0] answer_index_q;
+  logic                      answer_to_ar;
+  logic       [WALK_CTX-1:0] ar_request;
+  logic                      ar_grant_valid;
+  logic                      arvalid_q;
+  zt_axi_ar_t                ar_q;
+  logic                      ar_prefetch_q;
 
   // Check the PTE address, answer one cycle later
   always_ff @(posedge clk or negedge rst_n) begin

@@ -239,7 +239,7 @@ package zt_ptw_pkg;
     key.vmid = walk.ctx.hgatp.vmid;
     key.sv48 = (walk.ctx.hgatp.mode == MODE_SV48);
     key.size = SIZE_4K;
-    key.vpn = walk.gpa[GPA_W-1:OFFSET_W];
+    key.vpn  = walk.gpa[GPA_W-1:OFFSET_W];
     return key;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -301,10 +301,10 @@ package zt_ptw_pkg;
     if (!gpa_fits(gpa, walk.ctx.hgatp.mode)) begin
       return finish_fault(next, EXC_GUEST_PAGE, RSN_GPA_RANGE);
     end
-    next.state = CTX_STEP;
-    next.stage = STAGE_G;
+    next.state  = CTX_STEP;
+    next.stage  = STAGE_G;
     next.lookup = 1'b1;
-    next.level = top_level(walk.ctx.hgatp.mode);
+    next.level  = top_level(walk.ctx.hgatp.mode);
     return next;
   endfunction
 

@@ -85,8 +85,8 @@ module zt_ptw_step
     end else if (beat_walk.stage == STAGE_G) begin
       beat_g_key.size = zt_size_e'(beat_walk.level);
     end else begin
-      beat_g_key.vpn = VPN_W'(pte_leaf ? leaf_page(pte_ppn, beat_walk.vpn,
-                                                   zt_size_e'(beat_walk.level)) : pte_ppn);
+      beat_g_key.vpn = VPN_W
+          '(pte_leaf ? leaf_page(pte_ppn, beat_walk.vpn, zt_size_e'(beat_walk.level)) : pte_ppn);
     end
   end
 
@@ -111,8 +111,8 @@ module zt_ptw_step
   end
 
   // Finish the step from the cache answers
-  assign step_valid = s1_valid_q;
-  assign step_index = s1_index_q;
+  assign step_valid  = s1_valid_q;
+  assign step_index  = s1_index_q;
   assign step_walk_d = step_walk(ctx_q[s1_index_q], vs_result, g_result);
 
 endmodule

@@ -87,8 +87,11 @@ module zt_wcache
     zt_vpn_t mask;
     mask = zt_size_mask(entry.size);
     if (filter.kind != FENCE_HFENCE_GVMA) return g_fenced(filter, entry.vmid);
-    return g_fenced(filter, entry.vmid) &&
-        (!filter.has_addr || (((entry.vpn ^ zt_va_vpn(filter.addr)) & mask) == '0));
+    return g_fenced(
+        filter, entry.vmid
+    ) && (!filter.has_addr || (((entry.vpn ^ zt_va_vpn(
+        filter.addr
+    )) & mask) == '0));
   endfunction
 
   function automatic logic [VS_INDEX_W-1:0] vs_first(input logic [VS_ENTRIES-1:0] bits);
@@ -113,58 +116,58 @@ module zt_wcache
   endfunction
 
   // Entries
-  logic            [   VS_ENTRIES-1:0]                  vs_valid_q;
-  logic            [   VS_ENTRIES-1:0]                  vs_valid_d;
-  wc_vs_entry_t    [   VS_ENTRIES-1:0]                  vs_entry_q;
-  logic            [GNODE_ENTRIES-1:0]                  gnode_valid_q;
-  logic            [GNODE_ENTRIES-1:0]                  gnode_valid_d;
-  wc_gnode_entry_t [GNODE_ENTRIES-1:0]                  gnode_entry_q;
-  logic            [GLEAF_ENTRIES-1:0]                  gleaf_valid_q;
-  logic            [GLEAF_ENTRIES-1:0]                  gleaf_valid_d;
-  wc_gleaf_entry_t [GLEAF_ENTRIES-1:0]                  gleaf_entry_q;
+  logic            [   VS_ENTRIES-1:0]                    vs_valid_q;
+  logic            [   VS_ENTRIES-1:0]                    vs_valid_d;
+  wc_vs_entry_t    [   VS_ENTRIES-1:0]                    vs_entry_q;
+  logic            [GNODE_ENTRIES-1:0]                    gnode_valid_q;
+  logic            [GNODE_ENTRIES-1:0]                    gnode_valid_d;
+  wc_gnode_entry_t [GNODE_ENTRIES-1:0]                    gnode_entry_q;
+  logic            [GLEAF_ENTRIES-1:0]                    gleaf_valid_q;
+  logic            [GLEAF_ENTRIES-1:0]                    gleaf_valid_d;
+  wc_gleaf_entry_t [GLEAF_ENTRIES-1:0]                    gleaf_entry_q;
 
   // First cycle: compare keys
-  logic            [   VS_ENTRIES-1:0]                  vs_match_now;
-  logic            [GNODE_ENTRIES-1:0]                  gnode_match_now;
-  logic            [GLEAF_ENTRIES-1:0]                  gleaf_match_now;
-  logic                                                 vs_fill_match;
-  logic                                                 gnode_fill_match;
-  logic                                                 gleaf_fill_match;
+  logic            [   VS_ENTRIES-1:0]                    vs_match_now;
+  logic            [GNODE_ENTRIES-1:0]                    gnode_match_now;
+  logic            [GLEAF_ENTRIES-1:0]                    gleaf_match_now;
+  logic                                                   vs_fill_match;
+  logic                                                   gnode_fill_match;
+  logic                                                   gleaf_fill_match;
 
   // Second cycle: registered matches, fills and selection
-  logic                                                 vs_lookup_q;
-  logic                                                 g_lookup_q;
-  logic            [   VS_ENTRIES-1:0]                  vs_match_q;
-  logic            [GNODE_ENTRIES-1:0]                  gnode_match_q;
-  logic            [GLEAF_ENTRIES-1:0]                  gleaf_match_q;
-  logic                                                 vs_fill_q;
-  logic                                                 gnode_fill_q;
-  logic                                                 gleaf_fill_q;
-  wc_vs_entry_t                                         vs_fill_entry_q;
-  wc_gnode_entry_t                                      gnode_fill_entry_q;
-  wc_gleaf_entry_t                                      gleaf_fill_entry_q;
+  logic                                                   vs_lookup_q;
+  logic                                                   g_lookup_q;
+  logic            [   VS_ENTRIES-1:0]                    vs_match_q;
+  logic            [GNODE_ENTRIES-1:0]                    gnode_match_q;
+  logic            [GLEAF_ENTRIES-1:0]                    gleaf_match_q;
+  logic                                                   vs_fill_q;
+  logic                                                   gnode_fill_q;
+  logic                                                   gleaf_fill_q;
+  wc_vs_entry_t                                           vs_fill_entry_q;
+  wc_gnode_entry_t                                        gnode_fill_entry_q;
+  wc_gleaf_entry_t                                        gleaf_fill_entry_q;
 
-  logic            [       LEVELS-1:0][ VS_ENTRIES-1:0] vs_level_hit;
+  logic            [       LEVELS-1:0][   VS_ENTRIES-1:0] vs_level_hit;
   logic            [       LEVELS-1:0][GNODE_ENTRIES-1:0] gnode_level_hit;
-  logic            [   VS_ENTRIES-1:0]                  vs_select;
-  logic            [GNODE_ENTRIES-1:0]                  gnode_select;
-  logic            [GLEAF_ENTRIES-1:0]                  gleaf_select;
+  logic            [   VS_ENTRIES-1:0]                    vs_select;
+  logic            [GNODE_ENTRIES-1:0]                    gnode_select;
+  logic            [GLEAF_ENTRIES-1:0]                    gleaf_select;
 
-  logic            [   VS_ENTRIES-1:0]                  vs_write;
-  logic            [GNODE_ENTRIES-1:0]                  gnode_write;
-  logic            [GLEAF_ENTRIES-1:0]                  gleaf_write;
-  logic            [   VS_ENTRIES-1:0]                  vs_overlap;
-  logic            [GNODE_ENTRIES-1:0]                  gnode_overlap;
-  logic            [GLEAF_ENTRIES-1:0]                  gleaf_overlap;
-  logic            [   VS_INDEX_W-1:0]                  vs_victim;
-  logic            [GNODE_INDEX_W-1:0]                  gnode_victim;
-  logic            [GLEAF_INDEX_W-1:0]                  gleaf_victim;
-  logic            [   VS_INDEX_W-1:0]                  vs_fill_index;
-  logic            [GNODE_INDEX_W-1:0]                  gnode_fill_index;
-  logic            [GLEAF_INDEX_W-1:0]                  gleaf_fill_index;
-  logic            [1:0][   VS_ENTRIES-1:0]             vs_touch_q;
-  logic            [1:0][GNODE_ENTRIES-1:0]             gnode_touch_q;
-  logic            [1:0][GLEAF_ENTRIES-1:0]             gleaf_touch_q;
+  logic            [   VS_ENTRIES-1:0]                    vs_write;
+  logic            [GNODE_ENTRIES-1:0]                    gnode_write;
+  logic            [GLEAF_ENTRIES-1:0]                    gleaf_write;
+  logic            [   VS_ENTRIES-1:0]                    vs_overlap;
+  logic            [GNODE_ENTRIES-1:0]                    gnode_overlap;
+  logic            [GLEAF_ENTRIES-1:0]                    gleaf_overlap;
+  logic            [   VS_INDEX_W-1:0]                    vs_victim;
+  logic            [GNODE_INDEX_W-1:0]                    gnode_victim;
+  logic            [GLEAF_INDEX_W-1:0]                    gleaf_victim;
+  logic            [   VS_INDEX_W-1:0]                    vs_fill_index;
+  logic            [GNODE_INDEX_W-1:0]                    gnode_fill_index;
+  logic            [GLEAF_INDEX_W-1:0]                    gleaf_fill_index;
+  logic            [              1:0][   VS_ENTRIES-1:0] vs_touch_q;
+  logic            [              1:0][GNODE_ENTRIES-1:0] gnode_touch_q;
+  logic            [              1:0][GLEAF_ENTRIES-1:0] gleaf_touch_q;
 
   // Match the next contents of each entry, so that an entry written or invalidated at this
   // edge answers with what it will hold. The entry being written is compared once, on the side.

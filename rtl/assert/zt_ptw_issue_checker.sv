@@ -6,19 +6,19 @@ module zt_ptw_issue_checker
     parameter  int unsigned WALK_CTX = WALK_CTX_DEFAULT,
     localparam int unsigned CTX_W    = (WALK_CTX > 1) ? $clog2(WALK_CTX) : 1
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               check_valid,
-    input logic [ PA_W-1:0]   check_addr,
-    input logic               answer_valid,
-    input logic [CTX_W-1:0]   answer_index,
-    input logic               answer_allow,
-    input logic               ar_load,
-    input logic [CTX_W-1:0]   ar_index,
-    input logic [WALK_CTX-1:0] ctx_waiting,
-    input logic               ptw_mem_arvalid,
-    input logic               mem_ptw_arready,
-    input zt_axi_ar_t         ptw_mem_ar
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      check_valid,
+    input logic       [    PA_W-1:0] check_addr,
+    input logic                      answer_valid,
+    input logic       [   CTX_W-1:0] answer_index,
+    input logic                      answer_allow,
+    input logic                      ar_load,
+    input logic       [   CTX_W-1:0] ar_index,
+    input logic       [WALK_CTX-1:0] ctx_waiting,
+    input logic                      ptw_mem_arvalid,
+    input logic                      mem_ptw_arready,
+    input zt_axi_ar_t                ptw_mem_ar
 );
 
   // Random start values mean nothing until a reset has been seen

@@ -8,26 +8,26 @@ module zt_wcache_checker
     parameter int unsigned GNODE_ENTRIES = WC_GNODE_ENTRIES,
     parameter int unsigned GLEAF_ENTRIES = WC_GLEAF_ENTRIES
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 vs_lookup_valid,
-    input logic                                 g_lookup_valid,
-    input logic                                 vs_fill_valid,
-    input logic                                 gnode_fill_valid,
-    input logic                                 gleaf_fill_valid,
-    input logic                                 fill_cancel,
-    input zt_fence_req_t                        fence,
-    input logic                                 vs_lookup_q,
-    input logic                                 g_lookup_q,
-    input logic          [3:0][   VS_ENTRIES-1:0] vs_level_hit,
-    input logic          [3:0][GNODE_ENTRIES-1:0] gnode_level_hit,
-    input logic          [GLEAF_ENTRIES-1:0]      gleaf_match_q,
-    input logic          [   VS_ENTRIES-1:0]      vs_valid_q,
-    input logic          [GNODE_ENTRIES-1:0]      gnode_valid_q,
-    input logic          [GLEAF_ENTRIES-1:0]      gleaf_valid_q,
-    input logic          [   VS_ENTRIES-1:0]      vs_write,
-    input logic          [GNODE_ENTRIES-1:0]      gnode_write,
-    input logic          [GLEAF_ENTRIES-1:0]      gleaf_write
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic                                                 vs_lookup_valid,
+    input logic                                                 g_lookup_valid,
+    input logic                                                 vs_fill_valid,
+    input logic                                                 gnode_fill_valid,
+    input logic                                                 gleaf_fill_valid,
+    input logic                                                 fill_cancel,
+    input zt_fence_req_t                                        fence,
+    input logic                                                 vs_lookup_q,
+    input logic                                                 g_lookup_q,
+    input logic          [              3:0][   VS_ENTRIES-1:0] vs_level_hit,
+    input logic          [              3:0][GNODE_ENTRIES-1:0] gnode_level_hit,
+    input logic          [GLEAF_ENTRIES-1:0]                    gleaf_match_q,
+    input logic          [   VS_ENTRIES-1:0]                    vs_valid_q,
+    input logic          [GNODE_ENTRIES-1:0]                    gnode_valid_q,
+    input logic          [GLEAF_ENTRIES-1:0]                    gleaf_valid_q,
+    input logic          [   VS_ENTRIES-1:0]                    vs_write,
+    input logic          [GNODE_ENTRIES-1:0]                    gnode_write,
+    input logic          [GLEAF_ENTRIES-1:0]                    gleaf_write
 );
 
   // Random start values mean nothing until a reset has been seen
@@ -58,12 +58,14 @@ module zt_wcache_checker
   // A key is held once, so a lookup hits at most one entry per level
   for (genvar l = 1; l < 4; l++) begin : g_level
     a_vs_one_hit :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        vs_lookup_q |-> $onehot0(vs_level_hit[l]));
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) vs_lookup_q |-> $onehot0(
+        vs_level_hit[l]
+    ));
 
     a_gnode_one_hit :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        g_lookup_q |-> $onehot0(gnode_level_hit[l]));
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) g_lookup_q |-> $onehot0(
+        gnode_level_hit[l]
+    ));
   end
 
   a_no_level0_pointer :
@@ -71,8 +73,9 @@ module zt_wcache_checker
       vs_level_hit[0] == '0 && gnode_level_hit[0] == '0);
 
   a_gleaf_one_hit :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      g_lookup_q |-> $onehot0(gleaf_match_q));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) g_lookup_q |-> $onehot0(
+      gleaf_match_q
+  ));
 
   // A cancelled fill writes nothing, and a flush leaves only a fill of its own cycle
   a_cancel_writes_nothing :
@@ -80,8 +83,7 @@ module zt_wcache_checker
       fill_cancel |-> vs_write == '0 && gnode_write == '0 && gleaf_write == '0);
 
   a_flush_empties :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      flush |=> vs_valid_q == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) flush |=> vs_valid_q == $past(
       vs_write
   ) && gnode_valid_q == $past(
       gnode_write
@@ -90,8 +92,13 @@ module zt_wcache_checker
   ));
 
   a_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      $onehot0(vs_write) && $onehot0(gnode_write) && $onehot0(gleaf_write));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
+      vs_write
+  ) && $onehot0(
+      gnode_write
+  ) && $onehot0(
+      gleaf_write
+  ));
 
 endmodule
 

@@ -800,7 +800,9 @@ module tb_ptw;
     end
     e = tables.model_walk(t.req);
     reason_seen[rsp.fault.reason]++;
-    if (!t.killed && jitter == 0 && arready_percent == 100 && tables.regime_of(t.req).supported) begin
+    if (!t.killed && jitter == 0 && arready_percent == 100 && tables.regime_of(
+            t.req
+        ).supported) begin
       int overhead;
       overhead = cycle - t.accept_cycle - t.reads * MEM_LATENCY;
       overhead_sum += overhead;
@@ -1893,8 +1895,16 @@ module tb_ptw;
     guest_next_table = guest_base + 1;
     g_root = new_root(KIND_G);
     for (int i = 0; i < GUEST_PAGES / 512; i++) begin
-      void'(tables.map_page(g_root, MODE_SV48, zt_vpn_t'(guest_base + 44'(i * 512)), 1,
-                            tables.make_pte(host_base + 44'(i * 512), PTE_GUEST, 2'd0), 1));
+      void'(tables.map_page(
+          g_root,
+          MODE_SV48,
+          zt_vpn_t'(guest_base + 44'(i * 512)),
+          1,
+          tables.make_pte(
+              host_base + 44'(i * 512), PTE_GUEST, 2'd0
+          ),
+          1
+      ));
     end
     ctx = '0;
     ctx.vsatp.mode = MODE_SV48;
@@ -1928,7 +1938,7 @@ module tb_ptw;
       zt_vpn_t vpn;
       int page;
       page = $urandom_range(GUEST_PAGES - 1, 0);
-      vpn = zt_vpn_t'(38'h10_0000 + page);
+      vpn  = zt_vpn_t'(38'h10_0000 + page);
       if (!mapped.exists(page)) begin
         guest_map(guest_base, vpn, guest_base + 44'($urandom_range(GUEST_PAGES - 1, TABLE_PAGES)));
         mapped[page] = 1;
@@ -1949,8 +1959,8 @@ module tb_ptw;
     rate_x100 = walks * 10000 / cycles;
     $display("[%0d] throughput: %0d.%02d demand walks per 100 cycles, %0d walks in %0d cycles",
              cycle, rate_x100 / 100, rate_x100 % 100, walks, cycles);
-    $display("[%0d] throughput: %0d.%02d reads per walk, %0d VS table pages", cycle,
-             reads / walks, (reads * 100 / walks) % 100, guest_next_table - guest_base);
+    $display("[%0d] throughput: %0d.%02d reads per walk, %0d VS table pages", cycle, reads / walks,
+             (reads * 100 / walks) % 100, guest_next_table - guest_base);
     drain();
     if (rate_x100 < 800) fail("fewer than 8 demand walks per 100 cycles");
   endtask
@@ -1960,8 +1970,8 @@ module tb_ptw;
     zt_ppn_t table_page;
     table_page = guest_base;
     for (int level = 3; level > 1; level--) begin
-      table_page = tables.read_word(guest_to_host(tables.entry_address(table_page, vpn, level, 0)))
-          [53:10];
+      table_page =
+          tables.read_word(guest_to_host(tables.entry_address(table_page, vpn, level, 0))) [53:10];
     end
     return tables.entry_address(table_page, vpn, 1, 0);
   endfunction
@@ -1983,10 +1993,14 @@ module tb_ptw;
     for (int count = 0; count < walks; count++) begin
       zt_vpn_t vpn;
       vpn = zt_vpn_t'(38'h10_0000 + $urandom_range(4095, 0) * 7);
-      if (tables.read_word(guest_to_host(guest_pointer(vpn))) [0] == 1'b0 ||
-          tables.read_word(guest_to_host(tables.entry_address(
-              tables.read_word(guest_to_host(guest_pointer(vpn))) [53:10], vpn, 0, 0))) [0] == 1'b0)
-      begin
+      if (tables.read_word(
+              guest_to_host(guest_pointer(vpn))
+          ) [0] == 1'b0 || tables.read_word(
+              guest_to_host(
+                  tables.entry_address(
+                      tables.read_word(guest_to_host(guest_pointer(vpn))) [53:10], vpn, 0, 0)
+              )
+          ) [0] == 1'b0) begin
         guest_map(guest_base, vpn, guest_base + 44'($urandom_range(GUEST_PAGES - 1, TABLE_PAGES)));
         mapped_pages.push_back(vpn);
       end
@@ -2013,20 +2027,21 @@ module tb_ptw;
         logic [PA_W-1:0] pointer;
         zt_ppn_t old_table;
         zt_ppn_t new_table;
-        moved = mapped_pages[$urandom_range(mapped_pages.size() - 1, 0)];
+        moved   = mapped_pages[$urandom_range(mapped_pages.size()-1, 0)];
         pointer = guest_to_host(guest_pointer(moved));
-        if (!page_in_flight(moved) && !kill_now && guest_next_table < guest_base + TABLE_PAGES) begin
+        if (!page_in_flight(
+                moved
+            ) && !kill_now && guest_next_table < guest_base + TABLE_PAGES) begin
           old_table = tables.read_word(pointer) [53:10];
           new_table = guest_next_table;
           guest_next_table++;
           for (int i = 0; i < 512; i++) begin
-            tables.write_word(guest_to_host({new_table, 12'd0} + PA_W'(i * 8)),
-                              tables.read_word(guest_to_host({old_table, 12'd0} + PA_W'(i * 8))));
+            tables.write_word(guest_to_host({new_table, 12'd0} + PA_W'(i * 8)), tables.read_word(
+                              guest_to_host({old_table, 12'd0} + PA_W'(i * 8))));
           end
-          tables.write_word(guest_to_host(tables.entry_address(new_table, moved, 0, 0)),
-                            tables.make_pte(guest_base + 44'($urandom_range(GUEST_PAGES - 1,
-                                                                             TABLE_PAGES)),
-                                            PTE_GUEST, 2'd0));
+          tables.write_word(
+              guest_to_host(tables.entry_address(new_table, moved, 0, 0)), tables.make_pte(
+              guest_base + 44'($urandom_range(GUEST_PAGES - 1, TABLE_PAGES)), PTE_GUEST, 2'd0));
           tables.write_word(pointer, tables.make_pte(new_table, PTE_V, 2'd0));
           kill_fence = '0;
           kill_fence.kind = FENCE_HFENCE_VVMA;
@@ -2039,8 +2054,8 @@ module tb_ptw;
         end
       end
       step_cycles($urandom_range(3, 0));
-      if (count % 1000 == 999) $display("[%0d] %0d walks sent, %0d tables moved", cycle, count + 1,
-                                        moves);
+      if (count % 1000 == 999)
+        $display("[%0d] %0d walks sent, %0d tables moved", cycle, count + 1, moves);
     end
     drain();
     if (moves == 0) fail("no table was moved");
@@ -2059,20 +2074,27 @@ module tb_ptw;
     g_root = new_root(KIND_G);
     for (int i = 0; i < 5; i++) begin
       guest_page[i] = zt_ppn_t'(i + 1) << 27;
-      host_page[i] = tables.new_table();
-      void'(tables.map_page(g_root, MODE_SV48, zt_vpn_t'(guest_page[i]), 0,
-                            tables.make_pte(host_page[i], PTE_GUEST, 2'd0), 1));
+      host_page[i]  = tables.new_table();
+      void'(tables.map_page(
+          g_root,
+          MODE_SV48,
+          zt_vpn_t'(guest_page[i]),
+          0,
+          tables.make_pte(
+              host_page[i], PTE_GUEST, 2'd0
+          ),
+          1
+      ));
     end
     vpn = tables.random_vpn(MODE_SV48);
     other_vpn = vpn;
     other_vpn[8:0] = ~vpn[8:0];
     for (int level = 3; level >= 0; level--) begin
-      tables.write_word(tables.entry_address(host_page[3-level], vpn, level, 0),
-                        tables.make_pte(guest_page[4-level], (level == 0) ? PTE_GUEST : PTE_V,
-                                        2'd0));
+      tables.write_word(tables.entry_address(host_page[3-level], vpn, level, 0), tables.make_pte(
+                        guest_page[4-level], (level == 0) ? PTE_GUEST : PTE_V, 2'd0));
     end
-    tables.write_word(tables.entry_address(host_page[3], other_vpn, 0, 0),
-                      tables.make_pte(guest_page[4], PTE_GUEST, 2'd0));
+    tables.write_word(tables.entry_address(host_page[3], other_vpn, 0, 0), tables.make_pte(
+                      guest_page[4], PTE_GUEST, 2'd0));
     ctx = '0;
     ctx.vsatp.mode = MODE_SV48;
     ctx.vsatp.asid = 16'h0055;
@@ -2108,9 +2130,9 @@ module tb_ptw;
     end
   endtask
 
-  task automatic fence_filter(input zt_fence_kind_e kind, input bit has_asid,
-                              input zt_asid_t asid, input bit has_vmid, input zt_vmid_t vmid,
-                              input bit has_addr, input logic [VA_W-1:0] addr);
+  task automatic fence_filter(input zt_fence_kind_e kind, input bit has_asid, input zt_asid_t asid,
+                              input bit has_vmid, input zt_vmid_t vmid, input bit has_addr,
+                              input logic [VA_W-1:0] addr);
     kill_fence = '0;
     kill_fence.kind = kind;
     kill_fence.has_asid = has_asid;
@@ -2144,12 +2166,12 @@ module tb_ptw;
     walk_reads("Sv39 cold", ctx, vpn, 1'b0, 3);
     walk_reads("Sv39 warm", ctx, near, 1'b0, 1);
     pointer_addr = tables.path_address(root, MODE_SV39, near, 1);
-    new_level0 = tables.new_table();
+    new_level0   = tables.new_table();
     tables.write_word(pointer_addr, tables.make_pte(new_level0, PTE_V, 2'd0));
-    tables.write_word(tables.entry_address(new_level0, vpn, 0, 0),
-                      tables.make_pte(44'h1234, PTE_RWXAD, 2'd0));
-    tables.write_word(tables.entry_address(new_level0, near, 0, 0),
-                      tables.make_pte(44'h5678, PTE_RWXAD, 2'd0));
+    tables.write_word(tables.entry_address(new_level0, vpn, 0, 0), tables.make_pte(
+                      44'h1234, PTE_RWXAD, 2'd0));
+    tables.write_word(tables.entry_address(new_level0, near, 0, 0), tables.make_pte(
+                      44'h5678, PTE_RWXAD, 2'd0));
     fence_filter(FENCE_SFENCE_VMA, 1'b1, 16'h0a2, 1'b0, '0, 1'b1, {near, 12'd0});
     walk_reads("Sv39 after a fence of another ASID", ctx, vpn, 1'b0, 1);
     fence_filter(FENCE_SFENCE_VMA, 1'b1, 16'h0a1, 1'b0, '0, 1'b1, {near, 12'd0});
@@ -2176,10 +2198,12 @@ module tb_ptw;
     vpn = tables.random_vpn(MODE_SV48);
     near = vpn;
     near[8:0] = ~vpn[8:0];
-    void'(tables.map_page(root, MODE_SV48, vpn, 0, tables.make_pte(44'h3234, PTE_RWXAD | PTE_U,
-                                                                     2'd0)));
-    void'(tables.map_page(root, MODE_SV48, near, 0, tables.make_pte(44'h3235, PTE_RWXAD | PTE_U,
-                                                                      2'd0)));
+    void'(tables.map_page(
+        root, MODE_SV48, vpn, 0, tables.make_pte(44'h3234, PTE_RWXAD | PTE_U, 2'd0)
+    ));
+    void'(tables.map_page(
+        root, MODE_SV48, near, 0, tables.make_pte(44'h3235, PTE_RWXAD | PTE_U, 2'd0)
+    ));
     ctx = tables.make_space_ctx(KIND_VS, MODE_SV48, root, 16'h0c1, 14'h15, 1'b1);
     walk_reads("VS Sv48 cold", ctx, vpn, 1'b1, 4);
     fence_filter(FENCE_HFENCE_VVMA, 1'b0, '0, 1'b1, 14'h16, 1'b0, '0);
@@ -2194,10 +2218,12 @@ module tb_ptw;
     vpn = tables.random_gpa_vpn(MODE_SV39);
     near = vpn;
     near[8:0] = ~vpn[8:0];
-    void'(tables.map_page(g_root, MODE_SV39, vpn, 0, tables.make_pte(44'h4234, PTE_RWXAD | PTE_U,
-                                                                       2'd0), 1));
-    void'(tables.map_page(g_root, MODE_SV39, near, 0, tables.make_pte(44'h4235, PTE_RWXAD | PTE_U,
-                                                                        2'd0), 1));
+    void'(tables.map_page(
+        g_root, MODE_SV39, vpn, 0, tables.make_pte(44'h4234, PTE_RWXAD | PTE_U, 2'd0), 1
+    ));
+    void'(tables.map_page(
+        g_root, MODE_SV39, near, 0, tables.make_pte(44'h4235, PTE_RWXAD | PTE_U, 2'd0), 1
+    ));
     ctx = tables.make_space_ctx(KIND_G, MODE_SV39, g_root, 16'h0d1, 14'h17, 1'b1);
     walk_reads("G-stage cold", ctx, vpn, 1'b1, 3);
     walk_reads("G-stage leaf hit", ctx, vpn, 1'b1, 0);
@@ -2240,11 +2266,11 @@ module tb_ptw;
 
       // Move the level-1 pointer to a copy that also maps the neighbour
       pointer_addr = tables.path_address(root, MODE_SV39, vpn, 1);
-      new_level0 = tables.new_table();
-      tables.write_word(tables.entry_address(new_level0, vpn, 0, 0),
-                        tables.make_pte(44'h6000, PTE_RWXAD, 2'd0));
-      tables.write_word(tables.entry_address(new_level0, near, 0, 0),
-                        tables.make_pte(44'h7000, PTE_RWXAD, 2'd0));
+      new_level0   = tables.new_table();
+      tables.write_word(tables.entry_address(new_level0, vpn, 0, 0), tables.make_pte(
+                        44'h6000, PTE_RWXAD, 2'd0));
+      tables.write_word(tables.entry_address(new_level0, near, 0, 0), tables.make_pte(
+                        44'h7000, PTE_RWXAD, 2'd0));
       tables.write_word(pointer_addr, tables.make_pte(new_level0, PTE_V, 2'd0));
       fence_filter(FENCE_SFENCE_VMA, 1'b1, ctx.satp.asid, 1'b0, '0, 1'b0, '0);
       drain();

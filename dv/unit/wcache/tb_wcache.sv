@@ -117,7 +117,7 @@ module tb_wcache;
     key.vmid = entry.vmid;
     key.sv48 = entry.sv48;
     key.size = SIZE_4K;
-    key.vpn = f.addr[VPN_W+11:12];
+    key.vpn  = f.addr[VPN_W+11:12];
     return gleaf_hits(entry, key);
   endfunction
 
@@ -140,7 +140,7 @@ module tb_wcache;
     key.vmid = entry.vmid;
     key.sv48 = entry.sv48;
     key.size = SIZE_4K;
-    key.vpn = {entry.prefix, 9'($urandom())};
+    key.vpn  = {entry.prefix, 9'($urandom())};
     for (int l = 1; l < entry.level; l++) key.vpn[9*l+:9] = 9'($urandom());
     return key;
   endfunction
@@ -150,7 +150,7 @@ module tb_wcache;
     key.vmid = entry.vmid;
     key.sv48 = entry.sv48;
     key.size = SIZE_4K;
-    key.vpn = entry.vpn;
+    key.vpn  = entry.vpn;
     for (int l = 0; l < int'(entry.size); l++) key.vpn[9*l+:9] = 9'($urandom());
     return key;
   endfunction
@@ -169,7 +169,7 @@ module tb_wcache;
     key.vmid = entry.vmid;
     key.sv48 = entry.sv48;
     key.size = SIZE_4K;
-    key.vpn = {entry.prefix, 9'($urandom())};
+    key.vpn  = {entry.prefix, 9'($urandom())};
     return key;
   endfunction
 
@@ -178,7 +178,7 @@ module tb_wcache;
     key.vmid = entry.vmid;
     key.sv48 = entry.sv48;
     key.size = entry.size;
-    key.vpn = entry.vpn;
+    key.vpn  = entry.vpn;
     return key;
   endfunction
 
@@ -212,7 +212,7 @@ module tb_wcache;
     entry.vmid = 14'($urandom_range(3, 0));
     entry.sv48 = 1'($urandom());
     entry.size = zt_size_e'($urandom_range(9, 0) < 7 ? 0 : $urandom_range(2, 1));
-    entry.vpn = {$urandom(), $urandom()};
+    entry.vpn  = {$urandom(), $urandom()};
     for (int l = 0; l < int'(entry.size); l++) entry.vpn[9*l+:9] = '0;
     entry.ppn = {$urandom(), $urandom()};
     for (int l = 0; l < int'(entry.size); l++) entry.ppn[9*l+:9] = '0;
@@ -269,7 +269,7 @@ module tb_wcache;
     key.vmid = entry.vmid;
     key.sv48 = entry.sv48;
     key.size = SIZE_4K;
-    key.vpn = {entry.prefix, 9'd0};
+    key.vpn  = {entry.prefix, 9'd0};
     foreach (gnode_model[i]) begin
       if (gnode_model[i].level == entry.level && gnode_hits(gnode_model[i], key)) begin
         gnode_model.delete(i);
@@ -294,7 +294,7 @@ module tb_wcache;
     key.vmid = entry.vmid;
     key.sv48 = entry.sv48;
     key.size = entry.size;
-    key.vpn = entry.vpn;
+    key.vpn  = entry.vpn;
     foreach (gleaf_model[i]) if (gleaf_hits(gleaf_model[i], key)) gleaf_model.delete(i);
     gleaf_model.push_back(entry);
   endtask
@@ -303,7 +303,7 @@ module tb_wcache;
     @(negedge clk);
     idle();
     vs_lookup_valid = 1'b1;
-    vs_compare_key = key;
+    vs_compare_key  = key;
     @(negedge clk);
     idle();
     result = vs_result;
@@ -313,7 +313,7 @@ module tb_wcache;
     @(negedge clk);
     idle();
     g_lookup_valid = 1'b1;
-    g_compare_key = key;
+    g_compare_key  = key;
     @(negedge clk);
     idle();
     result = g_result;
@@ -335,10 +335,10 @@ module tb_wcache;
     expected = '0;
     foreach (vs_model[i]) begin
       if (vs_hits(vs_model[i], key) && (!expected.hit || vs_model[i].level < expected.level)) begin
-        expected.hit = 1'b1;
+        expected.hit   = 1'b1;
         expected.level = vs_model[i].level;
-        expected.ppn = vs_model[i].ppn;
-        expected.glob = vs_model[i].glob;
+        expected.ppn   = vs_model[i].ppn;
+        expected.glob  = vs_model[i].glob;
       end
     end
     lookup_vs(key, result);
@@ -354,19 +354,20 @@ module tb_wcache;
     expected = '0;
     foreach (gleaf_model[i]) begin
       if (gleaf_hits(gleaf_model[i], key)) begin
-        expected.leaf_hit = 1'b1;
+        expected.leaf_hit  = 1'b1;
         expected.leaf_size = gleaf_model[i].size;
-        expected.leaf_ppn = gleaf_model[i].ppn;
+        expected.leaf_ppn  = gleaf_model[i].ppn;
         expected.leaf_perm = gleaf_model[i].perm;
         expected.leaf_pbmt = gleaf_model[i].pbmt;
       end
     end
     foreach (gnode_model[i]) begin
-      if (gnode_hits(gnode_model[i], key) &&
-          (!expected.node_hit || gnode_model[i].level < expected.node_level)) begin
-        expected.node_hit = 1'b1;
+      if (gnode_hits(
+              gnode_model[i], key
+          ) && (!expected.node_hit || gnode_model[i].level < expected.node_level)) begin
+        expected.node_hit   = 1'b1;
         expected.node_level = gnode_model[i].level;
-        expected.node_ppn = gnode_model[i].ppn;
+        expected.node_ppn   = gnode_model[i].ppn;
       end
     end
     lookup_g(key, result);
@@ -419,7 +420,7 @@ module tb_wcache;
     entry.sv48 = 1'b1;
     for (int level = 3; level >= 1; level--) begin
       entry.level = 2'(level);
-      entry.ppn = entry.ppn + 1;
+      entry.ppn   = entry.ppn + 1;
       fill_vs(entry);
       check_vs(vs_key_of(entry), "path");
     end
@@ -440,7 +441,7 @@ module tb_wcache;
     vs_compare_key = vs_fill_key(entry);
     @(negedge clk);
     entry.ppn = entry.ppn ^ 44'h5;
-    vs_fill = entry;
+    vs_fill   = entry;
     @(negedge clk);
     idle();
     @(negedge clk);
@@ -498,7 +499,8 @@ module tb_wcache;
         pick = $urandom_range(vs_model.size() - 1, 0);
         lookup_vs(vs_key_of(vs_model[pick]), vs_answer);
         if (vs_answer.hit && vs_answer.ppn == vs_model[pick].ppn &&
-            vs_answer.level == vs_model[pick].level) found = 1;
+            vs_answer.level == vs_model[pick].level)
+          found = 1;
       end
       vs_entry = vs_model[pick];
       fill_vs(random_vs());
@@ -567,7 +569,7 @@ module tb_wcache;
       populate(12, 8, 16);
       if (f.has_addr && gleaf_model.size() > 0 && $urandom_range(1, 0) == 0) begin
         wc_gleaf_entry_t target;
-        target = gleaf_model[$urandom_range(gleaf_model.size() - 1, 0)];
+        target = gleaf_model[$urandom_range(gleaf_model.size()-1, 0)];
         f.addr = {gleaf_key_of(target).vpn, 12'h0};
         f.vmid = target.vmid;
       end else begin
@@ -609,7 +611,7 @@ module tb_wcache;
     @(negedge clk);
     idle();
     vs_lookup_valid = 1'b1;
-    vs_compare_key = vs_key_of(entry);
+    vs_compare_key  = vs_key_of(entry);
     @(negedge clk);
     idle();
     answer = vs_result;
@@ -632,7 +634,7 @@ module tb_wcache;
     if (!$value$plusargs("test=%s", test_name)) test_name = "fill";
     errors = 0;
     checks = 0;
-    cycle = 0;
+    cycle  = 0;
     idle();
     vs_compare_key = '0;
     g_compare_key = '0;
