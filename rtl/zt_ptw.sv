@@ -411,6 +411,12 @@ module zt_ptw
         default: ctx_d[i].state = CTX_IDLE;
       endcase
 
+      // Walk a fault again without the walk caches when a cache hit led to it
+      if ((ctx_q[i].state != CTX_DONE) && (ctx_d[i].state == CTX_DONE) &&
+          (ctx_d[i].fault.exc != EXC_NONE) && ctx_d[i].cache_used && !ctx_d[i].drop) begin
+        ctx_d[i] = retry_uncached(ctx_d[i]);
+      end
+
       // Mark kills; the state that sees the mark restarts or drops the walk
       if (kill_hit[i] && (ctx_d[i].state != CTX_IDLE)) begin
         ctx_d[i].killed = 1'b1;

@@ -30,11 +30,14 @@ package zt_ptw_pkg;
     STAGE_G  = 2'd1
   } walk_stage_e;
 
-  // lookup: the next step looks up the walk caches; otherwise addr holds the next PTE address
+  // lookup: the next step looks up the walk caches; otherwise addr holds the next PTE address.
+  // cache_used: a walk-cache hit took part; uncached: the walk ignores walk-cache hits.
   typedef struct packed {
     ctx_state_e       state;
     walk_stage_e      stage;
     logic             lookup;
+    logic             cache_used;
+    logic             uncached;
     zt_mshr_id_t      mshr;
     zt_vpn_t          vpn;
     logic             virt;
@@ -251,12 +254,23 @@ package zt_ptw_pkg;
     next = walk;
     next.state = CTX_STEP;
     next.lookup = 1'b1;
+    next.cache_used = 1'b0;
+    next.uncached = 1'b0;
     next.glob = 1'b0;
     next.restart = 1'b0;
     next.g_final = walk_vs_bare(walk);
     next.stage = walk_vs_bare(walk) ? STAGE_G : STAGE_S1;
     next.gpa = page_base(walk.vpn);
     next.level = top_level(walk_mode(next));
+    return next;
+  endfunction
+
+  // Walk again from the top without the walk caches, so that no fault comes from a cached
+  // pointer that software has changed but not yet fenced
+  function automatic walk_ctx_t retry_uncached(input walk_ctx_t walk);
+    walk_ctx_t next;
+    next = restart_walk(walk);
+    next.uncached = 1'b1;
     return next;
   endfunction
 
@@ -343,18 +357,25 @@ package zt_ptw_pkg;
     zt_ppn_t page;
     logic [1:0] level;
     logic [PA_W-1:0] addr;
+    logic vs_hit;
+    logic leaf_hit;
+    logic node_hit;
     next = walk;
     next.state = CTX_PMP;
     next.lookup = 1'b0;
     gpa_vpn = walk.gpa[GPA_W-1:OFFSET_W];
+    vs_hit = vs.hit && !walk.uncached;
+    leaf_hit = g.leaf_hit && !walk.uncached && zt_pbmt_ok(g.leaf_pbmt, walk.ctx.menv_pbmte);
+    node_hit = g.node_hit && !walk.uncached;
     if (!walk.lookup) return next;
 
     // first stage
     if (walk.stage == STAGE_S1) begin
-      if (vs.hit) begin
+      if (vs_hit) begin
         table_ppn = vs.ppn;
         level = vs.level - 2'd1;
         next.glob = vs.glob;
+        next.cache_used = 1'b1;
       end else begin
         table_ppn = walk_root(walk);
         level = top_level(walk_mode(walk));
@@ -370,18 +391,20 @@ package zt_ptw_pkg;
     end
 
     // G stage: a leaf hit skips the whole translation
-    if (g.leaf_hit && zt_pbmt_ok(g.leaf_pbmt, walk.ctx.menv_pbmte)) begin
+    if (leaf_hit) begin
+      next.cache_used = 1'b1;
       page = leaf_page(g.leaf_ppn, gpa_vpn, g.leaf_size);
-      if (walk.g_final) return finish_leaf(walk, page, g.leaf_perm, g.leaf_pbmt, g.leaf_size);
-      if (!implicit_ok(g.leaf_perm)) return finish_fault(walk, EXC_GUEST_PAGE, RSN_PERMISSION);
+      if (walk.g_final) return finish_leaf(next, page, g.leaf_perm, g.leaf_pbmt, g.leaf_size);
+      if (!implicit_ok(g.leaf_perm)) return finish_fault(next, EXC_GUEST_PAGE, RSN_PERMISSION);
       next.stage = STAGE_S1;
       next.level = walk.vs_level;
       next.addr  = {page, walk.gpa[OFFSET_W-1:0]};
       return next;
     end
-    if (g.node_hit) begin
+    if (node_hit) begin
       level = g.node_level - 2'd1;
       next.addr = pte_address(g.node_ppn, gpa_vpn, level, 1'b0);
+      next.cache_used = 1'b1;
     end else begin
       level = top_level(walk.ctx.hgatp.mode);
       next.addr = pte_address(walk.ctx.hgatp.ppn, gpa_vpn, level, 1'b1);

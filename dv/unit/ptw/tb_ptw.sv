@@ -2244,6 +2244,37 @@ module tb_ptw;
     walk_reads("G-stage after a flush", ctx, near, 1'b1, 3);
   endtask
 
+  // A fault reached through a cached pointer that software changed without a fence is walked
+  // again from the root, so the walk reports the tables in memory
+  task automatic test_stale_retry();
+    zt_ppn_t root;
+    zt_vpn_t vpn;
+    zt_vpn_t near;
+    zt_ctx_t ctx;
+    zt_ppn_t new_level0;
+    logic [PA_W-1:0] pointer_addr;
+    root = tables.new_table();
+    vpn = tables.random_vpn(MODE_SV39);
+    near = vpn;
+    near[8:0] = ~vpn[8:0];
+    void'(tables.map_page(root, MODE_SV39, vpn, 0, tables.make_pte(44'h8234, PTE_RWXAD, 2'd0)));
+    ctx = tables.make_ctx(MODE_SV39, root, 16'h0e1, 1'b1);
+    walk_reads("cold", ctx, vpn, 1'b0, 3);
+
+    // a new level-0 table that also maps the neighbour, not fenced
+    pointer_addr = tables.path_address(root, MODE_SV39, near, 1);
+    new_level0   = tables.new_table();
+    tables.write_word(tables.entry_address(new_level0, vpn, 0, 0), tables.make_pte(
+                      44'h8234, PTE_RWXAD, 2'd0));
+    tables.write_word(tables.entry_address(new_level0, near, 0, 0), tables.make_pte(
+                      44'h9234, PTE_RWXAD, 2'd0));
+    tables.write_word(pointer_addr, tables.make_pte(new_level0, PTE_V, 2'd0));
+    walk_reads("stale pointer, then the whole walk", ctx, near, 1'b0, 4);
+    walk_reads("refilled pointer", ctx, vpn, 1'b0, 1);
+
+    if (reason_seen[RSN_NONE] != 3) fail("expected three translations");
+  endtask
+
   // A fence at every cycle of a walk while software moves a pointer: a killed walk must not
   // leave the old pointer in the cache, even when its kill meets a PTE
   task automatic test_kill_fill();
@@ -2367,6 +2398,7 @@ module tb_ptw;
       "cold_worst": test_cold_worst();
       "fence_cache": test_fence_cache();
       "kill_fill": test_kill_fill();
+      "stale_retry": test_stale_retry();
       "nested_random": begin
         jitter = 24;
         arready_percent = 70;
