@@ -815,6 +815,11 @@ menvcfg.PBMTE, or the hit counts as a miss and the PTE is read. The G-stage leaf
 must allow a U-mode read, or the walk ends with ``EXC_GUEST_PAGE``, ``RSN_PERMISSION`` and
 ``implicit`` 1, as it does after a read.
 
+A walk that meets any fault after a walk-cache hit took part in it is walked again from the top,
+with every cache hit ignored, and only the second walk's result is returned. A fault is therefore
+always found in PTEs that the walk read from memory, even when software has changed a pointer and
+not yet fenced it. The second walk fills the caches as usual, so the stale entry is replaced.
+
 Fills and replacement
 ~~~~~~~~~~~~~~~~~~~~~
 
