@@ -25,7 +25,8 @@ Architecture review
      - high
      - A killed walk answers only the misses already waiting on it and fills nothing. Covered
        misses take no merges once the fence starts.
-     - dir_asid_reuse (dv/tb/tests)
+     - dir_asid_reuse (dv/tb/tests), and for the walk caches ptw_kill_fill and ptw_ctx2_kill_fill
+       (dv/unit/ptw), which move a pointer and fence at every cycle of a walk
    * - DR-2
      - A guest store that hit a combined entry with the G stage read-only, or with D clear, was
        re-requested, hit the same L2 entry again and livelocked or faulted without its GPA.
@@ -79,6 +80,8 @@ Architecture review
        pwr_off_ret_high (dv/tb) sleeps in OFF with ``core_ret_rst_n`` held high while the
        pages a core holds are edited, half of them fenced, and requires the new frames after the
        wake. pwr_random runs the same controller variant at random.
+       The walk caches empty on the FLUSH_ALL start that the wake sends: wcache_flush
+       (dv/unit/wcache) and ptw_fence_cache (dv/unit/ptw).
    * - DR-7
      - A single-address HFENCE.GVMA needed a VMID-wide L2 sweep of 256 to 512 cycles, far over the
        40-cycle shootdown target.

@@ -14,9 +14,6 @@ Features not built
 
    * - Item
      - Reason
-   * - Walk caches (zt_wcache) not built
-     - The walker reads every level of every walk from memory. The walker target assumes warm walk
-       caches, and it has not been measured.
    * - Prefetcher (zt_pref) not built
      - The L2 TLB prefetch port is tied off in the slice, and the prefetch targets cannot be
        measured.
@@ -61,6 +58,16 @@ Rules and figures not met
    * - Prefetch MSHRs are not cancelled when the slice drains for sleep
      - The L2 has no drain input. Prefetch MSHRs already taken finish their walks, and the idle
        report of a draining slice waits for them. Only a covering fence start cancels them.
+   * - Walker throughput measured in the walker testbench only
+     - ``ptw_throughput`` feeds the walker directly (10.06 demand walks per 100 cycles, and 9.03
+       with 12 cycles of miss path per walk in ``ptw_throughput_path12``). The throughput of a whole
+       slice, with the L1 and L2 TLBs in the miss path, has not been measured.
+   * - Walker timing checked by a unit synthesis outside the flow
+     - The full-size cluster has not been synthesized with the walk caches. A synthesis of zt_ptw
+       alone at 320 MHz and the slow corner, run by hand with its own constraints and not kept in
+       the flow, met the clock with 83 ps of slack (4 ps by the synthesis tool's estimate of the
+       layout). Its longest path runs from a walker context through the walk-cache compare, so
+       that margin is small.
    * - Layout flow not run
      - ``make pnr`` has not been run, so there are no placed and routed results, no timing after
        routing and no GDS.

@@ -14,6 +14,8 @@ rtl/assert/zt_l2tlb_arb_checker.sv
 rtl/assert/zt_l2tlb_fill_checker.sv
 rtl/assert/zt_l2tlb_drain_checker.sv
 rtl/assert/zt_ptw_checker.sv
+rtl/assert/zt_ptw_issue_checker.sv
+rtl/assert/zt_wcache_checker.sv
 rtl/assert/zt_fence_checker.sv
 rtl/assert/zt_axi_guard_checker.sv
 rtl/assert/zt_hub_checker.sv

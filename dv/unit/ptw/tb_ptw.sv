@@ -54,6 +54,7 @@ module tb_ptw;
     bit killed;
     bit killed_prefetch;
     bit promoted;
+    int reads;
     bit prefetch;
     int accept_cycle;
   } track_t;
@@ -182,6 +183,7 @@ module tb_ptw;
   int event_kills;
   int ar_count;
   int busy_max;
+  int next_asid;
 
   initial begin
     clk = 1'b0;
@@ -784,6 +786,7 @@ module tb_ptw;
     end
     track[rsp.mshr].active = 0;
     walks_done++;
+    freed_at.push_back(cycle);
     if (rsp.nofill !== (t.req.nofill || t.killed)) begin
       fail($sformatf(
            "MSHR %0d nofill %0b, expected %0b", rsp.mshr, rsp.nofill, t.req.nofill || t.killed));
@@ -797,9 +800,11 @@ module tb_ptw;
     end
     e = tables.model_walk(t.req);
     reason_seen[rsp.fault.reason]++;
-    if (!t.killed && jitter == 0 && arready_percent == 100) begin
+    if (!t.killed && jitter == 0 && arready_percent == 100 && tables.regime_of(
+            t.req
+        ).supported) begin
       int overhead;
-      overhead = cycle - t.accept_cycle - tables.model_reads * MEM_LATENCY;
+      overhead = cycle - t.accept_cycle - t.reads * MEM_LATENCY;
       overhead_sum += overhead;
       overhead_count++;
       if (overhead > overhead_max) overhead_max = overhead;
@@ -919,6 +924,7 @@ module tb_ptw;
         track[l2_ptw_req.mshr].killed = 0;
         track[l2_ptw_req.mshr].killed_prefetch = 0;
         track[l2_ptw_req.mshr].promoted = 0;
+        track[l2_ptw_req.mshr].reads = 0;
         track[l2_ptw_req.mshr].prefetch = l2_ptw_req.prefetch;
         track[l2_ptw_req.mshr].accept_cycle = cycle;
         void'(pending.pop_front());
@@ -933,7 +939,8 @@ module tb_ptw;
       if (active_count() > busy_max) busy_max = active_count();
       if (reads.size() > reads_max) reads_max = reads.size();
       for (int m = 0; m < MSHR_COUNT; m++) begin
-        if (ptw_idle && track[m].active && track[m].accept_cycle < cycle - 1) begin
+        // A walk answered while the slice is clamped is abandoned, not retired
+        if (ptw_idle && !slice_clamp && track[m].active && track[m].accept_cycle < cycle - 1) begin
           fail($sformatf("ptw_idle with MSHR %0d walking", m));
         end
       end
@@ -971,6 +978,7 @@ module tb_ptw;
         end
         ar_count++;
         m = owner_of(ptw_guard_ar.addr);
+        if (m >= 0) track[m].reads++;
         ar_order_mshr.push_back(m);
         ar_order_prefetch.push_back((m >= 0) ? int'(track[m].prefetch) : -1);
       end
@@ -1084,6 +1092,22 @@ module tb_ptw;
     repeat (count) @(posedge clk);
   endtask
 
+  // A fresh ASID for each new root, as software must use or fence when it reuses one
+  function automatic zt_asid_t new_asid();
+    next_asid++;
+    return zt_asid_t'(16'h1000 + next_asid);
+  endfunction
+
+  // Send one fence, as software does after it changes a table the walker may cache
+  task automatic send_fence(input zt_fence_kind_e kind, input bit has_vmid, input zt_vmid_t vmid);
+    kill_fence = '0;
+    kill_fence.kind = kind;
+    kill_fence.has_vmid = has_vmid;
+    kill_fence.vmid = vmid;
+    kill_now = 1;
+    step_cycles(2);
+  endtask
+
   // Wait for every walk to answer
   task automatic drain();
     int start;
@@ -1145,7 +1169,7 @@ module tb_ptw;
     addr = tables.map_page(root, mode, vpn, level,
                            tables.make_pte(tables.random_ppn(level), PTE_RWXAD, 2'd0));
     if (bad_level >= 0) tables.write_word(tables.path_address(root, mode, vpn, bad_level), bad_pte);
-    send(tables.make_ctx(mode, root, 16'h7, pbmte), vpn, 1'b0, 1'b0, 1'b0);
+    send(tables.make_ctx(mode, root, new_asid(), pbmte), vpn, 1'b0, 1'b0, 1'b0);
     $display("[%0d] fault case %s", cycle, label);
     throttle(8);
   endtask
@@ -1238,7 +1262,7 @@ module tb_ptw;
         ));
         addr = tables.path_address(root, mode, vpn, level);
         tables.pmp_deny[addr[PA_W-1:12]] = 1'b1;
-        send(tables.make_ctx(mode, root, 16'h9, 1'b1), vpn, 1'b0, 1'b0, 1'b0);
+        send(tables.make_ctx(mode, root, new_asid(), 1'b1), vpn, 1'b0, 1'b0, 1'b0);
         root = tables.new_table();
         vpn  = tables.random_vpn(mode);
         void'(tables.map_page(
@@ -1246,7 +1270,7 @@ module tb_ptw;
         ));
         addr = tables.path_address(root, mode, vpn, level);
         tables.bus_error[addr[PA_W-1:3]] = (level % 2 == 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
-        send(tables.make_ctx(mode, root, 16'h9, 1'b1), vpn, 1'b0, 1'b0, 1'b0);
+        send(tables.make_ctx(mode, root, new_asid(), 1'b1), vpn, 1'b0, 1'b0, 1'b0);
         throttle(6);
       end
       $display("[%0d] %s denial and bus-error walks sent", cycle,
@@ -1448,7 +1472,7 @@ module tb_ptw;
       void'(tables.map_page(
           root, MODE_SV39, vpn, 0, tables.make_pte(tables.random_ppn(0), PTE_RWXAD, 2'd0)
       ));
-      send(tables.make_ctx(MODE_SV39, root, 16'h5, 1'b1), vpn, (count < 3), 1'b0, 1'b0);
+      send(tables.make_ctx(MODE_SV39, root, new_asid(), 1'b1), vpn, (count < 3), 1'b0, 1'b0);
     end
     step_cycles(30);
     $display("[%0d] three prefetch and two demand walks wait on AR", cycle);
@@ -1620,7 +1644,7 @@ module tb_ptw;
       vpn[30] = 1'b1;
       send(tables.make_space_ctx(KIND_G, MODE_SV39, new_root(KIND_G), 16'h70, 14'h5, 1'b1), vpn,
            1'b0, 1'b0, 1'b1);
-      ctx = tables.make_space_ctx(KIND_VS, MODE_SV39, tables.new_table(), 16'h70, 14'h5, 1'b1);
+      ctx = tables.make_space_ctx(KIND_VS, MODE_SV39, tables.new_table(), 16'h70, 14'h6, 1'b1);
       ctx.hgatp.mode = MODE_SV39;
       send(ctx, tables.random_vpn(MODE_SV39), 1'b0, 1'b0, 1'b1);
       $display("[%0d] out-of-range GPA and nested walk sent", cycle);
@@ -1718,10 +1742,15 @@ module tb_ptw;
         logic [PA_W-1:0] addr;
         addr = tables.path_address(g_root, g_mode, zt_vpn_t'(vs_root), 0, 1);
         tables.write_word(addr, tables.read_word(addr) & ~64'(PTE_U));
+        send_fence(FENCE_HFENCE_GVMA, 1'b1, 14'h9);
         send(ctx, tables.random_vpn(vs_mode), 1'b0, 1'b0, 1'b1);
         send(ctx, tables.random_vpn(vs_mode), WALK_CTX > 2, 1'b0, 1'b1);
       end
       drain();
+
+      // The next pair reuses the VMID and ASID with new roots
+      send_fence(FENCE_HFENCE_GVMA, 1'b1, 14'h9);
+      send_fence(FENCE_HFENCE_VVMA, 1'b1, 14'h9);
     end
     if (reason_seen[RSN_PERMISSION] == 0) fail("no implicit G-stage permission fault");
   endtask
@@ -1810,6 +1839,478 @@ module tb_ptw;
     end
   endtask
 
+  // Guest memory for the throughput test: 256 MiB at guest_base, backed by 2 MiB G pages at
+  // host_base, with the VS tables in its first 2 MiB
+  localparam int unsigned GUEST_PAGES = 65536;
+  localparam int unsigned TABLE_PAGES = 512;
+  localparam logic [7:0] PTE_GUEST = PTE_V | PTE_R | PTE_W | PTE_X | PTE_U | PTE_A | PTE_D;
+
+  zt_ppn_t guest_base;
+  zt_ppn_t host_base;
+  zt_ppn_t guest_next_table;
+  int freed_at[$];
+  int path_cycles;
+
+  function automatic logic [PA_W-1:0] guest_to_host(input logic [PA_W-1:0] gpa);
+    return gpa - {guest_base, 12'd0} + {host_base, 12'd0};
+  endfunction
+
+  // Map one VA page to a guest page in VS tables that live in guest memory
+  function automatic void guest_map(input zt_ppn_t vs_root, input zt_vpn_t vpn,
+                                    input zt_ppn_t data_page);
+    zt_ppn_t table_page;
+    logic [PA_W-1:0] addr;
+    logic [63:0] pte;
+    table_page = vs_root;
+    for (int level = 3; level > 0; level--) begin
+      addr = guest_to_host(tables.entry_address(table_page, vpn, level, 0));
+      pte  = tables.read_word(addr);
+      if (pte[0] == 1'b0) begin
+        pte = tables.make_pte(guest_next_table, PTE_V, 2'd0);
+        guest_next_table++;
+        tables.write_word(addr, pte);
+      end
+      table_page = pte[53:10];
+    end
+    addr = guest_to_host(tables.entry_address(table_page, vpn, 0, 0));
+    tables.write_word(addr, tables.make_pte(data_page, PTE_GUEST, 2'd0));
+  endfunction
+
+  // Keep at most limit walks open, counting a slot as busy for path_cycles after its answer
+  task automatic throttle_path(input int limit);
+    forever begin
+      while (freed_at.size() > 0 && freed_at[0] <= cycle - path_cycles) void'(freed_at.pop_front());
+      if (pending.size() + active_count() + freed_at.size() < limit) break;
+      @(posedge clk);
+    end
+  endtask
+
+  // Demand walks per 100 cycles with warm walk caches, eight walks open as the DTLB miss
+  // queue allows: nested Sv48 over Sv48x4, random 4 KiB guest pages over 256 MiB of guest
+  // memory that the G stage maps with 2 MiB pages
+  task automatic build_guest(output zt_ctx_t ctx);
+    zt_ppn_t g_root;
+    guest_base = 44'h40000;
+    host_base = 44'h100000;
+    guest_next_table = guest_base + 1;
+    g_root = new_root(KIND_G);
+    for (int i = 0; i < GUEST_PAGES / 512; i++) begin
+      void'(tables.map_page(
+          g_root,
+          MODE_SV48,
+          zt_vpn_t'(guest_base + 44'(i * 512)),
+          1,
+          tables.make_pte(
+              host_base + 44'(i * 512), PTE_GUEST, 2'd0
+          ),
+          1
+      ));
+    end
+    ctx = '0;
+    ctx.vsatp.mode = MODE_SV48;
+    ctx.vsatp.asid = 16'h0077;
+    ctx.vsatp.ppn = guest_base;
+    ctx.hgatp.mode = MODE_SV48;
+    ctx.hgatp.vmid = 14'h3;
+    ctx.hgatp.ppn = g_root;
+    ctx.henv_pbmte = 1'b1;
+    ctx.menv_pbmte = 1'b1;
+  endtask
+
+  task automatic test_throughput();
+    zt_ctx_t ctx;
+    bit mapped[int];
+    int warm_walks;
+    int measured_walks;
+    int start_cycle;
+    int start_done;
+    int start_reads;
+    int walks;
+    int reads;
+    int cycles;
+    int rate_x100;
+    build_guest(ctx);
+    if (!$value$plusargs("warm=%d", warm_walks)) warm_walks = 1500;
+    if (!$value$plusargs("measure=%d", measured_walks)) measured_walks = 3000;
+    $display("[%0d] G stage maps 256 MiB with 2 MiB pages, path latency %0d cycles", cycle,
+             path_cycles);
+    for (int count = 0; count < warm_walks + measured_walks; count++) begin
+      zt_vpn_t vpn;
+      int page;
+      page = $urandom_range(GUEST_PAGES - 1, 0);
+      vpn  = zt_vpn_t'(38'h10_0000 + page);
+      if (!mapped.exists(page)) begin
+        guest_map(guest_base, vpn, guest_base + 44'($urandom_range(GUEST_PAGES - 1, TABLE_PAGES)));
+        mapped[page] = 1;
+      end
+      throttle_path(DTLB_MQ_DEPTH);
+      if (count == warm_walks) begin
+        start_cycle = cycle;
+        start_done  = walks_done;
+        start_reads = ar_count;
+        $display("[%0d] %0d warm-up walks sent, %0d reads", cycle, warm_walks, ar_count);
+      end
+      send(ctx, vpn, 1'b0, 1'b0, 1'b1);
+    end
+    throttle_path(1);
+    walks = walks_done - start_done;
+    reads = ar_count - start_reads;
+    cycles = cycle - start_cycle;
+    rate_x100 = walks * 10000 / cycles;
+    $display("[%0d] throughput: %0d.%02d demand walks per 100 cycles, %0d walks in %0d cycles",
+             cycle, rate_x100 / 100, rate_x100 % 100, walks, cycles);
+    $display("[%0d] throughput: %0d.%02d reads per walk, %0d VS table pages", cycle, reads / walks,
+             (reads * 100 / walks) % 100, guest_next_table - guest_base);
+    drain();
+    if (rate_x100 < 800) fail("fewer than 8 demand walks per 100 cycles");
+  endtask
+
+  // Guest address of the level-1 PTE that points at a page's level-0 table
+  function automatic logic [PA_W-1:0] guest_pointer(input zt_vpn_t vpn);
+    zt_ppn_t table_page;
+    table_page = guest_base;
+    for (int level = 3; level > 1; level--) begin
+      table_page =
+          tables.read_word(guest_to_host(tables.entry_address(table_page, vpn, level, 0))) [53:10];
+    end
+    return tables.entry_address(table_page, vpn, 1, 0);
+  endfunction
+
+  function automatic bit page_in_flight(input zt_vpn_t vpn);
+    foreach (pending[i]) if (pending[i].vpn == vpn) return 1;
+    for (int m = 0; m < MSHR_COUNT; m++) if (track[m].active && track[m].req.vpn == vpn) return 1;
+    return 0;
+  endfunction
+
+  // Nested walks through warm caches with back-pressure, prefetches, kills of every kind, and
+  // level-0 tables that software moves and remaps under an HFENCE.VVMA
+  task automatic test_nested_random(input int walks);
+    zt_ctx_t ctx;
+    zt_vpn_t mapped_pages[$];
+    int moves;
+    build_guest(ctx);
+    moves = 0;
+    for (int count = 0; count < walks; count++) begin
+      zt_vpn_t vpn;
+      vpn = zt_vpn_t'(38'h10_0000 + $urandom_range(4095, 0) * 7);
+      if (tables.read_word(
+              guest_to_host(guest_pointer(vpn))
+          ) [0] == 1'b0 || tables.read_word(
+              guest_to_host(
+                  tables.entry_address(
+                      tables.read_word(guest_to_host(guest_pointer(vpn))) [53:10], vpn, 0, 0)
+              )
+          ) [0] == 1'b0) begin
+        guest_map(guest_base, vpn, guest_base + 44'($urandom_range(GUEST_PAGES - 1, TABLE_PAGES)));
+        mapped_pages.push_back(vpn);
+      end
+      throttle(DTLB_MQ_DEPTH);
+      send(ctx, vpn, (WALK_CTX > 2) && ($urandom_range(4, 0) == 0), ($urandom_range(19, 0) == 0),
+           1'b1);
+
+      // Kill with a random fence now and then
+      if ($urandom_range(39, 0) == 0) begin
+        kill_fence = '0;
+        kill_fence.kind = zt_fence_kind_e'($urandom_range(3, 0));
+        kill_fence.has_asid = 1'($urandom());
+        kill_fence.asid = $urandom_range(1, 0) ? 16'h0077 : 16'h0078;
+        kill_fence.has_vmid = 1'($urandom());
+        kill_fence.vmid = $urandom_range(1, 0) ? 14'h3 : 14'h4;
+        kill_fence.has_addr = 1'($urandom());
+        kill_fence.addr = {guest_base + 44'($urandom_range(GUEST_PAGES - 1, 0)), 12'd0};
+        kill_now = 1;
+      end
+
+      // Move a level-0 table to a copy that maps one page elsewhere
+      if ($urandom_range(49, 0) == 0 && mapped_pages.size() > 0) begin
+        zt_vpn_t moved;
+        logic [PA_W-1:0] pointer;
+        zt_ppn_t old_table;
+        zt_ppn_t new_table;
+        moved   = mapped_pages[$urandom_range(mapped_pages.size()-1, 0)];
+        pointer = guest_to_host(guest_pointer(moved));
+        if (!page_in_flight(
+                moved
+            ) && !kill_now && guest_next_table < guest_base + TABLE_PAGES) begin
+          old_table = tables.read_word(pointer) [53:10];
+          new_table = guest_next_table;
+          guest_next_table++;
+          for (int i = 0; i < 512; i++) begin
+            tables.write_word(guest_to_host({new_table, 12'd0} + PA_W'(i * 8)), tables.read_word(
+                              guest_to_host({old_table, 12'd0} + PA_W'(i * 8))));
+          end
+          tables.write_word(
+              guest_to_host(tables.entry_address(new_table, moved, 0, 0)), tables.make_pte(
+              guest_base + 44'($urandom_range(GUEST_PAGES - 1, TABLE_PAGES)), PTE_GUEST, 2'd0));
+          tables.write_word(pointer, tables.make_pte(new_table, PTE_V, 2'd0));
+          kill_fence = '0;
+          kill_fence.kind = FENCE_HFENCE_VVMA;
+          kill_fence.has_vmid = 1'b1;
+          kill_fence.vmid = 14'h3;
+          kill_fence.has_asid = 1'b1;
+          kill_fence.asid = 16'h0077;
+          kill_now = 1;
+          moves++;
+        end
+      end
+      step_cycles($urandom_range(3, 0));
+      if (count % 1000 == 999)
+        $display("[%0d] %0d walks sent, %0d tables moved", cycle, count + 1, moves);
+    end
+    drain();
+    if (moves == 0) fail("no table was moved");
+  endtask
+
+  // A cold nested Sv48 walk over Sv48x4 whose tables share no G-stage path takes 24 reads, and
+  // a second walk through the same tables takes one
+  task automatic test_cold_worst();
+    zt_ppn_t g_root;
+    zt_ctx_t ctx;
+    zt_ppn_t guest_page[5];
+    zt_ppn_t host_page[5];
+    zt_vpn_t vpn;
+    zt_vpn_t other_vpn;
+    int reads_before;
+    g_root = new_root(KIND_G);
+    for (int i = 0; i < 5; i++) begin
+      guest_page[i] = zt_ppn_t'(i + 1) << 27;
+      host_page[i]  = tables.new_table();
+      void'(tables.map_page(
+          g_root,
+          MODE_SV48,
+          zt_vpn_t'(guest_page[i]),
+          0,
+          tables.make_pte(
+              host_page[i], PTE_GUEST, 2'd0
+          ),
+          1
+      ));
+    end
+    vpn = tables.random_vpn(MODE_SV48);
+    other_vpn = vpn;
+    other_vpn[8:0] = ~vpn[8:0];
+    for (int level = 3; level >= 0; level--) begin
+      tables.write_word(tables.entry_address(host_page[3-level], vpn, level, 0), tables.make_pte(
+                        guest_page[4-level], (level == 0) ? PTE_GUEST : PTE_V, 2'd0));
+    end
+    tables.write_word(tables.entry_address(host_page[3], other_vpn, 0, 0), tables.make_pte(
+                      guest_page[4], PTE_GUEST, 2'd0));
+    ctx = '0;
+    ctx.vsatp.mode = MODE_SV48;
+    ctx.vsatp.asid = 16'h0055;
+    ctx.vsatp.ppn = guest_page[0];
+    ctx.hgatp.mode = MODE_SV48;
+    ctx.hgatp.vmid = 14'hc;
+    ctx.hgatp.ppn = g_root;
+    ctx.henv_pbmte = 1'b1;
+    ctx.menv_pbmte = 1'b1;
+    reads_before = ar_count;
+    send(ctx, vpn, 1'b0, 1'b0, 1'b1);
+    drain();
+    $display("[%0d] cold walk took %0d reads", cycle, ar_count - reads_before);
+    if (ar_count - reads_before != 24) fail("the cold worst walk did not take 24 reads");
+    reads_before = ar_count;
+    send(ctx, other_vpn, 1'b0, 1'b0, 1'b1);
+    drain();
+    $display("[%0d] warm walk took %0d reads", cycle, ar_count - reads_before);
+    if (ar_count - reads_before != 1) fail("the warm walk did not take 1 read");
+    if (reason_seen[RSN_NONE] != 2) fail("expected two translations");
+  endtask
+
+  // Walk one page alone and check how many reads it took
+  task automatic walk_reads(input string label, input zt_ctx_t ctx, input zt_vpn_t vpn,
+                            input bit virt, input int expected);
+    int reads_start;
+    reads_start = ar_count;
+    send(ctx, vpn, 1'b0, 1'b0, virt);
+    drain();
+    $display("[%0d] %s: %0d reads", cycle, label, ar_count - reads_start);
+    if (ar_count - reads_start != expected) begin
+      fail($sformatf("%s took %0d reads, expected %0d", label, ar_count - reads_start, expected));
+    end
+  endtask
+
+  task automatic fence_filter(input zt_fence_kind_e kind, input bit has_asid, input zt_asid_t asid,
+                              input bit has_vmid, input zt_vmid_t vmid, input bit has_addr,
+                              input logic [VA_W-1:0] addr);
+    kill_fence = '0;
+    kill_fence.kind = kind;
+    kill_fence.has_asid = has_asid;
+    kill_fence.asid = asid;
+    kill_fence.has_vmid = has_vmid;
+    kill_fence.vmid = vmid;
+    kill_fence.has_addr = has_addr;
+    kill_fence.addr = addr;
+    kill_now = 1;
+    step_cycles(2);
+  endtask
+
+  // Each fence kind against warm walk caches, counted in reads
+  task automatic test_fence_cache();
+    zt_ppn_t root;
+    zt_ppn_t g_root;
+    zt_vpn_t vpn;
+    zt_vpn_t near;
+    zt_ctx_t ctx;
+    logic [PA_W-1:0] pointer_addr;
+    zt_ppn_t new_level0;
+
+    // SFENCE.VMA with an address drops every non-leaf entry of its ASID
+    root = tables.new_table();
+    vpn = tables.random_vpn(MODE_SV39);
+    near = vpn;
+    near[8:0] = ~vpn[8:0];
+    void'(tables.map_page(root, MODE_SV39, vpn, 0, tables.make_pte(44'h1234, PTE_RWXAD, 2'd0)));
+    void'(tables.map_page(root, MODE_SV39, near, 0, tables.make_pte(44'h1235, PTE_RWXAD, 2'd0)));
+    ctx = tables.make_ctx(MODE_SV39, root, 16'h0a1, 1'b1);
+    walk_reads("Sv39 cold", ctx, vpn, 1'b0, 3);
+    walk_reads("Sv39 warm", ctx, near, 1'b0, 1);
+    pointer_addr = tables.path_address(root, MODE_SV39, near, 1);
+    new_level0   = tables.new_table();
+    tables.write_word(pointer_addr, tables.make_pte(new_level0, PTE_V, 2'd0));
+    tables.write_word(tables.entry_address(new_level0, vpn, 0, 0), tables.make_pte(
+                      44'h1234, PTE_RWXAD, 2'd0));
+    tables.write_word(tables.entry_address(new_level0, near, 0, 0), tables.make_pte(
+                      44'h5678, PTE_RWXAD, 2'd0));
+    fence_filter(FENCE_SFENCE_VMA, 1'b1, 16'h0a2, 1'b0, '0, 1'b1, {near, 12'd0});
+    walk_reads("Sv39 after a fence of another ASID", ctx, vpn, 1'b0, 1);
+    fence_filter(FENCE_SFENCE_VMA, 1'b1, 16'h0a1, 1'b0, '0, 1'b1, {near, 12'd0});
+    walk_reads("Sv39 after an address fence", ctx, near, 1'b0, 3);
+
+    // Global pointers survive an ASID fence but not an unfiltered one
+    root = tables.new_table();
+    vpn = tables.random_vpn(MODE_SV39);
+    near = vpn;
+    near[8:0] = ~vpn[8:0];
+    void'(tables.map_page(root, MODE_SV39, vpn, 0, tables.make_pte(44'h2234, PTE_RWXAD, 2'd0)));
+    void'(tables.map_page(root, MODE_SV39, near, 0, tables.make_pte(44'h2235, PTE_RWXAD, 2'd0)));
+    pointer_addr = tables.path_address(root, MODE_SV39, vpn, 2);
+    tables.write_word(pointer_addr, tables.read_word(pointer_addr) | 64'(PTE_G));
+    ctx = tables.make_ctx(MODE_SV39, root, 16'h0b1, 1'b1);
+    walk_reads("global cold", ctx, vpn, 1'b0, 3);
+    fence_filter(FENCE_SFENCE_VMA, 1'b1, 16'h0b1, 1'b0, '0, 1'b0, '0);
+    walk_reads("global after an ASID fence", ctx, near, 1'b0, 1);
+    fence_filter(FENCE_SFENCE_VMA, 1'b0, '0, 1'b0, '0, 1'b0, '0);
+    walk_reads("global after an unfiltered fence", ctx, vpn, 1'b0, 3);
+
+    // HFENCE.VVMA covers its VMID only
+    root = tables.new_table();
+    vpn = tables.random_vpn(MODE_SV48);
+    near = vpn;
+    near[8:0] = ~vpn[8:0];
+    void'(tables.map_page(
+        root, MODE_SV48, vpn, 0, tables.make_pte(44'h3234, PTE_RWXAD | PTE_U, 2'd0)
+    ));
+    void'(tables.map_page(
+        root, MODE_SV48, near, 0, tables.make_pte(44'h3235, PTE_RWXAD | PTE_U, 2'd0)
+    ));
+    ctx = tables.make_space_ctx(KIND_VS, MODE_SV48, root, 16'h0c1, 14'h15, 1'b1);
+    walk_reads("VS Sv48 cold", ctx, vpn, 1'b1, 4);
+    fence_filter(FENCE_HFENCE_VVMA, 1'b0, '0, 1'b1, 14'h16, 1'b0, '0);
+    walk_reads("VS after HFENCE.VVMA of another VMID", ctx, near, 1'b1, 1);
+    fence_filter(FENCE_HFENCE_GVMA, 1'b0, '0, 1'b1, 14'h15, 1'b0, '0);
+    walk_reads("VS after HFENCE.GVMA of its VMID", ctx, vpn, 1'b1, 1);
+    fence_filter(FENCE_HFENCE_VVMA, 1'b1, 16'h0c1, 1'b1, 14'h15, 1'b0, '0);
+    walk_reads("VS after HFENCE.VVMA of its VMID and ASID", ctx, near, 1'b1, 4);
+
+    // HFENCE.GVMA with an address drops the G leaf of its page and every G non-leaf entry
+    g_root = new_root(KIND_G);
+    vpn = tables.random_gpa_vpn(MODE_SV39);
+    near = vpn;
+    near[8:0] = ~vpn[8:0];
+    void'(tables.map_page(
+        g_root, MODE_SV39, vpn, 0, tables.make_pte(44'h4234, PTE_RWXAD | PTE_U, 2'd0), 1
+    ));
+    void'(tables.map_page(
+        g_root, MODE_SV39, near, 0, tables.make_pte(44'h4235, PTE_RWXAD | PTE_U, 2'd0), 1
+    ));
+    ctx = tables.make_space_ctx(KIND_G, MODE_SV39, g_root, 16'h0d1, 14'h17, 1'b1);
+    walk_reads("G-stage cold", ctx, vpn, 1'b1, 3);
+    walk_reads("G-stage leaf hit", ctx, vpn, 1'b1, 0);
+    walk_reads("G-stage pointer hit", ctx, near, 1'b1, 1);
+    fence_filter(FENCE_SFENCE_VMA, 1'b0, '0, 1'b0, '0, 1'b0, '0);
+    fence_filter(FENCE_HFENCE_VVMA, 1'b0, '0, 1'b1, 14'h17, 1'b0, '0);
+    walk_reads("G-stage after first-stage fences", ctx, vpn, 1'b1, 0);
+    fence_filter(FENCE_HFENCE_GVMA, 1'b0, '0, 1'b1, 14'h17, 1'b1, {near, 12'd0});
+    walk_reads("G-stage leaf of another page after an address fence", ctx, vpn, 1'b1, 0);
+    walk_reads("G-stage after an address fence", ctx, near, 1'b1, 3);
+    fence_filter(FENCE_HFENCE_GVMA, 1'b0, '0, 1'b1, 14'h18, 1'b0, '0);
+    walk_reads("G-stage after HFENCE.GVMA of another VMID", ctx, near, 1'b1, 0);
+    fence_filter(FENCE_HFENCE_GVMA, 1'b0, '0, 1'b0, '0, 1'b0, '0);
+    walk_reads("G-stage after HFENCE.GVMA of every VMID", ctx, vpn, 1'b1, 3);
+
+    // A flush empties every cache
+    fence_filter(FENCE_FLUSH_ALL, 1'b0, '0, 1'b0, '0, 1'b0, '0);
+    walk_reads("G-stage after a flush", ctx, near, 1'b1, 3);
+  endtask
+
+  // A fault reached through a cached pointer that software changed without a fence is walked
+  // again from the root, so the walk reports the tables in memory
+  task automatic test_stale_retry();
+    zt_ppn_t root;
+    zt_vpn_t vpn;
+    zt_vpn_t near;
+    zt_ctx_t ctx;
+    zt_ppn_t new_level0;
+    logic [PA_W-1:0] pointer_addr;
+    root = tables.new_table();
+    vpn = tables.random_vpn(MODE_SV39);
+    near = vpn;
+    near[8:0] = ~vpn[8:0];
+    void'(tables.map_page(root, MODE_SV39, vpn, 0, tables.make_pte(44'h8234, PTE_RWXAD, 2'd0)));
+    ctx = tables.make_ctx(MODE_SV39, root, 16'h0e1, 1'b1);
+    walk_reads("cold", ctx, vpn, 1'b0, 3);
+
+    // a new level-0 table that also maps the neighbour, not fenced
+    pointer_addr = tables.path_address(root, MODE_SV39, near, 1);
+    new_level0   = tables.new_table();
+    tables.write_word(tables.entry_address(new_level0, vpn, 0, 0), tables.make_pte(
+                      44'h8234, PTE_RWXAD, 2'd0));
+    tables.write_word(tables.entry_address(new_level0, near, 0, 0), tables.make_pte(
+                      44'h9234, PTE_RWXAD, 2'd0));
+    tables.write_word(pointer_addr, tables.make_pte(new_level0, PTE_V, 2'd0));
+    walk_reads("stale pointer, then the whole walk", ctx, near, 1'b0, 4);
+    walk_reads("refilled pointer", ctx, vpn, 1'b0, 1);
+
+    if (reason_seen[RSN_NONE] != 3) fail("expected three translations");
+  endtask
+
+  // A fence at every cycle of a walk while software moves a pointer: a killed walk must not
+  // leave the old pointer in the cache, even when its kill meets a PTE
+  task automatic test_kill_fill();
+    for (int offset = 0; offset < 150; offset++) begin
+      zt_ppn_t root;
+      zt_vpn_t vpn;
+      zt_vpn_t near;
+      zt_ctx_t ctx;
+      zt_ppn_t new_level0;
+      logic [PA_W-1:0] pointer_addr;
+      root = tables.new_table();
+      vpn = tables.random_vpn(MODE_SV39);
+      near = vpn;
+      near[8:0] = ~vpn[8:0];
+      void'(tables.map_page(root, MODE_SV39, vpn, 0, tables.make_pte(44'h6000, PTE_RWXAD, 2'd0)));
+      ctx = tables.make_ctx(MODE_SV39, root, new_asid(), 1'b1);
+      send(ctx, vpn, 1'b0, 1'b0, 1'b0);
+      while (pending.size() > 0) @(posedge clk);
+      step_cycles(offset);
+
+      // Move the level-1 pointer to a copy that also maps the neighbour
+      pointer_addr = tables.path_address(root, MODE_SV39, vpn, 1);
+      new_level0   = tables.new_table();
+      tables.write_word(tables.entry_address(new_level0, vpn, 0, 0), tables.make_pte(
+                        44'h6000, PTE_RWXAD, 2'd0));
+      tables.write_word(tables.entry_address(new_level0, near, 0, 0), tables.make_pte(
+                        44'h7000, PTE_RWXAD, 2'd0));
+      tables.write_word(pointer_addr, tables.make_pte(new_level0, PTE_V, 2'd0));
+      fence_filter(FENCE_SFENCE_VMA, 1'b1, ctx.satp.asid, 1'b0, '0, 1'b0, '0);
+      drain();
+      send(ctx, near, 1'b0, 1'b0, 1'b0);
+      drain();
+    end
+    if (reason_seen[RSN_NONE] != 300) fail("a walk after a moved pointer did not translate");
+  endtask
+
   // Added cycles per read with eight Sv48 walks in flight
   task automatic test_latency();
     zt_ppn_t root;
@@ -1846,6 +2347,8 @@ module tb_ptw;
     promote_mshr = -1;
     kill_now = 0;
     errors = 0;
+    next_asid = 0;
+    if (!$value$plusargs("path=%d", path_cycles)) path_cycles = 0;
     cycle = 0;
     tables = new();
     tables.next_free = TABLE_BASE[PA_W-1:12];
@@ -1891,6 +2394,16 @@ module tb_ptw;
       "virt": test_virt();
       "nested": test_nested();
       "latency": test_latency();
+      "throughput": test_throughput();
+      "cold_worst": test_cold_worst();
+      "fence_cache": test_fence_cache();
+      "kill_fill": test_kill_fill();
+      "stale_retry": test_stale_retry();
+      "nested_random": begin
+        jitter = 24;
+        arready_percent = 70;
+        test_nested_random(walks);
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     step_cycles(4);
