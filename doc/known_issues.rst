@@ -40,11 +40,11 @@ Rules and figures not met
      - Until the power agent is built, the cluster sends ``wake_off`` to a slice one cycle after its
        clamp drops, while the core's lookup ports open with the clamp. A lookup taken in the first
        four cycles can hit an entry that the wake flush then removes.
-   * - The power agent's side of the wake rules is not checked
-     - No assertion checks that a wake pulse reaches a slice after its retention freeze has
-       dropped, that lookups stay closed until the wake invalidation has taken effect, or that
-       replayed fences reach only a slice woken since its reset. The fence unit checker sees only
-       the fence unit's ports.
+   * - Lookups closed until the wake invalidation is not checked
+     - The slice checker asserts that a wake pulse comes after the retention freeze and that
+       replayed fences reach only a slice woken since its reset. No assertion checks that the
+       core's lookup ports stay closed until the wake invalidation has taken effect, because the
+       cluster does not meet that rule until the power agent is built.
    * - Fills one per 5 cycles
      - The L2 writes walk results one at a time, so a result reaches the L1 at least 5 cycles after
        the walk ends, and a slice takes at least 5 cycles for each walk result it stores.
