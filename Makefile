@@ -24,15 +24,15 @@ define check
 	else echo fail > $(CHECKS)/$(1); echo "== $(1): FAILED"; exit 1; fi
 endef
 
-.PHONY: all ci ci-checks lint test elab mutants model synth clean
+.PHONY: all ci ci-checks lint test elab mutants iss model synth clean
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab mutants iss
 
 # Names of the checks that lint and elab record
 ci-checks:
-	@echo $(foreach set,$(PARAM_SETS),lint-verilator-$(set) lint-slang-$(set) elab-$(set)) mutants
+	@echo $(foreach set,$(PARAM_SETS),lint-verilator-$(set) lint-slang-$(set) elab-$(set)) mutants iss
 
 # Lint each shipped build with both linters
 lint: $(foreach set,$(PARAM_SETS),lint-verilator-$(set) lint-slang-$(set))
@@ -56,7 +56,12 @@ elab: $(foreach set,$(PARAM_SETS),elab-$(set))
 mutants:
 	$(call check,mutants,python3 scripts/mutants.py run --jobs $(JOBS))
 
-# Synthesize the full-size design and report timing (outside CI)
+# Cross-check the reference model with the instruction-set simulator
+ISS_JOBS ?= 2
+iss:
+	$(call check,iss,dv/iss/iss.sh run $(BUILD)/iss $(ISS_JOBS))
+
+# Synthesize the full-size design and report timing (outside CI); synth-large for the largest set
 synth: synth-cluster
 
 include tools/tools.mk
