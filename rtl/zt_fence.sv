@@ -126,7 +126,7 @@ module zt_fence
   assign core_accept = core_fence_req.valid && fence_core_ready;
   assign hub_normal = hub_fence_req.valid && !hub_fence_req.fence.replay;
 
-  // Run a wake invalidation when the engine is idle; after a reset that is at once
+  // Run a wake invalidation once the engine is idle, which after a reset is at once
   assign wake_any = pwr_fence_wake_ret || pwr_fence_wake_off || wake_ret_pend_q || wake_off_pend_q;
   assign wake_now = wake_any && (eng_state_q == ENG_IDLE);
   assign wake_l1_now = wake_now && (pwr_fence_wake_off || wake_off_pend_q);
@@ -231,7 +231,7 @@ module zt_fence
   assign core_pend_d = (core_accept && !core_fence_req.fence.broadcast) ||
       (core_pend_q && !grant_core);
 
-  // Complete fences: engine and replays in turn, broadcasts on sync done
+  // Complete engine fences and replays in turn, and broadcasts on sync done
   assign hub_ack_d = (eng_done && eng_from_hub_q) || replay_inval_q;
   assign event_done_d = eng_done || replay_inval_q;
   assign core_done_d = (eng_done && !eng_from_hub_q) || (bcast_wait_q && hub_fence_sync);
