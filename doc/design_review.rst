@@ -46,27 +46,39 @@ Architecture review
      - medium
      - The slice keeps a broadcast-pending flag until sync done, and the power agent denies sleep
        while it is set.
-     - Slice side at unit level: slice_pwr (dv/unit/fence) takes a broadcast in the cycle of the
-       drain request and 1 and 2 cycles before it, and checks that ``closed`` never reports ahead
-       of ``bcast_pending``. The power agent is not built. ``make model`` covers the whole case in
+     - pwr_deny_pending (dv/unit/pwr), and the assertion of the power agent checker that sleep is
+       accepted only with no broadcast pending (rtl/assert/zt_pwr_checker.sv). ``make model`` in
        both models.
+       Slice side at unit level: slice_pwr (dv/unit/fence) takes a broadcast in the cycle of the
+       drain request and 1 and 2 cycles before it, and checks that ``closed`` never reports ahead
+       of ``bcast_pending``.
+       pwr_deny_bcast (dv/tb) requests RET 0 to 4 cycles after the core's own broadcast is taken,
+       with the hub busy and idle, and presents a broadcast in each of the first DRAINING cycles.
+       The power controller model fails every sleep accepted with a fence in flight.
    * - DR-5
      - Prefetches could hold 8 of the 16 MSHRs while 10 L1 misses need one each, and an L1 miss was
        lost because the L2 cannot refuse it.
      - medium
      - Prefetches hold at most 6 MSHRs.
      - The L2 checker asserts that every L1 request finds or merges into an MSHR
-       (rtl/assert/zt_l2tlb_checker.sv), and prefetch (dv/unit/l2tlb) holds six prefetches with
-       demand misses waiting.
+       (rtl/assert/zt_l2tlb_checker.sv). At unit level, pref_cap (dv/unit/l2tlb) holds six
+       prefetch MSHRs, then fills the 8 DTLB and 2 ITLB miss-queue entries and checks that all ten
+       misses take the other MSHRs. The random stream with full L1 queues at top level needs the
+       prefetcher.
    * - DR-6
      - OFF was accepted but the retention reset never asserted. The queue was discarded on wake and
        the L1s kept entries that had not been fenced.
      - medium
      - A wake from OFF invalidates the L1s, L2 and walk caches explicitly.
-     - Slice side at unit level: fence_wake (dv/unit/fence) and slice_pwr check the L2 flash, the
+     - pwr_off_noret (dv/unit/pwr) holds OFF with ``core_ret_rst_n`` high and checks that no
+       lookup after the wake sees a completed fence, and pwr_random does the same at random.
+       ``make model`` in the message model.
+       Slice side at unit level: fence_wake (dv/unit/fence) and slice_pwr check the L2 flash, the
        walk-cache flush and the unfiltered L1 flush of ``wake_off`` in one cycle, with the L1s
-       untouched by ``wake_ret``. The power agent is not built. ``make model`` covers the case in
-       the message model.
+       untouched by ``wake_ret``.
+       pwr_off_ret_high (dv/tb) sleeps in OFF with ``core_ret_rst_n`` held high while the
+       pages a core holds are edited, half of them fenced, and requires the new frames after the
+       wake. pwr_random runs the same controller variant at random.
    * - DR-7
      - A single-address HFENCE.GVMA needed a VMID-wide L2 sweep of 256 to 512 cycles, far over the
        40-cycle shootdown target.
@@ -79,7 +91,10 @@ Architecture review
      - high
      - Fills go ahead of lookups, the fence start drops covered queued fills, and the drain step
        waits for every L2 answer issued before the last clear.
-     - dir_fence_under_hits (dv/tb/tests)
+     - dir_fence_under_hits (dv/tb/tests). At unit level, the arbiter checker
+       (rtl/assert/zt_l2tlb_arb_checker.sv) asserts that a waiting fill always takes the next free
+       slot and that a fence step passed over by a lookup takes the next slot without a fill, in
+       every L2 unit test, and fill_rate (dv/unit/l2tlb) writes fills back to back.
    * - DR-9
      - Streams trained only on demand misses could cut demand walks by at most half, and found no
        free walker context when demand saturated the walker.
@@ -87,7 +102,9 @@ Architecture review
      - Streams also advance on the first demand hit to a prefetched entry, and a demand miss that
        merges into a prefetch promotes it. A walker saturated by demand alone is reported as a
        figure beside the target.
-     - Not built yet (prefetcher). Nothing covers it today.
+     - Not built yet (prefetcher), so the measurement is not run. At unit level, pref_fill and
+       pref_train (dv/unit/l2tlb) check the training report on the first demand hit to a
+       prefetched entry, and pref_promote checks the promotion on a merge.
    * - DR-10
      - Every fence killed every walk, so a burst of broadcasts stalled all walks in every slice.
      - medium
@@ -105,14 +122,22 @@ Architecture review
        fault, and the load waited forever.
      - high
      - A merge promotes the prefetch to demand, so it returns faults.
-     - Not built yet (prefetcher). The promotion of a prefetch MSHR by a demand merge runs today
-       in prefetch (dv/unit/l2tlb) and ptw_promote (dv/unit/ptw).
+     - At unit level, pref_promote (dv/unit/l2tlb) merges a demand miss into a running prefetch walk
+       and into one not yet requested, both of which fault, and checks that the miss gets the page
+       fault. ptw_promote (dv/unit/ptw) covers the walker side. The directed page-stride test needs
+       the prefetcher and is not built yet.
    * - DR-13
      - A broadcast started in the cycle a replaying core became AWAKE, was appended to the finished
        queue and acknowledged, and the core opened lookups with a stale entry.
      - high
      - Leaving REPLAY is a commit under the hub's start interlock, decided on the queue's next state.
-     - Not built yet (sleep queues and replay). ``make model`` covers it today in both models.
+     - pwr_replay_end (dv/unit/pwr) starts a broadcast at 48 offsets around the end of replay, and
+       the checkers assert the start interlock (rtl/assert/zt_hub_checker.sv) and the exit from
+       REPLAY (rtl/assert/zt_pwr_checker.sv). ``make model`` in both models. The SymbiYosys
+       replay-ordering proof is not written.
+       pwr_replay_sweep and pwr_replay_sweep_full (dv/tb), and the same sweep at queue depths 4
+       and 32, take a covering broadcast at every cycle from 2 before RUN reaches the power port
+       to 64 after it, past the end of replay, with 4 fences or a full queue waiting.
    * - DR-14
      - A lookup of page P in the cycle P's fill arrived merged into the freed miss-queue entry, or
        the entry was reused for another page and the load woke with that page's address.
@@ -126,7 +151,8 @@ Architecture review
      - medium
      - MSHRs are keyed by context and VPN, walks do not depend on the access type, and a fill
        overwrites a way that already holds the page.
-     - dir_one_walk (dv/tb/tests)
+     - dir_one_walk (dv/tb/tests). At unit level, the L2 checker asserts that no set holds a page
+       twice, including while fills are written back to back (fill_rate, dv/unit/l2tlb).
 
 Two limits were kept. Concurrent broadcasts still wait for each other in the hub, and a page-stride
 stream that saturates the walker with demand misses cannot be cut by prefetching. The
@@ -170,9 +196,10 @@ specification.
      - high
      - Fixed in the plan. A core's broadcast not yet in service is dropped at its reset, and one in
        service finishes without a sync done. The cycle model added that a request of a core in reset
-       cannot start in that cycle. Replay is not built, and until it is every slice reset ends as a
-       wake from OFF.
-     - dir_orphan_bcast (dv/tb/tests), and ``make model`` in both models
+       cannot start in that cycle. A core does not become AWAKE while that broadcast is still in
+       service.
+     - dir_orphan_bcast (dv/tb/tests), pwr_reset_start (dv/unit/pwr), hub_orphan (dv/unit/hub),
+       and ``make model`` in both models
    * - A 4 KiB entry and a newer 2 MiB entry over the same page both matched, and the OR select gave
        a physical address that no page table holds.
      - high

@@ -19,6 +19,11 @@ rtl/zt_itlb.sv
 // L2 TLB
 rtl/zt_l2tlb_array.sv
 rtl/zt_l2tlb_mshr.sv
+rtl/zt_l2tlb_arb.sv
+rtl/zt_l2tlb_l3.sv
+rtl/zt_l2tlb_fill.sv
+rtl/zt_l2tlb_repl.sv
+rtl/zt_l2tlb_drain.sv
 rtl/zt_l2tlb.sv
 
 // walker
@@ -35,7 +40,7 @@ rtl/zt_hub_apb.sv
 rtl/zt_hub_core.sv
 rtl/zt_hub.sv
 rtl/zt_slice_rst.sv
-rtl/zt_pwr_deny.sv
+rtl/zt_pwr.sv
 
 // tops
 rtl/zt_slice.sv

@@ -331,6 +331,58 @@ package zt_pkg;
     zt_fence_t fence;
   } zt_l2_fence_req_t;
 
+  // L2 TLB pipeline slot, fill write and replacement widths
+  localparam int unsigned L2_SET_W = $clog2(L2_SETS);
+  localparam int unsigned L2_SP_SET_W = $clog2(L2_SP_SETS);
+  localparam int unsigned L2_WAY_W = $clog2(L2_WAYS);
+  localparam int unsigned L2_SP_WAY_1G = L2_SP_WAYS - 1;
+
+  typedef enum logic [2:0] {
+    L2OP_LOOKUP = 3'd0,
+    L2OP_PREF   = 3'd1,
+    L2OP_FILL   = 3'd2,
+    L2OP_PROBE  = 3'd3,
+    L2OP_SWEEP  = 3'd4
+  } zt_l2_op_e;
+
+  typedef struct packed {
+    logic valid;
+    zt_l2_op_e kind;
+    logic itlb;
+    zt_mq_tag_t tag;
+    zt_access_e access;
+    zt_priv_e priv;
+    logic nofill;
+    logic sp_read;
+    logic virt;
+    zt_vpn_t vpn;
+    zt_vmid_t vmid;
+    zt_asid_t asid;
+    logic s1_bare;
+    logic g_bare;
+    zt_ctx_t ctx;
+    zt_mshr_id_t mshr;
+    logic [L2_SET_W-1:0] set;
+    logic [L2_SP_SET_W-1:0] set_2m;
+    logic [L2_SP_SET_W-1:0] set_1g;
+    zt_fence_t fence;
+  } zt_l2_op_t;
+
+  // Fill write; sp selects the superpage array, where way 3 holds 1 GiB pages
+  typedef struct packed {
+    logic valid;
+    logic sp;
+    logic [L2_WAY_W-1:0] way;
+    logic [L2_SET_W-1:0] set;
+    logic [L2_SP_SET_W-1:0] set_2m;
+    logic [L2_SP_SET_W-1:0] set_1g;
+    zt_entry_t entry;
+    logic pref;
+    logic [L2_WAYS-1:0] dup;
+    logic [L2_SP_WAYS-1:0] dup_sp;
+    zt_mshr_id_t mshr;
+  } zt_l2_write_t;
+
   // AXI4 read channels
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
@@ -596,6 +648,46 @@ package zt_pkg;
   // A walk fault on the final GPA, which a first-stage fault on the leaf overrides
   function automatic logic zt_final_gpa_fault(input zt_fault_t fault);
     return (fault.exc == EXC_GUEST_PAGE) && !fault.implicit;
+  endfunction
+
+  // Miss-queue answer of one waiting entry, checked for its own access
+  typedef struct packed {
+    zt_ppn_t ppn;
+    logic [1:0] pbmt;
+    zt_fault_t fault;
+  } zt_mq_answer_t;
+
+  function automatic zt_mq_answer_t zt_mq_answer(input zt_l2_rsp_t rsp, input zt_vpn_t vpn,
+                                                 input logic virt, input zt_access_e access,
+                                                 input zt_priv_e priv, input zt_ctx_t ctx);
+    zt_mq_answer_t answer;
+    zt_check_t check;
+    zt_check_t s1_check;
+    zt_ppn_t mask;
+    s1_check = zt_perm_check(rsp.entry.leaf, virt, rsp.entry.tag.s1_bare, 1'b1, access, priv, ctx);
+    check = zt_perm_check(rsp.entry.leaf, virt, rsp.entry.tag.s1_bare, rsp.entry.tag.g_bare, access,
+                          priv, ctx);
+    mask = {{(PPN_W - VPN_W) {1'b1}}, zt_size_mask(rsp.entry.tag.size)};
+    answer.ppn = (rsp.entry.leaf.ppn & mask) | ({{(PPN_W - VPN_W) {1'b0}}, vpn} & ~mask);
+    answer.pbmt = rsp.entry.leaf.pbmt;
+    answer.fault = '0;
+
+    // report a first-stage fault on the leaf ahead of a G-stage fault on the final GPA
+    if (zt_final_gpa_fault(rsp.fault) && (s1_check.exc != EXC_NONE)) begin
+      answer.fault.exc = s1_check.exc;
+      answer.fault.reason = s1_check.reason;
+    end else if (rsp.fault.exc != EXC_NONE) begin
+      answer.fault = rsp.fault;
+    end else if (check.exc != EXC_NONE) begin
+      answer.fault.exc = check.exc;
+      answer.fault.reason = check.reason;
+      if (check.exc == EXC_GUEST_PAGE) answer.fault.gpa = rsp.gpa;
+    end
+    if (answer.fault.exc != EXC_NONE) begin
+      answer.ppn  = '0;
+      answer.pbmt = '0;
+    end
+    return answer;
   endfunction
 
   // RISC-V exception cause of a fault
