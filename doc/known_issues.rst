@@ -41,11 +41,10 @@ Rules and figures not met
      - The SymbiYosys proof of replay ordering at two cores and queue depth 4 does not exist yet.
        The sleep queue checker compares every replayed fence with a copy of the queue in
        simulation only.
-   * - The power agent's side of the wake rules is not checked
-     - No assertion checks that a wake pulse reaches a slice after its retention freeze has
-       dropped, that lookups stay closed until the wake invalidation has taken effect, or that
-       replayed fences reach only a slice woken since its reset. The fence unit checker sees only
-       the fence unit's ports.
+   * - Lookups closed until the wake invalidation is not checked
+     - The slice checker asserts that a wake pulse comes after the retention freeze and that
+       replayed fences reach only a slice woken since its reset. No assertion checks that the
+       core's lookup ports stay closed until the wake invalidation has taken effect.
    * - ITLB next-page hints train the prefetcher as demand
      - The L2 does not tell a hint from a demand miss, so a hint that misses reports
        ``demand_miss`` and counts as an L2 miss, and a hint that hits a prefetched entry reports it

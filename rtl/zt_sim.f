@@ -22,3 +22,4 @@ rtl/assert/zt_hub_checker.sv
 rtl/assert/zt_hub_core_checker.sv
 rtl/assert/zt_pwr_checker.sv
 rtl/assert/zt_slice_rst_checker.sv
+rtl/assert/zt_slice_checker.sv
