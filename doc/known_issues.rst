@@ -49,8 +49,14 @@ Rules and figures not met
        routing and no GDS.
    * - CI run time over the ten-minute aim
      - ``.ci/run`` (``make ci``: lint, every test, elaboration and the planted-fault table) took
-       859 s on a clean clone on 8 cores. The Verilator builds of the cluster testbench, one for
-       each of its three parameter sets, and the thirty planted-fault builds take most of it.
+       859 s on a clean clone on 8 cores before the power tests and the parameter-range builds were
+       added, and it has not been run end to end since. The cluster testbench builds and the thirty
+       planted-fault builds take most of it. The design is flattened into each cluster build, so
+       its generated C++ grows with ``CORES``: 18 MB at one core, 44 MB at two, 82 MB at four and
+       117 MB at eight. Testing ``CORES`` at 1, 2 and 8 beside the default needs four cluster builds
+       where there were three, which generate 261 MB of C++ against 176 MB, so the run time is
+       expected to rise with them. The eight-core build took 1,353 s under shared load with two
+       builds at a time (``make test JOBS=2``), close to the runner's build limit of 1,800 s.
 
 Simulator cross-check differences
 ---------------------------------

@@ -352,8 +352,8 @@ def main():
     say(f"{len(tests)} tests in {len(builds)} builds, {args.jobs} jobs")
 
     # Build in parallel, then run each build's tests as soon as it is ready
-    # Run a few builds at a time, each with every core, so the large cluster builds are not
-    # starved and the compilers stay within memory
+    # Run up to three builds at a time and never more than --jobs, each with every core, so the
+    # large cluster builds are not starved and the compilers stay within memory
     jobs_per_build = args.jobs
     counter = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=min(3, args.jobs)) as build_pool, \

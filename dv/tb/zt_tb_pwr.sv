@@ -17,6 +17,7 @@ package zt_tb_pwr;
     logic idle;
     logic [5:0] count;
     logic marker;
+    logic [7:0] overflows;
   } zt_core_status_t;
 
   function automatic zt_core_status_t decode_core_status(logic [APB_DATA_W-1:0] data);
@@ -25,6 +26,7 @@ package zt_tb_pwr;
     status.idle = data[4];
     status.count = data[13:8];
     status.marker = data[16];
+    status.overflows = data[31:24];
     return status;
   endfunction
 

@@ -238,9 +238,13 @@ package zt_dir_power;
       int unsigned counts[4];
       int unsigned depth;
       int unsigned first;
+      int unsigned overflows;
+      zt_core_status_t status;
       setup(2);
       depth = cfg.sq_depth;
       counts = '{depth - 1, depth, depth + 1, depth + 3};
+      read_status(1, status);
+      overflows = status.overflows;
       foreach (counts[r]) begin
         first = 40 * r;
         hold(1, first, counts[r]);
@@ -254,10 +258,16 @@ package zt_dir_power;
           expect_status(1, CS_ASLEEP_RET, 0, 1, $sformatf("%0d queued", counts[r]));
         wake_wait(1);
         expect_status(1, CS_AWAKE, 0, 0, "after replay");
+
+        // one append to a full queue is one overflow; later fences fold into the marker
+        if (counts[r] > depth) overflows++;
+        read_status(1, status);
+        require(status.overflows == 8'(overflows),
+                $sformatf("round %0d: CORE_STATUS[1].OVERFLOWS %0d, expected %0d", r,
+                          status.overflows, overflows));
         check_pages(1, first, counts[r], $sformatf("round %0d after replay", r));
         check_pages(2 % cfg.cores, first, counts[r], $sformatf("round %0d on an awake core", r));
       end
-      zt_info("the overflow counter is not read: its register is not specified yet");
     endtask
   endclass
 
