@@ -66,8 +66,9 @@ Architecture review
      - A wake from OFF invalidates the L1s, L2 and walk caches explicitly.
      - pwr_off_ret_high (dv/tb) sleeps in OFF with ``core_ret_rst_n`` held high while the
        pages a core holds are edited, half of them fenced, and requires the new frames after the
-       wake. pwr_random runs the same controller variant at random. Both are known failures until
-       the power agent is on main. ``make model`` covers the case in the message model.
+       wake. It is a known failure until the power agent is on main. pwr_random also sleeps in OFF
+       with ``core_ret_rst_n`` high at random, and passes today only because every sleep is
+       denied. ``make model`` covers the case in the message model.
    * - DR-7
      - A single-address HFENCE.GVMA needed a VMID-wide L2 sweep of 256 to 512 cycles, far over the
        40-cycle shootdown target.
@@ -115,7 +116,8 @@ Architecture review
      - Leaving REPLAY is a commit under the hub's start interlock, decided on the queue's next state.
      - pwr_replay_sweep and pwr_replay_sweep_full (dv/tb), and the same sweep at queue depths 4
        and 32, take a covering broadcast at every cycle from 2 before RUN reaches the power port
-       to 64 after it, past the end of replay, with 4 fences or a full queue waiting. They are
+       to past the end of replay (40, 64 or 72 cycles after it by queue depth), with 4 fences or a
+       full queue waiting. They are
        known failures until the sleep queues are on main. ``make model`` covers the case in both
        models. The SymbiYosys replay-ordering proof has not been written.
    * - DR-14
