@@ -55,8 +55,10 @@ Rules and figures not met
        its generated C++ grows with ``CORES``: 18 MB at one core, 44 MB at two, 82 MB at four and
        117 MB at eight. Testing ``CORES`` at 1, 2 and 8 beside the default needs four cluster builds
        where there were three, which generate 261 MB of C++ against 176 MB, so the run time is
-       expected to rise with them. The eight-core build took 1,353 s under shared load with two
-       builds at a time (``make test JOBS=2``), close to the runner's build limit of 1,800 s.
+       expected to rise with them. Under shared load with two builds at a time (``make test
+       JOBS=2``) the four cluster builds took 517 s (small), 660 s (pair), 683 s (default) and
+       1,136 s (large) in one run, and the large build took 1,353 s in another, which is close to
+       the runner's build limit of 1,800 s.
 
 Simulator cross-check differences
 ---------------------------------
