@@ -1,0 +1,68 @@
+// Counter bank assertions
+
+module zt_perf_checker
+  import zt_pkg::*;
+(
+    input logic         clk,
+    input logic         rst_n,
+    input zt_event_t    slice_perf_event,
+    input logic         hub_perf_overflow,
+    input zt_bank_req_t hub_perf_req,
+    input zt_bank_rsp_t perf_hub_rsp,
+    input zt_pref_cfg_t perf_slice_pref_cfg,
+    input logic         clear,
+    input logic [13:0][PERF_W-1:0] count_q
+);
+
+  logic reset_seen;
+  logic request_q;
+
+  // Stay off until a reset has been seen, because every flop starts random at power-up
+  initial reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) request_q <= 1'b0;
+    else request_q <= hub_perf_req.valid;
+  end
+
+  // One answer for each request, in the next cycle
+  a_answer_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      perf_hub_rsp.valid == request_q)
+  else $error("zt_perf: answer without a request, or a request without its answer");
+
+  a_error_reads_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      perf_hub_rsp.valid && perf_hub_rsp.err |-> perf_hub_rsp.rdata == '0)
+  else $error("zt_perf: error answer with data");
+
+  a_idle_answer_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !perf_hub_rsp.valid |-> !perf_hub_rsp.err && perf_hub_rsp.rdata == '0)
+  else $error("zt_perf: answer fields set without valid");
+
+  // The settings to the slice change only through a write
+  a_cfg_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !(hub_perf_req.valid && hub_perf_req.write) |=> $stable(perf_slice_pref_cfg))
+  else $error("zt_perf: prefetcher settings changed without a write");
+
+  // Counters only move up by one, or to zero on a clear
+  for (genvar n = 0; n < 14; n++) begin : g_counter
+    a_counter_step :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        1'b1 |=> (count_q[n] == $past(count_q[n])) || (count_q[n] == $past(count_q[n]) + 1) ||
+        ($past(clear) && count_q[n] == '0))
+    else $error("zt_perf: counter %0d jumped", n);
+
+    a_counter_clear :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) clear |=> count_q[n] == '0)
+    else $error("zt_perf: counter %0d not cleared", n);
+  end
+
+endmodule
+
+bind zt_perf zt_perf_checker u_perf_checker (.*);

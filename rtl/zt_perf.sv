@@ -1,0 +1,206 @@
+// Per-core counter bank
+
+module zt_perf
+  import zt_pkg::*;
+(
+    input  logic         clk,
+    input  logic         rst_n,
+    input  zt_event_t    slice_perf_event,
+    input  logic         hub_perf_overflow,
+    input  zt_bank_req_t hub_perf_req,
+    output zt_bank_rsp_t perf_hub_rsp,
+    output zt_pref_cfg_t perf_slice_pref_cfg
+);
+
+  localparam int unsigned COUNTERS = 14;
+  localparam int unsigned INDEX_W = $clog2(COUNTERS);
+  localparam int unsigned HIGH_W = PERF_W - APB_DATA_W;
+
+  // Counter numbers; counter n is read at offsets 8n (bits 31:0) and 8n + 4 (bits 47:32)
+  localparam int unsigned CNT_DEMAND_WALKS = 0;
+  localparam int unsigned CNT_PREFETCH_WALKS = 1;
+  localparam int unsigned CNT_DEMAND_READS = 2;
+  localparam int unsigned CNT_PREFETCH_READS = 3;
+  localparam int unsigned CNT_LEVEL0_CYCLES = 4;
+  localparam int unsigned CNT_SQ_OVERFLOWS = 8;
+  localparam int unsigned CNT_DTLB_MISSES = 9;
+  localparam int unsigned CNT_ITLB_MISSES = 10;
+  localparam int unsigned CNT_L2_MISSES = 11;
+  localparam int unsigned CNT_FENCES = 12;
+  localparam int unsigned CNT_WALKS_KILLED = 13;
+
+  // Control register offsets
+  localparam logic [7:0] REG_CTRL = 8'h80;
+  localparam logic [7:0] REG_PREF_THRESHOLD = 8'h84;
+  localparam logic [7:0] REG_PREF_INTERVAL = 8'h88;
+  localparam logic [7:0] REG_PREF_STATUS = 8'h8C;
+  localparam logic [7:0] COUNTERS_END = 8'(COUNTERS * 8);
+
+  // Reset values of the prefetcher settings
+  localparam logic [15:0] INTERVAL_RESET = 16'd1024;
+  localparam logic [7:0] ACCURACY_HIGH_RESET = 8'd192;
+  localparam logic [7:0] ACCURACY_LOW_RESET = 8'd64;
+  localparam logic [7:0] READS_HIGH_RESET = 8'd7;
+
+  logic [COUNTERS-1:0][PERF_W-1:0] count_q;
+  logic [COUNTERS-1:0] bump;
+  logic count_enable_q;
+  zt_pref_cfg_t cfg_q;
+  logic [1:0] level_q;
+  logic [HIGH_W-1:0] high_hold_q;
+  logic [INDEX_W-1:0] high_index_q;
+  logic high_valid_q;
+
+  logic access;
+  logic write;
+  logic [7:0] offset;
+  logic [2:0] strb;
+  logic [23:0] wdata;
+  logic is_counter;
+  logic [INDEX_W-1:0] counter_index;
+  logic counter_high;
+  logic [PERF_W-1:0] counter_value;
+  logic [APB_DATA_W-1:0] read_data;
+  logic read_error;
+  logic write_error;
+  logic capture_high;
+  logic clear;
+  logic count_enable_d;
+  zt_pref_cfg_t cfg_d;
+
+  assign access = hub_perf_req.valid;
+  assign write = hub_perf_req.write;
+  assign offset = hub_perf_req.offset;
+  assign strb = hub_perf_req.strb[2:0];
+  assign wdata = hub_perf_req.wdata[23:0];
+
+  // Map events to counters
+  always_comb begin
+    bump = '0;
+    bump[CNT_DEMAND_WALKS] = slice_perf_event.demand_walk;
+    bump[CNT_PREFETCH_WALKS] = slice_perf_event.prefetch_walk;
+    bump[CNT_DEMAND_READS] = slice_perf_event.demand_read;
+    bump[CNT_PREFETCH_READS] = slice_perf_event.prefetch_read;
+    bump[CNT_LEVEL0_CYCLES+32'(slice_perf_event.throttle)] = 1'b1;
+    bump[CNT_SQ_OVERFLOWS] = hub_perf_overflow;
+    bump[CNT_DTLB_MISSES] = slice_perf_event.l1d_miss;
+    bump[CNT_ITLB_MISSES] = slice_perf_event.l1i_miss;
+    bump[CNT_L2_MISSES] = slice_perf_event.l2_miss;
+    bump[CNT_FENCES] = slice_perf_event.fence_done;
+    bump[CNT_WALKS_KILLED] = slice_perf_event.walk_killed;
+  end
+
+  // Decode the offset
+  always_comb begin
+    is_counter = (offset < COUNTERS_END) && (offset[1:0] == 2'b00);
+    counter_index = offset[INDEX_W+2:3];
+    counter_high = offset[2];
+    counter_value = count_q[counter_index];
+
+    read_data = '0;
+    read_error = 1'b0;
+    write_error = 1'b0;
+    if (is_counter) begin
+      write_error = 1'b1;
+      if (!counter_high) read_data = counter_value[APB_DATA_W-1:0];
+      else if (high_valid_q && high_index_q == counter_index) read_data = APB_DATA_W'(high_hold_q);
+      else read_data = APB_DATA_W'(counter_value[PERF_W-1:APB_DATA_W]);
+    end else begin
+      unique case (offset)
+        REG_CTRL: begin
+          read_data[0] = count_enable_q;
+          read_data[8] = cfg_q.enable;
+        end
+        REG_PREF_THRESHOLD: begin
+          read_data = {8'd0, cfg_q.reads_high, cfg_q.accuracy_high, cfg_q.accuracy_low};
+        end
+        REG_PREF_INTERVAL: read_data = {16'd0, cfg_q.interval};
+        REG_PREF_STATUS: begin
+          read_data   = {30'd0, level_q};
+          write_error = 1'b1;
+        end
+        default: begin
+          read_error  = 1'b1;
+          write_error = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  // Apply writes byte by byte
+  always_comb begin
+    count_enable_d = count_enable_q;
+    cfg_d = cfg_q;
+    clear = 1'b0;
+    if (access && write && !write_error) begin
+      unique case (offset)
+        REG_CTRL: begin
+          if (strb[0]) begin
+            count_enable_d = wdata[0];
+            clear = wdata[1];
+          end
+          if (strb[1]) cfg_d.enable = wdata[8];
+        end
+        REG_PREF_THRESHOLD: begin
+          if (strb[0]) cfg_d.accuracy_low = wdata[7:0];
+          if (strb[1]) cfg_d.accuracy_high = wdata[15:8];
+          if (strb[2]) cfg_d.reads_high = wdata[23:16];
+        end
+        REG_PREF_INTERVAL: begin
+          if (strb[0]) cfg_d.interval[7:0] = wdata[7:0];
+          if (strb[1]) cfg_d.interval[15:8] = wdata[15:8];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Hold the upper half of a counter whose lower half is read, so the pair never tears
+  assign capture_high = access && !write && is_counter && !counter_high;
+
+  // Count, with a clear taking priority over the events of its cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else begin
+      for (int n = 0; n < COUNTERS; n++) begin
+        if (clear) count_q[n] <= '0;
+        else if (count_enable_q && bump[n]) count_q[n] <= count_q[n] + PERF_W'(1);
+      end
+    end
+  end
+
+  // Control registers and answer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_enable_q <= 1'b1;
+      cfg_q.enable <= 1'b1;
+      cfg_q.interval <= INTERVAL_RESET;
+      cfg_q.accuracy_high <= ACCURACY_HIGH_RESET;
+      cfg_q.accuracy_low <= ACCURACY_LOW_RESET;
+      cfg_q.reads_high <= READS_HIGH_RESET;
+      level_q <= '0;
+      high_hold_q <= '0;
+      high_index_q <= '0;
+      high_valid_q <= 1'b0;
+      perf_hub_rsp <= '0;
+    end else begin
+      count_enable_q <= count_enable_d;
+      cfg_q <= cfg_d;
+      level_q <= slice_perf_event.throttle;
+      if (capture_high) begin
+        high_hold_q  <= counter_value[PERF_W-1:APB_DATA_W];
+        high_index_q <= counter_index;
+        high_valid_q <= 1'b1;
+      end else if (clear) begin
+        high_valid_q <= 1'b0;
+      end
+      perf_hub_rsp.valid <= access;
+      perf_hub_rsp.err <= access && (write ? write_error : read_error);
+      perf_hub_rsp.rdata <= (access && !write && !read_error) ? read_data : '0;
+    end
+  end
+
+  assign perf_slice_pref_cfg = cfg_q;
+
+endmodule
