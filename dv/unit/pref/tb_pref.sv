@@ -1,0 +1,721 @@
+// Prefetcher testbench
+
+module tb_pref #(
+    parameter int unsigned WALK_CTX = 8
+);
+  import zt_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned STREAMS = 8;
+  localparam int unsigned CONTEXTS = 12;
+
+  typedef logic [VPN_W-1:0] vpn_t;
+
+  // One stream as the specification describes it
+  typedef struct {
+    bit valid;
+    bit virt;
+    zt_vmid_t vmid;
+    zt_asid_t asid;
+    vpn_t last;
+    int stride;
+    int confidence;
+    vpn_t next;
+    int ahead;
+  } model_stream_t;
+
+  // One context the demand generator walks through
+  typedef struct {
+    bit virt;
+    zt_vmid_t vmid;
+    zt_asid_t asid;
+    vpn_t vpn;
+    int stride;
+  } context_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  zt_pref_cfg_t pref_cfg;
+  logic pwr_pref_cancel = 1'b0;
+  zt_ctx_t core_pref_ctx = '0;
+  zt_pref_train_t l2_pref_train = '0;
+  zt_pref_req_t pref_l2_req;
+  logic l2_pref_ready = 1'b0;
+  zt_fence_req_t fence_ptw_kill = '0;
+  logic ptw_mem_arvalid = 1'b0;
+  logic mem_ptw_arready = 1'b0;
+  logic mem_ptw_rvalid = 1'b0;
+  logic ptw_mem_rready = 1'b0;
+  logic [1:0] pref_throttle;
+
+  zt_pref #(
+      .WALK_CTX(WALK_CTX)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pref_cfg       (pref_cfg),
+      .pwr_pref_cancel(pwr_pref_cancel),
+      .core_pref_ctx  (core_pref_ctx),
+      .l2_pref_train  (l2_pref_train),
+      .pref_l2_req    (pref_l2_req),
+      .l2_pref_ready  (l2_pref_ready),
+      .fence_ptw_kill (fence_ptw_kill),
+      .ptw_mem_arvalid(ptw_mem_arvalid),
+      .mem_ptw_arready(mem_ptw_arready),
+      .mem_ptw_rvalid (mem_ptw_rvalid),
+      .ptw_mem_rready (ptw_mem_rready),
+      .pref_throttle  (pref_throttle)
+  );
+
+  always #5 clk = ~clk;
+
+  // knobs
+  string test_name;
+  int ready_rate;
+  int read_rate;
+  int return_rate;
+
+  // testbench state
+  int cycle;
+  int errors;
+  int requests;
+  int trained;
+  int fences;
+  int covered_held;
+  int reads;
+  vpn_t prefetched[$];
+  context_t contexts[CONTEXTS];
+
+  // stream model
+  model_stream_t model[STREAMS];
+  int model_alloc_turn;
+  logic previous_valid;
+  logic previous_ready;
+  logic [1:0] previous_level;
+  bit evicted_valid;
+  bit evicted_virt;
+  zt_vmid_t evicted_vmid;
+  zt_asid_t evicted_asid;
+
+  // throttle model
+  int model_level;
+  int model_count;
+  int model_busy;
+  int model_useful;
+  int model_useless;
+  int model_score_high;
+  int model_score_low;
+  int model_reads;
+  int level_entered[4];
+  int level_left[4];
+  int raised_idle;
+  int raised_accurate;
+  int lowered_busy;
+  int lowered_inaccurate;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic int degree_of(input int level);
+    return (level == 3) ? 4 : level;
+  endfunction
+
+  function automatic bit halted();
+    return !pref_cfg.enable || pwr_pref_cancel;
+  endfunction
+
+  function automatic bit fence_covers(input bit virt, input zt_vmid_t vmid, input zt_asid_t asid);
+    zt_fence_t fence;
+    fence = fence_ptw_kill.fence;
+    if (!fence_ptw_kill.valid) return 1'b0;
+    unique case (fence.kind)
+      FENCE_SFENCE_VMA: return !virt && (!fence.has_asid || asid == fence.asid);
+      FENCE_HFENCE_VVMA: return virt && vmid == fence.vmid && (!fence.has_asid || asid == fence.asid);
+      FENCE_HFENCE_GVMA: return virt && (!fence.has_vmid || vmid == fence.vmid);
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  function automatic bit ctx_allows(input model_stream_t stream);
+    if (stream.virt) return core_pref_ctx.vsatp.asid == stream.asid &&
+          core_pref_ctx.hgatp.vmid == stream.vmid;
+    return core_pref_ctx.satp.asid == stream.asid && stream.vmid == '0;
+  endfunction
+
+  function automatic void model_reset();
+    foreach (model[i]) model[i].valid = 1'b0;
+    model_alloc_turn = 0;
+    previous_valid = 1'b0;
+    previous_ready = 1'b0;
+    previous_level = '0;
+    evicted_valid = 1'b0;
+    model_level = 0;
+    model_count = 0;
+    model_busy = 0;
+    model_useful = 0;
+    model_useless = 0;
+    model_score_high = 0;
+    model_score_low = 0;
+    model_reads = 0;
+    prefetched.delete();
+  endfunction
+
+  // A new request must be the next page of a confident stream of its context
+  function automatic void model_request();
+    int index;
+    zt_asid_t asid;
+    zt_vmid_t vmid;
+    asid = pref_l2_req.virt ? pref_l2_req.ctx.vsatp.asid : pref_l2_req.ctx.satp.asid;
+    vmid = pref_l2_req.virt ? pref_l2_req.ctx.hgatp.vmid : '0;
+    index = -1;
+    foreach (model[i]) begin
+      if (model[i].valid && model[i].virt == pref_l2_req.virt && model[i].vmid == vmid &&
+          model[i].asid == asid) index = i;
+    end
+    requests++;
+    if (index < 0) begin
+      // the DUT may load from a stream in the cycle that stream is replaced
+      if (!(evicted_valid && evicted_virt == pref_l2_req.virt && evicted_vmid == vmid &&
+            evicted_asid == asid)) fail($sformatf("prefetch of %h for a context without a stream",
+                                                 pref_l2_req.vpn));
+      return;
+    end
+    if (model[index].confidence == 0) fail("prefetch from a stream whose stride has not repeated");
+    if (pref_l2_req.vpn != model[index].next) begin
+      fail($sformatf("prefetch of %h, expected %h (stream %0d stride %0d)", pref_l2_req.vpn,
+                     model[index].next, index, model[index].stride));
+    end
+    if (model[index].ahead >= degree_of(int'(previous_level))) begin
+      fail($sformatf("stream %0d prefetched %0d ahead at level %0d", index, model[index].ahead + 1,
+                     previous_level));
+    end
+    model[index].next = model[index].next + vpn_t'(model[index].stride);
+    model[index].ahead++;
+    prefetched.push_back(pref_l2_req.vpn);
+    if (prefetched.size() > 64) void'(prefetched.pop_front());
+  endfunction
+
+  function automatic void model_train();
+    int index;
+    int free_index;
+    vpn_t delta;
+    bit fits;
+    bit same;
+    evicted_valid = 1'b0;
+    if (!(l2_pref_train.valid && (l2_pref_train.demand_miss || l2_pref_train.pref_hit))) return;
+    if (halted() || fence_covers(l2_pref_train.virt, l2_pref_train.vmid, l2_pref_train.asid)) return;
+    trained++;
+    index = -1;
+    free_index = -1;
+    foreach (model[i]) begin
+      if (model[i].valid && model[i].virt == l2_pref_train.virt &&
+          model[i].vmid == l2_pref_train.vmid && model[i].asid == l2_pref_train.asid) index = i;
+      if (!model[i].valid && free_index < 0) free_index = i;
+    end
+    if (index < 0) begin
+      if (!l2_pref_train.demand_miss) return;
+      if (free_index < 0) begin
+        free_index = model_alloc_turn;
+        model_alloc_turn = (model_alloc_turn + 1) % STREAMS;
+        evicted_valid = 1'b1;
+        evicted_virt = model[free_index].virt;
+        evicted_vmid = model[free_index].vmid;
+        evicted_asid = model[free_index].asid;
+      end
+      model[free_index] = '{
+          valid: 1'b1,
+          virt: l2_pref_train.virt,
+          vmid: l2_pref_train.vmid,
+          asid: l2_pref_train.asid,
+          last: l2_pref_train.vpn,
+          stride: 0,
+          confidence: 0,
+          next: l2_pref_train.vpn,
+          ahead: 0
+      };
+      return;
+    end
+    delta = l2_pref_train.vpn - model[index].last;
+    fits = ($signed(delta) >= -32768) && ($signed(delta) <= 32767);
+    same = fits && model[index].stride != 0 && $signed(delta) == model[index].stride;
+    if (same && (l2_pref_train.demand_miss || model[index].confidence > 0)) begin
+      if (model[index].confidence < 3) model[index].confidence++;
+      model[index].last = l2_pref_train.vpn;
+      if (model[index].ahead == 0) model[index].next = l2_pref_train.vpn + vpn_t'(model[index].stride);
+      else model[index].ahead--;
+    end else if (l2_pref_train.demand_miss && delta != 0) begin
+      if (model[index].confidence > 0) model[index].confidence--;
+      else model[index].stride = fits ? int'($signed(delta)) : 0;
+      model[index].last = l2_pref_train.vpn;
+      model[index].ahead = 0;
+      model[index].next = l2_pref_train.vpn + vpn_t'(model[index].stride);
+    end
+  endfunction
+
+  // Level at the end of an interval, from the interval's counts
+  // Each event is weighed with the thresholds in force in its own cycle, as specified.
+  function automatic void model_throttle();
+    bit interval_end;
+    bit busy;
+    bit feedback;
+    bit accurate;
+    bit inaccurate;
+    int total;
+    int level_before;
+    if (!pref_cfg.enable) begin
+      model_level = 0;
+      model_count = 0;
+      model_busy = 0;
+      model_useful = 0;
+      model_useless = 0;
+      model_score_high = 0;
+      model_score_low = 0;
+      return;
+    end
+    if (l2_pref_train.valid && l2_pref_train.useful) begin
+      model_useful++;
+      model_score_high += 256 - int'(pref_cfg.accuracy_high);
+      model_score_low += 256 - int'(pref_cfg.accuracy_low);
+    end
+    if (l2_pref_train.valid && l2_pref_train.useless) begin
+      model_useless++;
+      model_score_high -= int'(pref_cfg.accuracy_high);
+      model_score_low -= int'(pref_cfg.accuracy_low);
+    end
+    if (model_reads >= int'(pref_cfg.reads_high)) model_busy++;
+    interval_end = (pref_cfg.interval == 0) || (model_count >= int'(pref_cfg.interval) - 1);
+    if (!interval_end) begin
+      model_count++;
+      return;
+    end
+    total = model_useful + model_useless;
+    feedback = total > 0;
+    accurate = model_score_high >= 0;
+    inaccurate = model_score_low < 0;
+    busy = 2 * model_busy > int'(pref_cfg.interval);
+    level_before = model_level;
+    if (busy || (feedback && inaccurate)) begin
+      if (model_level > 0) model_level--;
+      if (model_level != level_before) begin
+        if (busy) lowered_busy++;
+        else lowered_inaccurate++;
+      end
+    end else if (!feedback || accurate) begin
+      if (model_level < 3) model_level++;
+      if (model_level != level_before) begin
+        if (feedback) raised_accurate++;
+        else raised_idle++;
+      end
+    end
+    if (model_level != level_before) begin
+      level_left[level_before]++;
+      level_entered[model_level]++;
+    end
+    model_count = 0;
+    model_busy = 0;
+    model_useful = 0;
+    model_useless = 0;
+    model_score_high = 0;
+    model_score_low = 0;
+  endfunction
+
+  // Check and step the models on the signals of the cycle that ends here
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      bit fresh;
+      if (32'(pref_throttle) != model_level) begin
+        fail($sformatf("throttle level %0d, expected %0d", pref_throttle, model_level));
+      end
+      if (l2_pref_ready && !pref_l2_req.valid) fail("ready without a request");
+      if (pref_l2_req.valid && halted()) fail("prefetch request while disabled or draining");
+
+      // requests become visible the cycle after they are loaded
+      fresh = pref_l2_req.valid && (!previous_valid || previous_ready);
+      if (fresh) model_request();
+
+      // fence start, with the held request of a covered context
+      if (fence_ptw_kill.valid) begin
+        zt_asid_t asid;
+        zt_vmid_t vmid;
+        fences++;
+        if (previous_valid && !previous_ready) covered_held++;
+        asid = pref_l2_req.virt ? pref_l2_req.ctx.vsatp.asid : pref_l2_req.ctx.satp.asid;
+        vmid = pref_l2_req.virt ? pref_l2_req.ctx.hgatp.vmid : '0;
+        if (pref_l2_req.valid && fence_covers(pref_l2_req.virt, vmid, asid)) begin
+          fail("prefetch request for a fenced context in the fence's start cycle");
+        end
+        foreach (model[i]) begin
+          if (model[i].valid && fence_covers(model[i].virt, model[i].vmid, model[i].asid)) begin
+            model[i].valid = 1'b0;
+          end
+        end
+      end
+
+      model_train();
+      if (halted()) begin
+        foreach (model[i]) model[i].valid = 1'b0;
+      end
+      model_throttle();
+
+      if (ptw_mem_arvalid && mem_ptw_arready) begin
+        model_reads++;
+        reads++;
+      end
+      if (mem_ptw_rvalid && ptw_mem_rready) model_reads--;
+      previous_valid = pref_l2_req.valid;
+      previous_ready = l2_pref_ready;
+      previous_level = pref_throttle;
+    end
+  end
+
+  // Act as the L2 and the walker's read port
+  always @(negedge clk) begin
+    #1;
+    l2_pref_ready = pref_l2_req.valid && ($urandom_range(99) < ready_rate);
+    ptw_mem_arvalid = (model_reads < int'(WALK_CTX)) && ($urandom_range(99) < read_rate);
+    mem_ptw_arready = ptw_mem_arvalid ? ($urandom_range(3) != 0) : 1'($urandom_range(1));
+    mem_ptw_rvalid = (model_reads > 0) && ($urandom_range(99) < return_rate);
+    ptw_mem_rready = mem_ptw_rvalid ? ($urandom_range(3) != 0) : 1'($urandom_range(1));
+  end
+
+  // Drive one training event in the next cycle
+  task automatic train(input bit demand, input int context_index, input vpn_t vpn,
+                       input bit useful = 0, input bit useless = 0);
+    @(negedge clk);
+    l2_pref_train = '0;
+    l2_pref_train.valid = 1'b1;
+    l2_pref_train.demand_miss = demand;
+    l2_pref_train.pref_hit = !demand;
+    l2_pref_train.useful = useful;
+    l2_pref_train.useless = useless;
+    l2_pref_train.vpn = vpn;
+    l2_pref_train.virt = contexts[context_index].virt;
+    l2_pref_train.vmid = contexts[context_index].vmid;
+    l2_pref_train.asid = contexts[context_index].asid;
+    @(negedge clk);
+    l2_pref_train = '0;
+  endtask
+
+  // Feedback only, with a VPN that matches no stream's next page
+  task automatic feedback(input bit useful, input bit useless);
+    @(negedge clk);
+    l2_pref_train = '0;
+    l2_pref_train.valid = 1'b1;
+    l2_pref_train.useful = useful;
+    l2_pref_train.useless = useless;
+    @(negedge clk);
+    l2_pref_train = '0;
+  endtask
+
+  // Point the core's context at a stream's context
+  task automatic select_context(input int context_index);
+    @(negedge clk);
+    if (contexts[context_index].virt) begin
+      core_pref_ctx.vsatp.asid = contexts[context_index].asid;
+      core_pref_ctx.hgatp.vmid = contexts[context_index].vmid;
+    end else begin
+      core_pref_ctx.satp.asid = contexts[context_index].asid;
+    end
+  endtask
+
+  task automatic fence_start(input zt_fence_t fence);
+    @(negedge clk);
+    fence_ptw_kill = '{valid: 1'b1, fence: fence};
+    @(negedge clk);
+    fence_ptw_kill = '0;
+  endtask
+
+  function automatic zt_fence_t random_fence();
+    zt_fence_t fence;
+    int pick;
+    pick = $urandom_range(CONTEXTS - 1);
+    fence = '0;
+    fence.kind = zt_fence_kind_e'($urandom_range(3));
+    fence.has_addr = 1'($urandom_range(1));
+    fence.addr = 64'($urandom) << 12;
+    fence.has_asid = 1'($urandom_range(1));
+    fence.asid = contexts[pick].asid;
+    fence.has_vmid = 1'($urandom_range(1));
+    fence.vmid = contexts[pick].vmid;
+    return fence;
+  endfunction
+
+  // After a quiet spell every confident stream of the current context is degree pages ahead
+  task automatic check_ahead(input string where);
+    l2_pref_train = '0;
+    repeat (40) @(negedge clk);
+    foreach (model[i]) begin
+      if (model[i].valid && model[i].confidence > 0 && ctx_allows(model[i]) && !halted() &&
+          model[i].ahead != degree_of(int'(pref_throttle))) begin
+        fail($sformatf("%s: stream %0d is %0d ahead at level %0d, expected %0d", where, i,
+                       model[i].ahead, pref_throttle, degree_of(int'(pref_throttle))));
+      end
+    end
+  endtask
+
+  // Walk a context's demand stream: misses on new pages, hits on prefetched ones, and now and
+  // then the eviction of the oldest prefetched page
+  task automatic demand_step(input int context_index);
+    vpn_t vpn;
+    int found;
+    bit evict;
+    contexts[context_index].vpn = contexts[context_index].vpn + vpn_t'(contexts[context_index].stride);
+    vpn = contexts[context_index].vpn;
+    found = -1;
+    foreach (prefetched[i]) if (prefetched[i] == vpn) found = i;
+    if (found >= 0) prefetched.delete(found);
+    evict = (prefetched.size() > 0) && ($urandom_range(9) == 0);
+    if (evict) void'(prefetched.pop_front());
+    train(found < 0, context_index, vpn, found >= 0, evict);
+  endtask
+
+  // Hold the level where it is: accuracy between the thresholds in every interval
+  task automatic hold_level_settings();
+    @(negedge clk);
+    pref_cfg.accuracy_high = 8'd255;
+    pref_cfg.accuracy_low = 8'd0;
+    pref_cfg.reads_high = 8'd255;
+  endtask
+
+  task automatic reach_level(input int level);
+    @(negedge clk);
+    pref_cfg.interval = 16'd16;
+    pref_cfg.accuracy_high = 8'd192;
+    pref_cfg.accuracy_low = 8'd64;
+    pref_cfg.reads_high = 8'd255;
+    while (int'(pref_throttle) < level) begin
+      @(negedge clk);
+    end
+    if (level < 3) begin
+      // one useless prefetch in each interval keeps the accuracy at 0, under both thresholds
+      pref_cfg.accuracy_low = 8'd0;
+      pref_cfg.accuracy_high = 8'd255;
+    end
+    // a very long interval keeps the level while the streams are checked
+    @(negedge clk);
+    feedback(1'b1, 1'b1);
+    pref_cfg.interval = 16'hFFFF;
+    repeat (20) @(negedge clk);
+    if (int'(pref_throttle) != level) fail($sformatf("level %0d, expected %0d", pref_throttle, level));
+  endtask
+
+  task automatic setup_contexts();
+    foreach (contexts[i]) begin
+      contexts[i].virt = (i % 3 == 2);
+      contexts[i].vmid = contexts[i].virt ? VMID_W'(i % 4 + 1) : '0;
+      contexts[i].asid = ASID_W'(i * 17 + 3);
+      contexts[i].vpn = vpn_t'({$urandom, $urandom}) & 38'h3F_FFFF_F000;
+      contexts[i].stride = (i % 4 == 0) ? 1 : (i % 4 == 1) ? -1 : (i % 4 == 2) ? 3 : 512;
+    end
+  endtask
+
+  // Training and stride detection with back-pressure
+  task automatic test_train();
+    reach_level(3);
+    $display("train: three misses make a stream confident");
+    for (int c = 0; c < 4; c++) begin
+      select_context(c);
+      for (int n = 0; n < 3; n++) train(1'b1, c, contexts[c].vpn + vpn_t'(n * contexts[c].stride));
+      contexts[c].vpn = contexts[c].vpn + vpn_t'(2 * contexts[c].stride);
+      check_ahead("train");
+    end
+    $display("train: a break in the stride retrains");
+    train(1'b1, 3, contexts[3].vpn + vpn_t'(7));
+    train(1'b1, 3, contexts[3].vpn + vpn_t'(14));
+    check_ahead("retrain");
+    $display("train: demand streams in every context");
+    for (int step = 0; step < 3000; step++) begin
+      int c;
+      c = $urandom_range(CONTEXTS - 1);
+      if ($urandom_range(15) == 0) select_context($urandom_range(CONTEXTS - 1));
+      demand_step(c);
+    end
+    check_ahead("streams");
+  endtask
+
+  // Degree at each level, and the advance on a hit to a prefetched entry
+  task automatic test_degree();
+    for (int level = 3; level >= 0; level--) begin
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (2) @(negedge clk);
+      rst_n = 1'b1;
+      reach_level(level);
+      $display("degree: level %0d", level);
+      for (int c = 0; c < 6; c++) begin
+        select_context(c);
+        for (int n = 0; n < 3; n++) train(1'b1, c, contexts[c].vpn + vpn_t'(n * contexts[c].stride));
+        contexts[c].vpn = contexts[c].vpn + vpn_t'(2 * contexts[c].stride);
+        check_ahead($sformatf("level %0d", level));
+        for (int n = 0; n < 5; n++) begin
+          demand_step(c);
+          check_ahead($sformatf("level %0d advance", level));
+        end
+      end
+    end
+  endtask
+
+  // Fences drop covered streams and the held request
+  task automatic test_fence();
+    reach_level(3);
+    for (int round = 0; round < 300; round++) begin
+      int c;
+      c = $urandom_range(CONTEXTS - 1);
+      select_context(c);
+      repeat ($urandom_range(1, 6)) demand_step(c);
+      if ($urandom_range(3) == 0) begin
+        fork
+          fence_start(random_fence());
+          if ($urandom_range(1)) demand_step($urandom_range(CONTEXTS - 1));
+        join
+      end
+    end
+    check_ahead("fence");
+    $display("fence: %0d fence starts, %0d with a request held", fences, covered_held);
+    if (covered_held == 0) fail("no fence started while a request was held");
+  endtask
+
+  // Levels from accuracy and walker occupancy
+  task automatic test_throttle();
+    @(negedge clk);
+    pref_cfg.interval = 16'd64;
+    for (int phase = 0; phase < 60; phase++) begin
+      int useful_rate;
+      int useless_rate;
+      useful_rate = $urandom_range(100);
+      useless_rate = $urandom_range(100);
+      read_rate = $urandom_range(100);
+      return_rate = $urandom_range(10, 100);
+      @(negedge clk);
+      pref_cfg.reads_high = 8'($urandom_range(1, WALK_CTX + 1));
+      pref_cfg.accuracy_high = 8'($urandom_range(128, 255));
+      pref_cfg.accuracy_low = 8'($urandom_range(0, 127));
+      if ($urandom_range(9) == 0) pref_cfg.interval = 16'($urandom_range(0, 3));
+      else pref_cfg.interval = 16'($urandom_range(16, 128));
+      repeat ($urandom_range(100, 600)) begin
+        @(negedge clk);
+        l2_pref_train = '0;
+        if ($urandom_range(99) < 50) begin
+          l2_pref_train.valid = 1'b1;
+          l2_pref_train.useful = ($urandom_range(99) < useful_rate);
+          l2_pref_train.useless = ($urandom_range(99) < useless_rate);
+        end
+      end
+    end
+    l2_pref_train = '0;
+    read_rate = 0;
+    return_rate = 100;
+    for (int level = 0; level < 4; level++) begin
+      $display("throttle: level %0d entered %0d times, left %0d times", level,
+               level_entered[level], level_left[level]);
+      if (level_entered[level] == 0 || level_left[level] == 0) begin
+        fail($sformatf("level %0d was not both entered and left", level));
+      end
+    end
+    $display("throttle: raised %0d without feedback, %0d on accuracy; lowered %0d on reads, %0d on accuracy",
+             raised_idle, raised_accurate, lowered_busy, lowered_inaccurate);
+    if (raised_idle == 0 || raised_accurate == 0 || lowered_busy == 0 || lowered_inaccurate == 0) begin
+      fail("a reason for a level change was never seen");
+    end
+  endtask
+
+  // Enable bit and drain
+  task automatic test_enable();
+    reach_level(3);
+    for (int round = 0; round < 40; round++) begin
+      int c;
+      c = $urandom_range(CONTEXTS - 1);
+      select_context(c);
+      repeat ($urandom_range(3, 12)) demand_step(c);
+      @(negedge clk);
+      if (round % 2 == 0) pref_cfg.enable = 1'b0;
+      else pwr_pref_cancel = 1'b1;
+      repeat ($urandom_range(1, 30)) demand_step(c);
+      if (pref_throttle != 0 && !pref_cfg.enable) fail("level not 0 while disabled");
+      @(negedge clk);
+      pref_cfg.enable = 1'b1;
+      pwr_pref_cancel = 1'b0;
+      if (round % 2 == 0) reach_level(3);
+    end
+    check_ahead("enable");
+  endtask
+
+  // Everything at once, with resets in mid-traffic
+  task automatic test_random();
+    @(negedge clk);
+    pref_cfg.interval = 16'd128;
+    for (int round = 0; round < 4000; round++) begin
+      int c;
+      int pick;
+      c = $urandom_range(CONTEXTS - 1);
+      pick = $urandom_range(99);
+      if (pick < 5) select_context(c);
+      else if (pick < 8) fence_start(random_fence());
+      else if (pick < 9) begin
+        @(negedge clk);
+        pwr_pref_cancel = 1'b1;
+        repeat ($urandom_range(1, 5)) @(negedge clk);
+        pwr_pref_cancel = 1'b0;
+      end else if (pick < 10) begin
+        @(negedge clk);
+        read_rate = $urandom_range(100);
+        return_rate = $urandom_range(10, 100);
+        pref_cfg.reads_high = 8'($urandom_range(1, WALK_CTX));
+      end else if (round % 1000 == 999) begin
+        @(negedge clk);
+        rst_n = 1'b0;
+        $display("reset at cycle %0d", cycle);
+        repeat (2) @(negedge clk);
+        rst_n = 1'b1;
+        demand_step(c);
+      end else begin
+        demand_step(c);
+      end
+    end
+    read_rate = 0;
+    return_rate = 100;
+    check_ahead("random");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "train";
+    pref_cfg = '0;
+    pref_cfg.enable = 1'b1;
+    pref_cfg.interval = 16'd1024;
+    pref_cfg.accuracy_high = 8'd192;
+    pref_cfg.accuracy_low = 8'd64;
+    pref_cfg.reads_high = 8'd7;
+    ready_rate = 60;
+    read_rate = 30;
+    return_rate = 40;
+    setup_contexts();
+    model_reset();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    if (test_name == "train") test_train();
+    else if (test_name == "degree") test_degree();
+    else if (test_name == "fence") test_fence();
+    else if (test_name == "throttle") test_throttle();
+    else if (test_name == "enable") test_enable();
+    else if (test_name == "random") test_random();
+    else $fatal(1, "unknown test %s", test_name);
+
+    repeat (20) @(negedge clk);
+    $display("tb_pref: %0d requests, %0d training events, %0d fences, %0d walker reads, %0d cycles",
+             requests, trained, fences, reads, cycle);
+    if (errors == 0) $display("PASS tb_pref %s", test_name);
+    else $fatal(1, "FAIL tb_pref %s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,367 @@
+// Stride prefetcher
+
+module zt_pref
+  import zt_pkg::*;
+#(
+    parameter int unsigned WALK_CTX = WALK_CTX_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // settings from the counter bank, and drain
+    input zt_pref_cfg_t pref_cfg,
+    input logic         pwr_pref_cancel,
+    input zt_ctx_t      core_pref_ctx,
+
+    // L2 TLB
+    input  zt_pref_train_t l2_pref_train,
+    output zt_pref_req_t   pref_l2_req,
+    input  logic           l2_pref_ready,
+
+    // fence start
+    input zt_fence_req_t fence_ptw_kill,
+
+    // walker read handshakes
+    input logic ptw_mem_arvalid,
+    input logic mem_ptw_arready,
+    input logic mem_ptw_rvalid,
+    input logic ptw_mem_rready,
+
+    output logic [1:0] pref_throttle
+);
+
+  localparam int unsigned STREAMS = 8;
+  localparam int unsigned STREAM_W = $clog2(STREAMS);
+  localparam int unsigned STRIDE_W = 16;
+  localparam int unsigned AHEAD_W = 3;
+  localparam int unsigned READS_W = $clog2(WALK_CTX + 1);
+  localparam int unsigned SCORE_W = 26;
+  localparam logic [1:0] CONFIDENCE_MAX = 2'd3;
+
+  typedef logic signed [STRIDE_W-1:0] stride_t;
+
+  typedef struct packed {
+    logic virt;
+    zt_vmid_t vmid;
+    zt_asid_t asid;
+    zt_vpn_t last;
+    stride_t stride;
+    logic [1:0] confidence;
+    zt_vpn_t next;
+    logic [AHEAD_W-1:0] ahead;
+  } stream_t;
+
+  typedef struct packed {
+    zt_vpn_t vpn;
+    logic virt;
+    zt_vmid_t vmid;
+    zt_asid_t asid;
+    zt_ctx_t ctx;
+  } request_t;
+
+  // Prefetches issued ahead of the demand stream at each throttle level
+  function automatic logic [AHEAD_W-1:0] level_degree(input logic [1:0] level);
+    unique case (level)
+      2'd0: return AHEAD_W'(0);
+      2'd1: return AHEAD_W'(1);
+      2'd2: return AHEAD_W'(2);
+      default: return AHEAD_W'(4);
+    endcase
+  endfunction
+
+  function automatic zt_vpn_t vpn_step(input zt_vpn_t vpn, input stride_t stride);
+    return vpn + zt_vpn_t'(signed'(stride));
+  endfunction
+
+  logic [STREAMS-1:0] stream_valid_q;
+  logic [STREAMS-1:0] stream_valid_d;
+  stream_t [STREAMS-1:0] streams_q;
+  stream_t [STREAMS-1:0] streams_d;
+  stream_t [STREAMS-1:0] trained;
+  stream_t fresh;
+  logic request_valid_q;
+  logic request_valid_d;
+  request_t request_q;
+  request_t request_d;
+  logic [STREAM_W-1:0] issue_turn_q;
+  logic [STREAM_W-1:0] alloc_turn_q;
+
+  // Throttle state
+  logic [1:0] level_q;
+  logic [1:0] level_d;
+  logic [15:0] interval_count_q;
+  logic [15:0] busy_count_q;
+  logic [15:0] busy_count_d;
+  logic signed [SCORE_W-1:0] score_high_q;
+  logic signed [SCORE_W-1:0] score_low_q;
+  logic signed [SCORE_W-1:0] score_high_d;
+  logic signed [SCORE_W-1:0] score_low_d;
+  logic feedback_q;
+  logic feedback_d;
+  logic [READS_W-1:0] reads_q;
+  logic interval_end;
+  logic walker_busy;
+  logic useful;
+  logic useless;
+
+  // Training
+  logic train_valid;
+  logic [STREAMS-1:0] train_match;
+  logic train_hit;
+  logic [STREAMS-1:0] train_free;
+  logic [STREAM_W-1:0] train_victim;
+  logic [STREAMS-1:0] kill_hit;
+  logic train_killed;
+
+  // Issue
+  logic [AHEAD_W-1:0] degree;
+  logic issue_load;
+  logic [STREAMS-1:0] issue_ready;
+  logic [STREAMS-1:0] issue_upper;
+  logic [STREAMS-1:0] issue_pick;
+  logic [STREAM_W-1:0] issue_index;
+  logic issue_valid;
+  logic request_killed;
+  logic halt;
+
+  assign halt = !pref_cfg.enable || pwr_pref_cancel;
+  assign degree = level_degree(level_q);
+
+  // Match the training event and the fence against the streams
+  always_comb begin
+    train_valid = l2_pref_train.valid && (l2_pref_train.demand_miss || l2_pref_train.pref_hit);
+    train_killed = fence_ptw_kill.valid && zt_fence_hits_ctx(
+        fence_ptw_kill.fence, l2_pref_train.virt, l2_pref_train.vmid, l2_pref_train.asid
+    );
+    for (int i = 0; i < STREAMS; i++) begin
+      train_match[i] = stream_valid_q[i] && (streams_q[i].virt == l2_pref_train.virt) &&
+          (streams_q[i].vmid == l2_pref_train.vmid) && (streams_q[i].asid == l2_pref_train.asid);
+      kill_hit[i] = stream_valid_q[i] && fence_ptw_kill.valid && zt_fence_hits_ctx(
+          fence_ptw_kill.fence, streams_q[i].virt, streams_q[i].vmid, streams_q[i].asid
+      );
+      train_free[i] = !stream_valid_q[i] || kill_hit[i];
+    end
+    train_hit = |train_match;
+    train_victim = alloc_turn_q;
+    for (int i = STREAMS - 1; i >= 0; i--) begin
+      if (train_free[i]) train_victim = STREAM_W'(i);
+    end
+  end
+
+  // Pick the next stream with prefetches left at the current degree, round-robin
+  always_comb begin
+    for (int i = 0; i < STREAMS; i++) begin
+      issue_ready[i] = stream_valid_q[i] && (streams_q[i].confidence != '0) &&
+          (streams_q[i].ahead < degree) && !kill_hit[i] && !(train_valid && train_match[i]) &&
+          (zt_ctx_asid(core_pref_ctx, streams_q[i].virt) == streams_q[i].asid) &&
+          (zt_ctx_vmid(core_pref_ctx, streams_q[i].virt) == streams_q[i].vmid);
+      issue_upper[i] = issue_ready[i] && (STREAM_W'(i) >= issue_turn_q);
+    end
+    issue_pick = (|issue_upper) ? issue_upper : issue_ready;
+    issue_index = '0;
+    for (int i = STREAMS - 1; i >= 0; i--) begin
+      if (issue_pick[i]) issue_index = STREAM_W'(i);
+    end
+    issue_valid = (|issue_ready) && !halt;
+  end
+
+  // Cancel the held request when a fence covers its context
+  assign request_killed = fence_ptw_kill.valid &&
+      zt_fence_hits_ctx(fence_ptw_kill.fence, request_q.virt, request_q.vmid, request_q.asid);
+
+  assign pref_l2_req = '{
+          valid: request_valid_q && !request_killed && !halt,
+          vpn: request_q.vpn,
+          virt: request_q.virt,
+          ctx: request_q.ctx
+      };
+
+  assign issue_load = !request_valid_q || l2_pref_ready;
+
+  // Train each stream as if the event were its own
+  // A demand miss at the expected VPN raises confidence and advances the stream, and a first
+  // demand hit on a prefetched entry only advances a confident one. Any other demand miss lowers
+  // confidence, or takes the new delta as stride once confidence is gone.
+  always_comb begin
+    for (int i = 0; i < STREAMS; i++) begin
+      zt_vpn_t delta;
+      logic fits;
+      logic same;
+      trained[i] = streams_q[i];
+      delta = l2_pref_train.vpn - streams_q[i].last;
+      fits = (&delta[VPN_W-1:STRIDE_W-1]) || !(|delta[VPN_W-1:STRIDE_W-1]);
+      same = fits && (streams_q[i].stride != '0) &&
+          (stride_t'(delta[STRIDE_W-1:0]) == streams_q[i].stride);
+      if (same && (l2_pref_train.demand_miss || streams_q[i].confidence != '0)) begin
+        if (streams_q[i].confidence != CONFIDENCE_MAX) begin
+          trained[i].confidence = streams_q[i].confidence + 2'd1;
+        end
+        trained[i].last = l2_pref_train.vpn;
+        if (streams_q[i].ahead == '0) begin
+          trained[i].next = vpn_step(l2_pref_train.vpn, streams_q[i].stride);
+        end else begin
+          trained[i].ahead = streams_q[i].ahead - AHEAD_W'(1);
+        end
+      end else if (l2_pref_train.demand_miss && delta != '0) begin
+        if (streams_q[i].confidence != '0) begin
+          trained[i].confidence = streams_q[i].confidence - 2'd1;
+        end else begin
+          trained[i].stride = fits ? stride_t'(delta[STRIDE_W-1:0]) : '0;
+        end
+        trained[i].last  = l2_pref_train.vpn;
+        trained[i].ahead = '0;
+        trained[i].next  = vpn_step(l2_pref_train.vpn, trained[i].stride);
+      end
+    end
+    fresh = '{
+        virt: l2_pref_train.virt,
+        vmid: l2_pref_train.vmid,
+        asid: l2_pref_train.asid,
+        last: l2_pref_train.vpn,
+        stride: '0,
+        confidence: '0,
+        next: l2_pref_train.vpn,
+        ahead: '0
+    };
+  end
+
+  // Update the streams and the held request
+  always_comb begin
+    stream_valid_d = stream_valid_q;
+    streams_d = streams_q;
+    request_valid_d = request_valid_q && !l2_pref_ready;
+    request_d = request_q;
+
+    // issue one prefetch
+    if (issue_load && issue_valid) begin
+      request_valid_d = 1'b1;
+      request_d = '{
+          vpn: streams_q[issue_index].next,
+          virt: streams_q[issue_index].virt,
+          vmid: streams_q[issue_index].vmid,
+          asid: streams_q[issue_index].asid,
+          ctx: core_pref_ctx
+      };
+      streams_d[issue_index].next = vpn_step(streams_q[issue_index].next,
+                                             streams_q[issue_index].stride);
+      streams_d[issue_index].ahead = streams_q[issue_index].ahead + AHEAD_W'(1);
+    end
+
+    // drop streams and the request of a fenced context, or everything on drain or disable
+    for (int i = 0; i < STREAMS; i++) begin
+      if (kill_hit[i] || halt) stream_valid_d[i] = 1'b0;
+    end
+    if (request_killed || halt) request_valid_d = 1'b0;
+
+    // train the matching stream, or open one on a demand miss in a free or dropped slot
+    if (train_valid && !train_killed && !halt) begin
+      if (train_hit) begin
+        for (int i = 0; i < STREAMS; i++) begin
+          if (train_match[i]) streams_d[i] = trained[i];
+        end
+      end else if (l2_pref_train.demand_miss) begin
+        stream_valid_d[train_victim] = 1'b1;
+        streams_d[train_victim] = fresh;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_valid_q <= '0;
+      request_valid_q <= 1'b0;
+      issue_turn_q <= '0;
+      alloc_turn_q <= '0;
+    end else begin
+      stream_valid_q <= stream_valid_d;
+      request_valid_q <= request_valid_d;
+      if (issue_load && issue_valid) issue_turn_q <= issue_index + STREAM_W'(1);
+      if (train_valid && !train_killed && !halt && !train_hit && l2_pref_train.demand_miss &&
+          !(|train_free)) begin
+        alloc_turn_q <= alloc_turn_q + STREAM_W'(1);
+      end
+    end
+  end
+
+  // Stream and request payloads, loaded without reset
+  always_ff @(posedge clk) begin
+    streams_q <= streams_d;
+    request_q <= request_d;
+  end
+
+  // Count the walker's outstanding reads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_q <= '0;
+    end else begin
+      reads_q <= reads_q + READS_W'(ptw_mem_arvalid && mem_ptw_arready) -
+          READS_W'(mem_ptw_rvalid && ptw_mem_rready);
+    end
+  end
+
+  // Accumulate the interval's accuracy and walker occupancy
+  // Each score is useful x (256 - threshold) - useless x threshold, which is at least 0 exactly
+  // when useful / (useful + useless) reaches threshold / 256, so no divide is needed.
+  always_comb begin
+    useful = l2_pref_train.valid && l2_pref_train.useful;
+    useless = l2_pref_train.valid && l2_pref_train.useless;
+    interval_end = (pref_cfg.interval == '0) || (interval_count_q >= pref_cfg.interval - 16'd1);
+    busy_count_d = busy_count_q + 16'(32'(reads_q) >= 32'(pref_cfg.reads_high));
+    walker_busy = busy_count_d > {1'b0, pref_cfg.interval[15:1]};
+    score_high_d = score_high_q;
+    score_low_d = score_low_q;
+    if (useful) begin
+      score_high_d += SCORE_W'(9'd256 - 9'(pref_cfg.accuracy_high));
+      score_low_d += SCORE_W'(9'd256 - 9'(pref_cfg.accuracy_low));
+    end
+    if (useless) begin
+      score_high_d -= SCORE_W'(pref_cfg.accuracy_high);
+      score_low_d -= SCORE_W'(pref_cfg.accuracy_low);
+    end
+    feedback_d = feedback_q || useful || useless;
+  end
+
+  // Choose the level at the end of each interval
+  always_comb begin
+    level_d = level_q;
+    if (walker_busy || (feedback_d && score_low_d < 0)) begin
+      if (level_q != 2'd0) level_d = level_q - 2'd1;
+    end else if (!feedback_d || score_high_d >= 0) begin
+      if (level_q != 2'd3) level_d = level_q + 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_q <= '0;
+      interval_count_q <= '0;
+      busy_count_q <= '0;
+      score_high_q <= '0;
+      score_low_q <= '0;
+      feedback_q <= 1'b0;
+    end else if (!pref_cfg.enable) begin
+      level_q <= '0;
+      interval_count_q <= '0;
+      busy_count_q <= '0;
+      score_high_q <= '0;
+      score_low_q <= '0;
+      feedback_q <= 1'b0;
+    end else if (interval_end) begin
+      level_q <= level_d;
+      interval_count_q <= '0;
+      busy_count_q <= '0;
+      score_high_q <= '0;
+      score_low_q <= '0;
+      feedback_q <= 1'b0;
+    end else begin
+      interval_count_q <= interval_count_q + 16'd1;
+      busy_count_q <= busy_count_d;
+      score_high_q <= score_high_d;
+      score_low_q <= score_low_d;
+      feedback_q <= feedback_d;
+    end
+  end
+
+  assign pref_throttle = level_q;
+
+endmodule
