@@ -69,10 +69,10 @@ module zt_perf
   zt_pref_cfg_t cfg_d;
 
   assign access = hub_perf_req.valid;
-  assign write = hub_perf_req.write;
+  assign write  = hub_perf_req.write;
   assign offset = hub_perf_req.offset;
-  assign strb = hub_perf_req.strb[2:0];
-  assign wdata = hub_perf_req.wdata[23:0];
+  assign strb   = hub_perf_req.strb[2:0];
+  assign wdata  = hub_perf_req.wdata[23:0];
 
   // Map events to counters
   always_comb begin
@@ -196,7 +196,7 @@ module zt_perf
         high_valid_q <= 1'b0;
       end
       perf_hub_rsp.valid <= access;
-      perf_hub_rsp.err <= access && (write ? write_error : read_error);
+      perf_hub_rsp.err   <= access && (write ? write_error : read_error);
       perf_hub_rsp.rdata <= (access && !write && !read_error) ? read_data : '0;
     end
   end

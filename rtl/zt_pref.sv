@@ -124,21 +124,19 @@ module zt_pref
   logic request_killed;
   logic halt;
 
-  assign halt = !pref_cfg.enable || pwr_pref_cancel;
+  assign halt   = !pref_cfg.enable || pwr_pref_cancel;
   assign degree = level_degree(level_q);
 
   // Match the training event and the fence against the streams
   always_comb begin
     train_valid = l2_pref_train.valid && (l2_pref_train.demand_miss || l2_pref_train.pref_hit);
     train_killed = fence_ptw_kill.valid && zt_fence_hits_ctx(
-        fence_ptw_kill.fence, l2_pref_train.virt, l2_pref_train.vmid, l2_pref_train.asid
-    );
+        fence_ptw_kill.fence, l2_pref_train.virt, l2_pref_train.vmid, l2_pref_train.asid);
     for (int i = 0; i < STREAMS; i++) begin
       train_match[i] = stream_valid_q[i] && (streams_q[i].virt == l2_pref_train.virt) &&
           (streams_q[i].vmid == l2_pref_train.vmid) && (streams_q[i].asid == l2_pref_train.asid);
       kill_hit[i] = stream_valid_q[i] && fence_ptw_kill.valid && zt_fence_hits_ctx(
-          fence_ptw_kill.fence, streams_q[i].virt, streams_q[i].vmid, streams_q[i].asid
-      );
+          fence_ptw_kill.fence, streams_q[i].virt, streams_q[i].vmid, streams_q[i].asid);
       train_free[i] = !stream_valid_q[i] || kill_hit[i];
     end
     train_hit = |train_match;
@@ -157,7 +155,7 @@ module zt_pref
           (zt_ctx_vmid(core_pref_ctx, streams_q[i].virt) == streams_q[i].vmid);
       issue_upper[i] = issue_ready[i] && (STREAM_W'(i) >= issue_turn_q);
     end
-    issue_pick = (|issue_upper) ? issue_upper : issue_ready;
+    issue_pick  = (|issue_upper) ? issue_upper : issue_ready;
     issue_index = '0;
     for (int i = STREAMS - 1; i >= 0; i--) begin
       if (issue_pick[i]) issue_index = STREAM_W'(i);
@@ -166,8 +164,9 @@ module zt_pref
   end
 
   // Cancel the held request when a fence covers its context
-  assign request_killed = fence_ptw_kill.valid &&
-      zt_fence_hits_ctx(fence_ptw_kill.fence, request_q.virt, request_q.vmid, request_q.asid);
+  assign request_killed = fence_ptw_kill.valid && zt_fence_hits_ctx(
+      fence_ptw_kill.fence, request_q.virt, request_q.vmid, request_q.asid
+  );
 
   assign pref_l2_req = '{
           valid: request_valid_q && !request_killed && !halt,
@@ -242,8 +241,8 @@ module zt_pref
           asid: streams_q[issue_index].asid,
           ctx: core_pref_ctx
       };
-      streams_d[issue_index].next = vpn_step(streams_q[issue_index].next,
-                                             streams_q[issue_index].stride);
+      streams_d[issue_index].next =
+          vpn_step(streams_q[issue_index].next, streams_q[issue_index].stride);
       streams_d[issue_index].ahead = streams_q[issue_index].ahead + AHEAD_W'(1);
     end
 
@@ -273,7 +272,7 @@ module zt_pref
       issue_turn_q <= '0;
       alloc_turn_q <= '0;
     end else begin
-      stream_valid_q <= stream_valid_d;
+      stream_valid_q  <= stream_valid_d;
       request_valid_q <= request_valid_d;
       if (issue_load && issue_valid) issue_turn_q <= issue_index + STREAM_W'(1);
       if (train_valid && !train_killed && !halt && !train_hit && l2_pref_train.demand_miss &&

@@ -3,15 +3,15 @@
 module zt_perf_checker
   import zt_pkg::*;
 (
-    input logic         clk,
-    input logic         rst_n,
-    input zt_event_t    slice_perf_event,
-    input logic         hub_perf_overflow,
-    input zt_bank_req_t hub_perf_req,
-    input zt_bank_rsp_t perf_hub_rsp,
-    input zt_pref_cfg_t perf_slice_pref_cfg,
-    input logic         clear,
-    input logic [13:0][PERF_W-1:0] count_q
+    input logic                            clk,
+    input logic                            rst_n,
+    input zt_event_t                       slice_perf_event,
+    input logic                            hub_perf_overflow,
+    input zt_bank_req_t                    hub_perf_req,
+    input zt_bank_rsp_t                    perf_hub_rsp,
+    input zt_pref_cfg_t                    perf_slice_pref_cfg,
+    input logic                            clear,
+    input logic         [13:0][PERF_W-1:0] count_q
 );
 
   logic reset_seen;
@@ -47,15 +47,22 @@ module zt_perf_checker
   // The settings to the slice change only through a write
   a_cfg_by_write :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      !(hub_perf_req.valid && hub_perf_req.write) |=> $stable(perf_slice_pref_cfg))
+      !(hub_perf_req.valid && hub_perf_req.write) |=> $stable(
+      perf_slice_pref_cfg
+  ))
   else $error("zt_perf: prefetcher settings changed without a write");
 
   // Counters only move up by one, or to zero on a clear
   for (genvar n = 0; n < 14; n++) begin : g_counter
     a_counter_step :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        1'b1 |=> (count_q[n] == $past(count_q[n])) || (count_q[n] == $past(count_q[n]) + 1) ||
-        ($past(clear) && count_q[n] == '0))
+        1'b1 |=> (count_q[n] == $past(
+        count_q[n]
+    )) || (count_q[n] == $past(
+        count_q[n]
+    ) + 1) || ($past(
+        clear
+    ) && count_q[n] == '0))
     else $error("zt_perf: counter %0d jumped", n);
 
     a_counter_clear :

@@ -5,21 +5,21 @@ module zt_pref_checker
 #(
     parameter int unsigned WALK_CTX = WALK_CTX_DEFAULT
 ) (
-    input logic           clk,
-    input logic           rst_n,
-    input zt_pref_cfg_t   pref_cfg,
-    input logic           pwr_pref_cancel,
-    input zt_pref_train_t l2_pref_train,
-    input zt_pref_req_t   pref_l2_req,
-    input logic           l2_pref_ready,
-    input zt_fence_req_t  fence_ptw_kill,
-    input logic           ptw_mem_arvalid,
-    input logic           mem_ptw_arready,
-    input logic           mem_ptw_rvalid,
-    input logic           ptw_mem_rready,
-    input logic [1:0]     pref_throttle,
-    input logic [$clog2(WALK_CTX+1)-1:0] reads_q,
-    input logic           interval_end
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input zt_pref_cfg_t                            pref_cfg,
+    input logic                                    pwr_pref_cancel,
+    input zt_pref_train_t                          l2_pref_train,
+    input zt_pref_req_t                            pref_l2_req,
+    input logic                                    l2_pref_ready,
+    input zt_fence_req_t                           fence_ptw_kill,
+    input logic                                    ptw_mem_arvalid,
+    input logic                                    mem_ptw_arready,
+    input logic                                    mem_ptw_rvalid,
+    input logic                                    ptw_mem_rready,
+    input logic           [                   1:0] pref_throttle,
+    input logic           [$clog2(WALK_CTX+1)-1:0] reads_q,
+    input logic                                    interval_end
 );
 
   logic reset_seen;
@@ -34,8 +34,11 @@ module zt_pref_checker
   assign request_covered = fence_ptw_kill.valid && zt_fence_hits_ctx(
       fence_ptw_kill.fence,
       pref_l2_req.virt,
-      zt_ctx_vmid(pref_l2_req.ctx, pref_l2_req.virt),
-      zt_ctx_asid(pref_l2_req.ctx, pref_l2_req.virt)
+      zt_ctx_vmid(
+          pref_l2_req.ctx, pref_l2_req.virt
+      ),
+      zt_ctx_asid(
+          pref_l2_req.ctx, pref_l2_req.virt)
   );
 
   // No prefetch for a context that a fence covers, in the fence's start cycle
@@ -58,14 +61,22 @@ module zt_pref_checker
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pref_l2_req.valid && !l2_pref_ready ##1 !fence_ptw_kill.valid && pref_cfg.enable &&
-      !pwr_pref_cancel |-> pref_l2_req.valid && $stable(pref_l2_req.vpn) &&
-      $stable(pref_l2_req.virt))
+      !pwr_pref_cancel |-> pref_l2_req.valid && $stable(
+      pref_l2_req.vpn
+  ) && $stable(
+      pref_l2_req.virt
+  ))
   else $error("zt_pref: prefetch request changed before it was taken");
 
   // The level moves by one step, and only at the end of an interval
   a_level_step :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      pref_cfg.enable && !$past(interval_end) && $past(pref_cfg.enable) |-> $stable(pref_throttle))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pref_cfg.enable && !$past(
+      interval_end
+  ) && $past(
+      pref_cfg.enable
+  ) |-> $stable(
+      pref_throttle
+  ))
   else $error("zt_pref: throttle level changed inside an interval");
 
   a_level_disabled :
