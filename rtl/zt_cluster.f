@@ -29,6 +29,10 @@ rtl/zt_ptw.sv
 // fences
 rtl/zt_fence.sv
 
+// prefetcher and counter banks
+rtl/zt_pref.sv
+rtl/zt_perf.sv
+
 // always-on region
 rtl/zt_axi_guard.sv
 rtl/zt_hub_apb.sv

@@ -96,6 +96,12 @@ module zt_cluster
   logic [CORES-1:0] guard_hub_discard;
   logic [CORES-1:0] hub_guard_discard_clear;
 
+  // counter banks
+  zt_bank_req_t [CORES-1:0] hub_perf_req;
+  zt_bank_rsp_t [CORES-1:0] perf_hub_rsp;
+  logic [CORES-1:0] hub_perf_overflow;
+  zt_pref_cfg_t [CORES-1:0] perf_slice_pref_cfg;
+
   // walker port between slice and guard
   logic [CORES-1:0] ptw_guard_arvalid;
   logic [CORES-1:0] guard_ptw_arready;
@@ -174,7 +180,8 @@ module zt_cluster
         .ptw_mem_rready   (ptw_guard_rready[core]),
         .mem_ptw_r        (guard_ptw_r[core]),
         .ptw_pmp_req      (slice_pmp_req[core]),
-        .pmp_ptw_rsp      (pmp_ptw_rsp[core])
+        .pmp_ptw_rsp      (pmp_ptw_rsp[core]),
+        .perf_slice_pref_cfg(perf_slice_pref_cfg[core])
     );
 
     // Clamp and register slice outputs at the always-on edge
@@ -214,6 +221,16 @@ module zt_cluster
         .discard_clear    (hub_guard_discard_clear[core])
     );
 
+    zt_perf u_perf (
+        .clk                (clk),
+        .rst_n              (aon_rst_n),
+        .slice_perf_event   (slice_perf_event_q[core]),
+        .hub_perf_overflow  (hub_perf_overflow[core]),
+        .hub_perf_req       (hub_perf_req[core]),
+        .perf_hub_rsp       (perf_hub_rsp[core]),
+        .perf_slice_pref_cfg(perf_slice_pref_cfg[core])
+    );
+
     // Power agent not built yet: a slice in reset reads as off
     assign pwr_hub_state[core] = slice_clamp[core] ? CS_ASLEEP_OFF : CS_AWAKE;
 
@@ -243,7 +260,10 @@ module zt_cluster
       .guard_hub_discard      (guard_hub_discard),
       .hub_guard_discard_clear(hub_guard_discard_clear),
       .apb_hub_req            (apb_hub_req),
-      .hub_apb_rsp            (hub_apb_rsp)
+      .hub_apb_rsp            (hub_apb_rsp),
+      .hub_perf_req           (hub_perf_req),
+      .perf_hub_rsp           (perf_hub_rsp),
+      .hub_perf_overflow      (hub_perf_overflow)
   );
 
 endmodule

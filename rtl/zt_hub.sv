@@ -19,7 +19,10 @@ module zt_hub
     input  logic           [CORES-1:0] guard_hub_discard,
     output logic           [CORES-1:0] hub_guard_discard_clear,
     input  zt_apb_req_t                apb_hub_req,
-    output zt_apb_rsp_t                hub_apb_rsp
+    output zt_apb_rsp_t                hub_apb_rsp,
+    output zt_bank_req_t   [CORES-1:0] hub_perf_req,
+    input  zt_bank_rsp_t   [CORES-1:0] perf_hub_rsp,
+    output logic           [CORES-1:0] hub_perf_overflow
 );
 
   localparam int unsigned CORE_W = (CORES > 1) ? $clog2(CORES) : 1;
@@ -138,7 +141,12 @@ module zt_hub
       .service_orphan         (orphan_q),
       .service_issuer         (issuer_q),
       .guard_hub_discard      (guard_hub_discard),
-      .hub_guard_discard_clear(hub_guard_discard_clear)
+      .hub_guard_discard_clear(hub_guard_discard_clear),
+      .hub_perf_req           (hub_perf_req),
+      .perf_hub_rsp           (perf_hub_rsp)
   );
+
+  // The sleep queues are not built, so no queue overflows yet
+  assign hub_perf_overflow = '0;
 
 endmodule

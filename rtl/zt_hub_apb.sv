@@ -24,7 +24,9 @@ module zt_hub_apb
     input  logic                                        service_orphan,
     input  logic           [CORE_W-1:0]                 service_issuer,
     input  logic           [ CORES-1:0]                 guard_hub_discard,
-    output logic           [ CORES-1:0]                 hub_guard_discard_clear
+    output logic           [ CORES-1:0]                 hub_guard_discard_clear,
+    output zt_bank_req_t   [ CORES-1:0]                 hub_perf_req,
+    input  zt_bank_rsp_t   [ CORES-1:0]                 perf_hub_rsp
 );
 
   // Register offsets
@@ -33,6 +35,7 @@ module zt_hub_apb
   localparam logic [APB_ADDR_W-1:0] REG_BCAST_STATUS = 16'h0008;
   localparam logic [APB_ADDR_W-1:0] REG_ERROR_STATUS = 16'h000C;
   localparam logic [APB_ADDR_W-1:0] REG_CORE_STATUS = 16'h0100;
+  localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BANK = 16'h1000;
 
   // Identification value: part "ZT" and version 1.0
   localparam logic [15:0] ID_PART = 16'h5A54;
@@ -91,6 +94,11 @@ module zt_hub_apb
   logic [CORES-1:0] clear_d;
   logic [7:0] queued_mask;
   logic [7:0] error_mask;
+  logic hit_bank;
+  logic [2:0] bank_index;
+  logic bank_send;
+  logic bank_wait_q;
+  zt_bank_rsp_t bank_rsp;
 
   // PPROT is accepted and ignored
   // verilator lint_off UNUSEDSIGNAL
@@ -140,6 +148,26 @@ module zt_hub_apb
     end
   end
 
+  // Forward counter-bank accesses to the bank of their core
+  // A bank answers in the cycle after its request, so these transfers take one wait state.
+  always_comb begin
+    bank_index = addr[10:8];
+    hit_bank = (addr[APB_ADDR_W-1:11] == REG_COUNTER_BANK[APB_ADDR_W-1:11]) &&
+        (32'(bank_index) < CORES);
+    bank_send = hit_bank && (setup || (access && !hub_apb_rsp.pready && !bank_wait_q));
+    bank_rsp = '0;
+    for (int unsigned core = 0; core < CORES; core++) begin
+      hub_perf_req[core] = '{
+          valid: bank_send && (32'(bank_index) == core),
+          write: apb_hub_req.pwrite,
+          offset: addr[7:0],
+          wdata: apb_hub_req.pwdata,
+          strb: apb_hub_req.pstrb
+      };
+      bank_rsp |= perf_hub_rsp[core];
+    end
+  end
+
   // Decode the offset
   always_comb begin
     read_data   = '0;
@@ -162,7 +190,11 @@ module zt_hub_apb
 
   always_comb begin
     rsp_d = '0;
-    if (prepare) begin
+    if (bank_wait_q) begin
+      rsp_d.pready  = bank_rsp.valid;
+      rsp_d.pslverr = bank_rsp.err;
+      rsp_d.prdata  = bank_rsp.rdata;
+    end else if (prepare && !hit_bank) begin
       rsp_d.pready  = 1'b1;
       rsp_d.pslverr = apb_hub_req.pwrite ? write_error : read_error;
       rsp_d.prdata  = (apb_hub_req.pwrite || read_error) ? '0 : read_data;
@@ -173,7 +205,8 @@ module zt_hub_apb
   // its clear pulse, so that cycle does not set the bit again.
   always_comb begin
     clear_d = '0;
-    if (complete && apb_hub_req.pwrite && !hub_apb_rsp.pslverr && apb_hub_req.pstrb[0]) begin
+    if (complete && apb_hub_req.pwrite && !hub_apb_rsp.pslverr && apb_hub_req.pstrb[0] &&
+        (addr == REG_ERROR_STATUS)) begin
       clear_d = apb_hub_req.pwdata[CORES-1:0];
     end
     error_d = (error_q | (guard_hub_discard & ~hub_guard_discard_clear)) & ~clear_d;
@@ -184,8 +217,10 @@ module zt_hub_apb
       hub_apb_rsp <= '0;
       error_q <= '0;
       hub_guard_discard_clear <= '0;
+      bank_wait_q <= 1'b0;
     end else begin
       hub_apb_rsp <= rsp_d;
+      bank_wait_q <= bank_send || (bank_wait_q && !bank_rsp.valid);
       error_q <= error_d;
       hub_guard_discard_clear <= clear_d;
     end

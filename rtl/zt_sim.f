@@ -15,3 +15,5 @@ rtl/assert/zt_fence_checker.sv
 rtl/assert/zt_axi_guard_checker.sv
 rtl/assert/zt_hub_checker.sv
 rtl/assert/zt_slice_rst_checker.sv
+rtl/assert/zt_pref_checker.sv
+rtl/assert/zt_perf_checker.sv

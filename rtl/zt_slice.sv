@@ -41,7 +41,10 @@ module zt_slice
     output logic        ptw_mem_rready,
     input  zt_axi_r_t   mem_ptw_r,
     output zt_pmp_req_t ptw_pmp_req,
-    input  zt_pmp_rsp_t pmp_ptw_rsp
+    input  zt_pmp_rsp_t pmp_ptw_rsp,
+
+    // prefetcher settings from the counter bank
+    input zt_pref_cfg_t perf_slice_pref_cfg
 );
 
   // L1 to L2
@@ -59,10 +62,13 @@ module zt_slice
   zt_walk_promote_t l2_ptw_promote;
   zt_walk_rsp_t ptw_l2_rsp;
 
-  // prefetch port, idle until the prefetcher is built
+  // prefetcher
   zt_pref_req_t pref_l2_req;
   logic l2_pref_ready;
   zt_pref_train_t l2_pref_train;
+  zt_pref_cfg_t pref_cfg;
+  logic pwr_pref_cancel;
+  logic [1:0] pref_throttle;
 
   // fence unit
   zt_l1_fence_t fence_l1_req;
@@ -88,7 +94,14 @@ module zt_slice
   logic fence_event_done;
   zt_event_t slice_event_d;
 
-  assign pref_l2_req = '0;
+  // Register the prefetcher settings at the slice end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pref_cfg <= '0;
+    else pref_cfg <= perf_slice_pref_cfg;
+  end
+
+  // The power agent's drain request is not wired to the slice yet
+  assign pwr_pref_cancel = 1'b0;
 
   zt_dtlb #(
       .ENTRIES(DTLB_ENTRIES)
@@ -200,6 +213,25 @@ module zt_slice
       .fence_event_done(fence_event_done)
   );
 
+  zt_pref #(
+      .WALK_CTX(WALK_CTX)
+  ) u_pref (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pref_cfg       (pref_cfg),
+      .pwr_pref_cancel(pwr_pref_cancel),
+      .core_pref_ctx  (core_tlb_ctx),
+      .l2_pref_train  (l2_pref_train),
+      .pref_l2_req    (pref_l2_req),
+      .l2_pref_ready  (l2_pref_ready),
+      .fence_ptw_kill (fence_ptw_kill),
+      .ptw_mem_arvalid(ptw_mem_arvalid),
+      .mem_ptw_arready(mem_ptw_arready),
+      .mem_ptw_rvalid (mem_ptw_rvalid),
+      .ptw_mem_rready (ptw_mem_rready),
+      .pref_throttle  (pref_throttle)
+  );
+
   // Register idle and events toward the always-on region
   always_comb begin
     slice_event_d = '0;
@@ -212,6 +244,7 @@ module zt_slice
     slice_event_d.prefetch_read = ptw_event_prefetch_read;
     slice_event_d.fence_done = fence_event_done;
     slice_event_d.walk_killed = ptw_event_killed;
+    slice_event_d.throttle = pref_throttle;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

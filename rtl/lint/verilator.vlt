@@ -19,8 +19,5 @@ lint_off -rule SYNCASYNCNET -file "*rtl/lib/zt_rst_sync.sv"
 lint_off -rule SYNCASYNCNET -file "*rtl/zt_slice_rst.sv"
 lint_off -rule SYNCASYNCNET -file "*rtl/zt_cluster.sv"
 
-// Inputs of units that are not built yet (prefetcher, counters, power agent)
-lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_slice.sv" -match "*'l2_pref_ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_slice.sv" -match "*'l2_pref_train'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_cluster.sv" -match "*'slice_perf_event_q'*"
+// Inputs of units that are not built yet (power agent)
 lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_pwr_deny.sv" -match "*'pctl_pwr_req'*"

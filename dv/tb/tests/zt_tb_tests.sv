@@ -581,8 +581,10 @@ package zt_tb_tests;
       expect_read(16'h0002, 1'b1, 0, 0);
       expect_read(16'h0FFC, 1'b1, 0, 0);
       if (cfg.cores < CORES_MAX) expect_read(16'h0100 + 16'(4 * cfg.cores), 1'b1, 0, 0);
-      expect_read(16'h1000, 1'b1, 0, 0);
-      expect_read(16'h17FC, 1'b1, 0, 0);
+      if (cfg.cores < CORES_MAX) begin
+        expect_read(16'h1000 + 16'(256 * cfg.cores), 1'b1, 0, 0);
+        expect_read(16'h17FC, 1'b1, 0, 0);
+      end
       apb_write(16'h0000, 32'h1234_5678, error);
       if (!error) zt_error("APB write of ID answered without PSLVERR");
       expect_read(16'h0000, 1'b0, 32'h5A54_0100, '1);

@@ -31,6 +31,10 @@ module tb_hub #(
   logic [CORES-1:0] hub_guard_discard_clear;
   zt_apb_req_t apb_hub_req = '0;
   zt_apb_rsp_t hub_apb_rsp;
+  zt_bank_req_t [CORES-1:0] hub_perf_req;
+  zt_bank_rsp_t [CORES-1:0] perf_hub_rsp;
+  logic [CORES-1:0] hub_perf_overflow;
+  zt_pref_cfg_t [CORES-1:0] perf_slice_pref_cfg;
 
   zt_hub #(
       .CORES       (CORES),
@@ -49,8 +53,24 @@ module tb_hub #(
       .guard_hub_discard      (guard_hub_discard),
       .hub_guard_discard_clear(hub_guard_discard_clear),
       .apb_hub_req            (apb_hub_req),
-      .hub_apb_rsp            (hub_apb_rsp)
+      .hub_apb_rsp            (hub_apb_rsp),
+      .hub_perf_req           (hub_perf_req),
+      .perf_hub_rsp           (perf_hub_rsp),
+      .hub_perf_overflow      (hub_perf_overflow)
   );
+
+  // Counter banks with no events
+  for (genvar core = 0; core < CORES; core++) begin : g_bank
+    zt_perf u_perf (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .slice_perf_event   ('0),
+        .hub_perf_overflow  (hub_perf_overflow[core]),
+        .hub_perf_req       (hub_perf_req[core]),
+        .perf_hub_rsp       (perf_hub_rsp[core]),
+        .perf_slice_pref_cfg(perf_slice_pref_cfg[core])
+    );
+  end
 
   always #5 clk = ~clk;
 
@@ -334,12 +354,15 @@ module tb_hub #(
   endtask
 
   task automatic apb_expect(input logic write, input logic [15:0] addr, input logic [31:0] data,
-                            input logic expect_error, input logic [31:0] expect_data);
+                            input logic expect_error, input logic [31:0] expect_data,
+                            input int expect_waits = 0);
     logic [31:0] rdata;
     logic error;
     int waits;
     apb_transfer(write, addr, data, 4'hF, rdata, error, waits);
-    if (waits != 0) fail($sformatf("APB %04h took %0d wait states", addr, waits));
+    if (waits != expect_waits) begin
+      fail($sformatf("APB %04h took %0d wait states, expected %0d", addr, waits, expect_waits));
+    end
     if (error != expect_error) begin
       fail($sformatf(
            "APB %s %04h: PSLVERR %0d, expected %0d",
@@ -411,7 +434,17 @@ module tb_hub #(
     end
 
     $display("apb: unmapped offsets, counter banks and misaligned addresses");
-    for (int bank = 0; bank < 8; bank++) begin
+    // Banks of present cores answer from the bank with one wait state
+    for (int bank = 0; bank < CORES; bank++) begin
+      apb_expect(1'b0, REG_COUNTER_BANK + 16'(bank * 16'h100) + 16'h080, '0, 1'b0, 32'h101, 1);
+      apb_expect(1'b0, REG_COUNTER_BANK + 16'(bank * 16'h100) + 16'h0FC, '0, 1'b1, '0, 1);
+      apb_expect(1'b1, REG_COUNTER_BANK + 16'(bank * 16'h100) + 16'h008, '1, 1'b1, '0, 1);
+      apb_expect(1'b1, REG_COUNTER_BANK + 16'(bank * 16'h100) + 16'h088, 32'(bank + 5), 1'b0, '0, 1);
+    end
+    for (int bank = 0; bank < CORES; bank++) begin
+      apb_expect(1'b0, REG_COUNTER_BANK + 16'(bank * 16'h100) + 16'h088, '0, 1'b0, 32'(bank + 5), 1);
+    end
+    for (int bank = CORES; bank < 8; bank++) begin
       apb_expect(1'b0, REG_COUNTER_BANK + 16'(bank * 16'h100), '0, 1'b1, '0);
       apb_expect(1'b0, REG_COUNTER_BANK + 16'(bank * 16'h100) + 16'h0FC, '0, 1'b1, '0);
       apb_expect(1'b1, REG_COUNTER_BANK + 16'(bank * 16'h100) + 16'h008, '1, 1'b1, '0);
@@ -429,7 +462,8 @@ module tb_hub #(
       mapped = (addr == REG_ID || addr == REG_CONFIG || addr == REG_BCAST_STATUS ||
                 addr == REG_ERROR_STATUS ||
                 (addr >= REG_CORE_STATUS && addr < REG_CORE_STATUS + 16'(4 * CORES) &&
-                 addr[1:0] == 2'b00));
+                 addr[1:0] == 2'b00) ||
+                (addr >= REG_COUNTER_BANK && addr < REG_COUNTER_BANK + 16'(256 * CORES)));
       if (!mapped) apb_expect(1'b0, addr, '0, 1'b1, '0);
     end
 
@@ -440,6 +474,8 @@ module tb_hub #(
     @(negedge clk);
     guard_set = '0;
     repeat (2) @(negedge clk);
+    apb_expect(1'b0, REG_ERROR_STATUS, '0, 1'b0, 32'(discard));
+    apb_expect(1'b1, REG_COUNTER_BANK + 16'h080, 32'h0000_0101, 1'b0, '0, 1);
     apb_expect(1'b0, REG_ERROR_STATUS, '0, 1'b0, 32'(discard));
     clear_mask = CORES'($urandom) | CORES'(1);
     remaining  = discard & ~clear_mask;

@@ -31,6 +31,8 @@ module tb_shootdown #(
   zt_core_state_e [CORES-1:0] pwr_hub_state;
   zt_apb_rsp_t hub_apb_rsp;
   logic [CORES-1:0] hub_guard_discard_clear;
+  zt_bank_req_t [CORES-1:0] hub_perf_req;
+  logic [CORES-1:0] hub_perf_overflow;
   int drain_count[CORES];
   int inval_count[CORES];
   int cycle;
@@ -105,7 +107,10 @@ module tb_shootdown #(
       .guard_hub_discard      ('0),
       .hub_guard_discard_clear(hub_guard_discard_clear),
       .apb_hub_req            ('0),
-      .hub_apb_rsp            (hub_apb_rsp)
+      .hub_apb_rsp            (hub_apb_rsp),
+      .hub_perf_req           (hub_perf_req),
+      .perf_hub_rsp           ('0),
+      .hub_perf_overflow      (hub_perf_overflow)
   );
 
   always @(posedge clk) begin
