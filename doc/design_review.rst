@@ -81,7 +81,10 @@ Architecture review
      - Streams also advance on the first demand hit to a prefetched entry, and a demand miss that
        merges into a prefetch promotes it. A walker saturated by demand alone is reported as a
        figure beside the target.
-     - Not built yet (prefetcher). Nothing covers it today.
+     - Unit level only. pref_train and pref_degree (dv/unit/pref) check that a stream advances on
+       the first demand hit to a prefetched entry and stays the degree ahead. The cut in demand
+       walks is not measured, because the top-level tests are not written and the walk caches
+       are not built.
    * - DR-10
      - Every fence killed every walk, so a burst of broadcasts stalled all walks in every slice.
      - medium
@@ -99,8 +102,9 @@ Architecture review
        fault, and the load waited forever.
      - high
      - A merge promotes the prefetch to demand, so it returns faults.
-     - Not built yet (prefetcher). The promotion of a prefetch MSHR by a demand merge runs today
-       in prefetch (dv/unit/l2tlb) and ptw_promote (dv/unit/ptw).
+     - Unit level only. The promotion of a prefetch MSHR by a demand merge runs in prefetch
+       (dv/unit/l2tlb) and ptw_promote (dv/unit/ptw), and the prefetcher that issues the
+       prefetches runs in dv/unit/pref. The directed top-level case is not written.
    * - DR-13
      - A broadcast started in the cycle a replaying core became AWAKE, was appended to the finished
        queue and acknowledged, and the core opened lookups with a stale entry.

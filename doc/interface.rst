@@ -806,6 +806,124 @@ result is not stored. A walk result that meets a covering clear in the L2, or a 
 invalidate in an L1, in the same cycle is not written, and its waiting lookups still get their
 miss response.
 
+Prefetcher
+----------
+
+Each slice has a stride prefetcher that fills only its own L2 TLB. It learns page strides from the
+L2's demand misses and asks the L2 to probe the pages ahead of each stream. A probe that misses takes
+an MSHR and a walk like a demand miss, within the limits below, and its result is written only to
+the L2 with the entry marked prefetched and unused. A prefetch never faults, because a faulting
+prefetch walk is dropped, and it never fills an L1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Resource
+     - Rule for prefetches
+   * - L2 slot
+     - A probe takes an L2 slot only when no fill, fence step or L1 miss wants it.
+   * - MSHR
+     - Prefetches hold at most 6 of the 16 MSHRs, so every L1 miss finds one.
+   * - Walker context
+     - A prefetch walk starts only while at least three contexts are free, so two stay free for
+       demand walks. With ``WALK_CTX`` = 2 the prefetcher trains and probes but never walks.
+   * - AXI read port
+     - Demand walks are served before prefetch walks.
+
+A demand miss that merges into a prefetch MSHR promotes it to a demand miss. From then on it
+returns its result or fault to the L1, fills the L1, restarts when a fence kills its walk and is not
+cancelled as a prefetch.
+
+Streams
+~~~~~~~
+
+The prefetcher keeps eight streams, one for each translation context (V, VMID and ASID) it has seen
+recently. It trains on two events that the L2 reports: a demand miss that opens an MSHR, and the
+first demand hit on an entry that is still marked prefetched and unused. A demand miss of a context
+without a stream opens one in the lowest free slot, or else in the slot that a round-robin pointer
+names, which then moves to the next slot.
+
+A stream holds the last VPN it trained on, a signed stride of 16 bits (in 4 KiB pages), a
+confidence from 0 to 3, the next VPN to prefetch and the number of pages prefetched ahead of the
+last VPN. For an event at VPN v, with d = v - last:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event
+     - Effect
+   * - d equals a nonzero stride, on a demand miss or with confidence above 0
+     - Confidence rises by one up to 3 and last becomes v. If nothing was ahead, the next VPN
+       becomes v + stride, and otherwise the count ahead drops by one.
+   * - any other demand miss with d not 0
+     - Confidence drops by one, or if it is already 0 the stride becomes d (0 when d does not fit in
+       16 bits). Last becomes v, nothing is ahead, and the next VPN becomes v + stride.
+   * - anything else
+     - No change.
+
+A stream prefetches while its confidence is above 0 and fewer pages than the degree of the current
+level are ahead. Each prefetch is for the next VPN, which then moves on by the stride. One prefetch
+is prepared a cycle, round-robin over the streams, and it waits in a register until the L2 takes
+it. The first prefetch of an event is offered two cycles after the L2 reports the event. Only
+streams of the core's current context are served (the ASID of ``satp`` for V=0, the ASID of
+``vsatp`` and the VMID of ``hgatp`` for V=1), and the prefetch carries the current translation
+context. A page stream therefore needs three demand misses before its first prefetch, and it then
+stays the degree ahead of the demand stream because every first hit on a prefetched page advances
+it.
+
+Throttle
+~~~~~~~~
+
+The prefetcher runs at one of four levels, which set the degree. The level is 0 after a slice
+reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20
+
+   * - Level
+     - Degree
+   * - 0
+     - 0 (no prefetches)
+   * - 1
+     - 1
+   * - 2
+     - 2
+   * - 3
+     - 4
+
+The level is chosen at the end of each interval of ``INTERVAL`` cycles from two measures of that
+interval, with the thresholds of the core's counter bank (`Counter banks`_).
+
+- Occupancy. The prefetcher counts the walker's outstanding reads from the slice's AR and R
+  handshakes. A cycle with at least ``READS_HIGH`` reads outstanding is busy, and the walker is busy
+  when more than ``INTERVAL`` / 2 (rounded down) cycles of the interval were busy.
+- Accuracy. The L2 reports a useful prefetch for every demand hit on a prefetched entry that was
+  still unused, and a useless one for every such entry that is evicted or invalidated. Each useful
+  report adds 256 - ``ACCURACY_HIGH`` to a score and each useless report subtracts ``ACCURACY_HIGH``,
+  with the threshold in force in that cycle. The accuracy reaches the high threshold when the score
+  is at least 0, which with fixed thresholds means useful / (useful + useless) at least
+  ``ACCURACY_HIGH`` / 256. A second score does the same for ``ACCURACY_LOW``.
+
+At the end of the interval the level drops by one if the walker was busy or the accuracy was below
+the low threshold. Otherwise it rises by one if the interval had no report at all or the accuracy
+reached the high threshold. Otherwise it stays. The level never leaves the range 0 to 3. The slice
+reports its level on ``zt_event_t.throttle`` every cycle, and the counter bank counts the cycles at
+each level. With ``PREF_ENABLE`` at 0 the level is 0 and the interval starts again when the bit is
+set.
+
+Cancellation
+~~~~~~~~~~~~
+
+A fence start (step 1 of `Fences`_) drops every stream whose context the fence covers, by the same
+rule that kills walks. In the start cycle the waiting prefetch is not offered to the L2 if the fence
+covers its context, and it is discarded. A training event of a covered context in that cycle is
+ignored. A flush-all fence drops every stream, and a slice reset empties them. While the power agent drains the slice, and while ``PREF_ENABLE`` is 0, no prefetch is
+offered and every stream is dropped. Prefetches already taken by the L2 are cancelled there by the
+fence rules of the L2 and the walker.
+
 Shootdown protocol
 ------------------
 
@@ -1021,6 +1139,17 @@ Where requests meet
        discarded.
    * - A register access during a slice reset
      - It completes normally.
+   * - A prefetch waiting for the L2 in the cycle a fence starts
+     - It is withdrawn if the fence covers its context, and offered as usual otherwise.
+   * - A training event in the cycle a fence starts
+     - It is ignored if the fence covers its context.
+   * - A demand miss and a prefetch probe for the same page
+     - The miss takes the L2 slot first. If the probe later finds the MSHR, it adds nothing, and a
+       miss that finds the prefetch MSHR promotes it.
+   * - A counter read in a cycle in which the counter counts
+     - The read returns the value before that cycle's event.
+   * - A clear in a cycle in which counters count
+     - Every counter is 0 after the clear, and the events of that cycle are lost.
 
 Resets
 ------
@@ -1121,5 +1250,3 @@ The following parts are specified above but not built. Their rules stay as writt
 * The walk caches. Every walk reads every level from memory.
 * The sleep queues, replay and the power agent. Every power request is denied, and a slice reset
   ends as a wake from OFF.
-* The prefetcher.
-* The counter banks, which answer PSLVERR.

@@ -20,11 +20,6 @@ Features not built
    * - Sleep queues, replay and the power agent not built
      - Every power request is denied. A slice reset is handled as a wake from OFF, so the L1s are
        invalidated and retained entries are not used.
-   * - Prefetcher (zt_pref) not built
-     - The L2 TLB prefetch port is tied off in the slice, and the prefetch targets cannot be
-       measured.
-   * - Counters (zt_perf) not built
-     - The per-core counter banks answer PSLVERR.
 
 Rules and figures not met
 -------------------------
@@ -44,6 +39,34 @@ Rules and figures not met
    * - L2 replacement is round-robin
      - One global round-robin counter picks the victim way for every set, so replacement does not
        follow the use of the entries in a set.
+   * - Prefetch targets not measured
+     - The top-level tests pref_stride and pref_random, which compare demand walks with the
+       prefetcher on and off, are not in the test lists yet, and the walker-target conditions
+       need warm walk caches, which are not built. The prefetcher is tested at unit level only
+       (dv/unit/pref).
+   * - Drain does not cancel prefetches
+     - The power agent is not built, so the slice's prefetch cancel input is held at 0. The
+       prefetcher's response to it is tested at unit level (pref_enable).
+   * - ``SQ_OVERFLOWS`` stays 0
+     - The sleep queues are not built, so the hub never sends an overflow pulse to a counter bank.
+   * - ``READS_HIGH`` reset value above small walkers
+     - The reset value 7 cannot be reached by a walker with fewer than 7 contexts, so with
+       ``WALK_CTX`` below 7 the walker's occupancy never lowers the prefetch level until software
+       writes a smaller threshold.
+   * - One stream for each context
+     - Two interleaved page streams of one process (two arrays walked together) share a stream and
+       retrain against each other, so neither is prefetched. Found by reasoning, not measured.
+   * - Strides beyond 32,767 pages
+     - A larger stride does not fit the 16-bit stride field and is never learned.
+   * - Only the current context is prefetched
+     - A stream of another context keeps its state but issues nothing until the core switches
+       back to that context.
+   * - Out-of-order misses
+     - Demand misses from the three DTLB ports can reach the L2 out of page order, and each break
+       lowers the stream's confidence. Found by reasoning, not measured.
+   * - Level-0 cycles include sleep
+     - A slice in reset or asleep reports level 0, so ``LEVEL0_CYCLES`` also counts the time the
+       slice was off.
    * - Layout flow not run
      - ``make pnr`` has not been run, so there are no placed and routed results, no timing after
        routing and no GDS.

@@ -1,7 +1,7 @@
 Registers
 ---------
 
-The hub decodes a 16-bit APB4 space with 32-bit registers. Every register is at a multiple of 4, and every register except the error status is read-only. The hub samples the address and builds its answer during the setup phase, so a transfer completes in its first access cycle with no wait state. PPROT is accepted and ignored.
+The hub decodes a 16-bit APB4 space with 32-bit registers. Every register is at a multiple of 4. The hub's own registers are read-only except the error status, and each core has a counter bank with read-write control registers. The hub samples the address and builds its answer during the setup phase, so a transfer to a hub register completes in its first access cycle with no wait state. A transfer to a counter bank takes one wait state, because the hub forwards it to the bank of that core and returns the bank's answer of the next cycle. PPROT is accepted and ignored.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -32,9 +32,9 @@ The hub decodes a 16-bit APB4 space with 32-bit registers. Every register is at 
      - RO
      - follows the core
    * - 0x1000 + 0x100 x c
-     - counter bank of core c, c < 8
-     - reserved
-     - every access answers PSLVERR
+     - counter bank of core c, c < CORES
+     - see `Counter banks`_
+     - see `Counter banks`_
 
 Identification
 ~~~~~~~~~~~~~~
@@ -141,14 +141,167 @@ Per-core status
      - ``MARKER``
      - the sleep queue overflowed to a flush-all marker (reads 0, because the sleep queues are not built)
 
+Counter banks
+~~~~~~~~~~~~~
+
+Each core has a bank of 48-bit event counters and the settings of its prefetcher. The banks are in
+the always-on region, so they keep their values while the core sleeps, and only ``rst_n`` resets
+them. The table gives offsets within the bank of core c, which starts at 0x1000 + 0x100 x c.
+
+.. list-table:: Counter bank map
+   :header-rows: 1
+   :widths: 16 26 10 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset value
+   * - 0x00 + 8 x n
+     - ``COUNTER_LO[n]``, n < 14
+     - RO
+     - 0x0000_0000
+   * - 0x04 + 8 x n
+     - ``COUNTER_HI[n]``, n < 14
+     - RO
+     - 0x0000_0000
+   * - 0x80
+     - ``CTRL``
+     - RW
+     - 0x0000_0101
+   * - 0x84
+     - ``PREF_THRESHOLD``
+     - RW
+     - 0x0007_C040
+   * - 0x88
+     - ``PREF_INTERVAL``
+     - RW
+     - 0x0000_0400
+   * - 0x8C
+     - ``PREF_STATUS``
+     - RO
+     - 0x0000_0000
+
+``COUNTER_LO[n]`` holds bits 31:0 of counter n and ``COUNTER_HI[n]`` holds bits 47:32 in its bits
+15:0, with bits 31:16 reading 0. To read a counter without tearing, you read ``COUNTER_LO[n]`` and
+then ``COUNTER_HI[n]``. The read of ``COUNTER_LO[n]`` copies bits 47:32 of that counter, as they
+were in the same cycle, into a holding register. A read of ``COUNTER_HI[n]`` returns the holding
+register when the last read of a ``COUNTER_LO`` register was of counter n, and the counter's own
+bits 47:32 otherwise. A clear empties the holding register. A counter wraps to 0 after
+2\ :sup:`48` - 1.
+
+.. list-table:: Counters
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - n
+     - Counter
+     - Counts
+   * - 0
+     - ``DEMAND_WALKS``
+     - walks accepted by the walker as demand walks
+   * - 1
+     - ``PREFETCH_WALKS``
+     - walks accepted by the walker as prefetch walks
+   * - 2
+     - ``DEMAND_READS``
+     - AR handshakes of demand walks
+   * - 3
+     - ``PREFETCH_READS``
+     - AR handshakes of prefetch walks
+   * - 4 to 7
+     - ``LEVEL0_CYCLES`` to ``LEVEL3_CYCLES``
+     - cycles at prefetch throttle level n - 4, as the slice reports it
+   * - 8
+     - ``SQ_OVERFLOWS``
+     - appends to the core's full sleep queue that collapsed it to the flush-all marker
+   * - 9
+     - ``DTLB_MISSES``
+     - DTLB miss-queue entries opened
+   * - 10
+     - ``ITLB_MISSES``
+     - ITLB miss-queue entries opened
+   * - 11
+     - ``L2_MISSES``
+     - L2 TLB demand misses that took an MSHR
+   * - 12
+     - ``FENCES``
+     - fences executed by the slice, local and delivered
+   * - 13
+     - ``WALKS_KILLED``
+     - fence starts that killed at least one walk
+
+Reads per walk of either class are ``DEMAND_READS`` / ``DEMAND_WALKS`` and ``PREFETCH_READS`` /
+``PREFETCH_WALKS``. A slice event is counted two cycles after the slice raises it, because it is
+registered in the slice and again in the always-on region. While a slice is in reset or clamped
+its events read 0, so it counts nothing except cycles at level 0, which you can use as the time the
+prefetcher was off. A prefetch walk that a demand miss promotes after it started stays counted as
+a prefetch walk.
+
+.. list-table:: CTRL
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``COUNT_ENABLE``
+     - 1: the counters count (reset 1)
+   * - 1
+     - ``CLEAR``
+     - write 1 to set every counter of the bank to 0; reads 0
+   * - 8
+     - ``PREF_ENABLE``
+     - 1: the core's prefetcher runs (reset 1)
+
+A write to ``CTRL`` applies to events from the cycle after the bank takes it. Events of the cycle in
+which a clear is taken are lost.
+
+.. list-table:: PREF_THRESHOLD
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``ACCURACY_LOW``
+     - the level drops when the interval's accuracy is below ACCURACY_LOW / 256 (reset 64)
+   * - 15:8
+     - ``ACCURACY_HIGH``
+     - the level may rise when the accuracy is at least ACCURACY_HIGH / 256 (reset 192)
+   * - 23:16
+     - ``READS_HIGH``
+     - a cycle counts as busy when the walker has at least this many reads outstanding (reset 7)
+
+.. list-table:: PREF_INTERVAL and PREF_STATUS
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Register and bits
+     - Field
+     - Meaning
+   * - ``PREF_INTERVAL`` 15:0
+     - ``INTERVAL``
+     - cycles in one throttle interval, 0 acting as 1 (reset 1024)
+   * - ``PREF_STATUS`` 1:0
+     - ``LEVEL``
+     - throttle level the slice reported in the previous cycle
+
+Unused bits read 0 and ignore writes. A write changes only the bytes whose PSTRB bit is 1. The
+prefetcher settings reach the slice two cycles after the bank takes the write, and how they are
+used is described in `Prefetcher`_.
+
 Errors and wait states
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The hub answers PSLVERR, and the transfer changes nothing, in these cases:
 
 - the offset is not in the register map, which includes offsets that are not a multiple of 4,
-- the offset is in a reserved counter bank (0x1000 to 0x17FF),
+- the offset is in the counter bank of a core at or above CORES,
 - the offset is ``CORE_STATUS[c]`` with c at or above CORES,
-- the transfer writes a read-only register.
+- the offset is in a counter bank but not in its map, which includes offsets that are not a
+  multiple of 4,
+- the transfer writes a read-only register, counters included.
 
-PRDATA reads 0 on an error and on every write. PREADY is low while the hub is in reset, so no transfer completes then. When the hub leaves reset in the middle of a transfer, that transfer completes with one wait state, and every other transfer completes with none.
+PRDATA reads 0 on an error and on every write. A counter bank answers an error with the same wait state as any other bank access, and the hub answers the bank of a missing core with none. PREADY is low while the hub is in reset, so no transfer completes then. When the hub leaves reset in the middle of a transfer, that transfer completes with one wait state more than it would otherwise take. Every other transfer completes with no wait state to a hub register and one to a counter bank.

@@ -13,6 +13,7 @@ sequences each slice's reset.
  |  IFU -----> zt_itlb --+                      +---PMP-----+--->|  ----------------> PMP    |
  |                                                          |    |                          |
  |  fences --> zt_fence <---- broadcast, delivery, ack -----+--->|  zt_slice_rst <-- resets  |
+ |             zt_pref (stride prefetch into zt_l2tlb) <----+----|  zt_perf (counters)       |
  +---------------------------------------------------------+    |  power handshake (deny)  |
                                                                  +--------------------------+
 ```
@@ -33,9 +34,12 @@ sequences each slice's reset.
   issuer, with APB4 identification, status and error registers (sw/zt_regs.h).
 - Per-slice reset sequencing that closes the core's ports at once, clamps the slice's outputs and
   freezes retention writes before the slice reset asserts.
+- Stride prefetcher in each slice with eight streams, fence cancellation and four throttle levels
+  chosen from prefetch accuracy and walker occupancy. It fills only the L2 TLB.
+- Always-on counter bank for each core with fourteen 48-bit event counters and the prefetcher
+  settings, on the APB4 port.
 
-Walk caches, sleep queues and replay, the power agent, the prefetcher and the counters are not
-built yet. doc/known_issues.rst lists them with every other open item.
+Walk caches, sleep queues and replay, and the power agent are not built yet. doc/known_issues.rst lists them with every other open item.
 
 ## Documents
 
@@ -57,7 +61,7 @@ built yet. doc/known_issues.rst lists them with every other open item.
 | L2 hit latency at one lookup a cycle | 4 cycles | 4 | make test (hit_latency) |
 | Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | met, worst slack +101 ps (855,000 cells) | make synth |
 | Demand walks per 100 cycles per slice | 8 | not measured (walk caches not built) | |
-| Prefetch cut of demand walks | 50% | not measured (prefetcher not built) | |
+| Prefetch cut of demand walks | 50% | not measured (walk caches and top-level test missing) | |
 | Full sleep queue replay | 64 cycles | not measured (sleep queues not built) | |
 
 ## Running
