@@ -920,9 +920,10 @@ Cancellation
 A fence start (step 1 of `Fences`_) drops every stream whose context the fence covers, by the same
 rule that kills walks. In the start cycle the waiting prefetch is not offered to the L2 if the fence
 covers its context, and it is discarded. A training event of a covered context in that cycle is
-ignored. A flush-all fence drops every stream, and a slice reset empties them. While the power agent drains the slice, and while ``PREF_ENABLE`` is 0, no prefetch is
-offered and every stream is dropped. Prefetches already taken by the L2 are cancelled there by the
-fence rules of the L2 and the walker.
+ignored. A flush-all fence drops every stream, and a slice reset empties them. While the power
+agent drains the slice, and while ``PREF_ENABLE`` is 0, no prefetch is offered and every stream is
+dropped. Prefetches already taken by the L2 are cancelled there by the fence rules of the L2 and
+the walker.
 
 Shootdown protocol
 ------------------
