@@ -95,10 +95,13 @@ module zt_perf
     is_counter = (offset < COUNTERS_END) && (offset[1:0] == 2'b00);
     counter_index = offset[INDEX_W+2:3];
     counter_high = offset[2];
-    counter_value = count_q[counter_index];
+    counter_value = '0;
+    for (int n = 0; n < COUNTERS; n++) begin
+      if (32'(counter_index) == n) counter_value = count_q[n];
+    end
 
-    read_data = '0;
-    read_error = 1'b0;
+    read_data   = '0;
+    read_error  = 1'b0;
     write_error = 1'b0;
     if (is_counter) begin
       write_error = 1'b1;
