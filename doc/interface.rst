@@ -854,14 +854,18 @@ last VPN. For an event at VPN v, with d = v - last:
 
    * - Event
      - Effect
-   * - d equals a nonzero stride, on a demand miss or with confidence above 0
-     - Confidence rises by one up to 3 and last becomes v. If nothing was ahead, the next VPN
-       becomes v + stride, and otherwise the count ahead drops by one.
+   * - d equals k times a nonzero stride, with k from 1 to one more than the count ahead, on a
+       demand miss or with confidence above 0
+     - Confidence rises by one up to 3 and last becomes v. If k is at most the count ahead, the
+       count ahead drops by k. Otherwise nothing is ahead and the next VPN becomes v + stride.
    * - any other demand miss with d not 0
      - Confidence drops by one, or if it is already 0 the stride becomes d (0 when d does not fit in
        16 bits). Last becomes v, nothing is ahead, and the next VPN becomes v + stride.
    * - anything else
      - No change.
+
+The L2 reports no event for a demand miss that merges into a prefetch MSHR, so a stream accepts an
+event a few strides past its last VPN rather than retraining on the gap.
 
 A stream prefetches while its confidence is above 0 and fewer pages than the degree of the current
 level are ahead. Each prefetch is for the next VPN, which then moves on by the stride. One prefetch

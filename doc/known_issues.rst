@@ -62,8 +62,13 @@ Rules and figures not met
      - A stream of another context keeps its state but issues nothing until the core switches
        back to that context.
    * - Out-of-order misses
-     - Demand misses from the three DTLB ports can reach the L2 out of page order, and each break
-       lowers the stream's confidence. Found by reasoning, not measured.
+     - Demand misses from the three DTLB ports can reach the L2 out of page order. An event behind
+       the stream's last VPN lowers its confidence. Found by reasoning, not measured.
+   * - No prefetch walks while demand fills the walker
+     - A prefetch walk needs three free walker contexts. A page-stride stream that keeps the DTLB
+       miss queue full leaves fewer, so its prefetches wait and are promoted when the demand miss
+       merges, and the demand walks are not cut. The top-level measurement that would show it is
+       not in the test lists.
    * - Level-0 cycles include sleep
      - A slice in reset or asleep reports level 0, so ``LEVEL0_CYCLES`` also counts the time the
        slice was off.

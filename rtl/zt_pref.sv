@@ -34,6 +34,8 @@ module zt_pref
   localparam int unsigned STREAM_W = $clog2(STREAMS);
   localparam int unsigned STRIDE_W = 16;
   localparam int unsigned AHEAD_W = 3;
+  localparam int unsigned STEPS_MAX = 5;
+  localparam int unsigned STEP_W = STRIDE_W + 3;
   localparam int unsigned READS_W = $clog2(WALK_CTX + 1);
   localparam int unsigned SCORE_W = 26;
   localparam logic [1:0] CONFIDENCE_MAX = 2'd3;
@@ -178,28 +180,42 @@ module zt_pref
   assign issue_load = !request_valid_q || l2_pref_ready;
 
   // Train each stream as if the event were its own
-  // A demand miss at the expected VPN raises confidence and advances the stream, and a first
-  // demand hit on a prefetched entry only advances a confident one. Any other demand miss lowers
-  // confidence, or takes the new delta as stride once confidence is gone.
+  // An event k strides past the last VPN, with k up to one more than the pages ahead, advances the
+  // stream. The L2 reports no event for a demand miss that merges into a prefetch MSHR, so the
+  // stream must accept the next event beyond such a gap instead of retraining on it.
   always_comb begin
     for (int i = 0; i < STREAMS; i++) begin
       zt_vpn_t delta;
       logic fits;
-      logic same;
+      logic near;
+      logic signed [STEP_W-1:0] multiple;
+      logic [AHEAD_W-1:0] steps;
+      logic advance;
       trained[i] = streams_q[i];
       delta = l2_pref_train.vpn - streams_q[i].last;
       fits = (&delta[VPN_W-1:STRIDE_W-1]) || !(|delta[VPN_W-1:STRIDE_W-1]);
-      same = fits && (streams_q[i].stride != '0) &&
-          (stride_t'(delta[STRIDE_W-1:0]) == streams_q[i].stride);
-      if (same && (l2_pref_train.demand_miss || streams_q[i].confidence != '0)) begin
+      near = (&delta[VPN_W-1:STEP_W-1]) || !(|delta[VPN_W-1:STEP_W-1]);
+      multiple = '0;
+      steps = '0;
+      for (int k = 1; k <= STEPS_MAX; k++) begin
+        multiple = multiple + STEP_W'(streams_q[i].stride);
+        if (near && (delta[STEP_W-1:0] == multiple) && (k <= 32'(streams_q[i].ahead) + 1) &&
+            (steps == '0)) begin
+          steps = AHEAD_W'(k);
+        end
+      end
+      advance = (streams_q[i].stride != '0) && (steps != '0) &&
+          (l2_pref_train.demand_miss || streams_q[i].confidence != '0);
+      if (advance) begin
         if (streams_q[i].confidence != CONFIDENCE_MAX) begin
           trained[i].confidence = streams_q[i].confidence + 2'd1;
         end
         trained[i].last = l2_pref_train.vpn;
-        if (streams_q[i].ahead == '0) begin
-          trained[i].next = vpn_step(l2_pref_train.vpn, streams_q[i].stride);
+        if (streams_q[i].ahead >= steps) begin
+          trained[i].ahead = streams_q[i].ahead - steps;
         end else begin
-          trained[i].ahead = streams_q[i].ahead - AHEAD_W'(1);
+          trained[i].ahead = '0;
+          trained[i].next  = vpn_step(l2_pref_train.vpn, streams_q[i].stride);
         end
       end else if (l2_pref_train.demand_miss && delta != '0) begin
         if (streams_q[i].confidence != '0) begin

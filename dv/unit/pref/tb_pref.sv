@@ -208,6 +208,7 @@ module tb_pref #(
     vpn_t delta;
     bit fits;
     bit same;
+    int steps;
     evicted_valid = 1'b0;
     if (!(l2_pref_train.valid && (l2_pref_train.demand_miss || l2_pref_train.pref_hit))) return;
     if (halted() || fence_covers(l2_pref_train.virt, l2_pref_train.vmid, l2_pref_train.asid)) return;
@@ -244,12 +245,22 @@ module tb_pref #(
     end
     delta = l2_pref_train.vpn - model[index].last;
     fits = ($signed(delta) >= -32768) && ($signed(delta) <= 32767);
-    same = fits && model[index].stride != 0 && $signed(delta) == model[index].stride;
+    steps = 0;
+    if (model[index].stride != 0) begin
+      for (int k = model[index].ahead + 1; k >= 1; k--) begin
+        if ($signed(delta) == longint'(k) * longint'(model[index].stride)) steps = k;
+      end
+    end
+    same = steps != 0;
     if (same && (l2_pref_train.demand_miss || model[index].confidence > 0)) begin
       if (model[index].confidence < 3) model[index].confidence++;
       model[index].last = l2_pref_train.vpn;
-      if (model[index].ahead == 0) model[index].next = l2_pref_train.vpn + vpn_t'(model[index].stride);
-      else model[index].ahead--;
+      if (model[index].ahead >= steps) begin
+        model[index].ahead -= steps;
+      end else begin
+        model[index].ahead = 0;
+        model[index].next = l2_pref_train.vpn + vpn_t'(model[index].stride);
+      end
     end else if (l2_pref_train.demand_miss && delta != 0) begin
       if (model[index].confidence > 0) model[index].confidence--;
       else model[index].stride = fits ? int'($signed(delta)) : 0;
@@ -537,6 +548,10 @@ module tb_pref #(
       int c;
       c = $urandom_range(CONTEXTS - 1);
       if ($urandom_range(15) == 0) select_context($urandom_range(CONTEXTS - 1));
+      // skip a page now and then, as when a demand miss merges into a prefetch MSHR
+      if ($urandom_range(7) == 0) begin
+        contexts[c].vpn = contexts[c].vpn + vpn_t'(contexts[c].stride * $urandom_range(1, 4));
+      end
       demand_step(c);
     end
     check_ahead("streams");
