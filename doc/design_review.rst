@@ -108,6 +108,9 @@ Architecture review
      - Not built yet (prefetcher), so the measurement is not run. At unit level, pref_fill and
        pref_train (dv/unit/l2tlb) check the training report on the first demand hit to a
        prefetched entry, and pref_promote checks the promotion on a merge.
+       Unit level: pref_train and pref_degree (dv/unit/pref) check that a stream advances on
+       the first demand hit to a prefetched entry and stays the degree ahead. The cut in demand
+       walks is not measured.
    * - DR-10
      - Every fence killed every walk, so a burst of broadcasts stalled all walks in every slice.
      - medium
@@ -129,6 +132,9 @@ Architecture review
        and into one not yet requested, both of which fault, and checks that the miss gets the page
        fault. ptw_promote (dv/unit/ptw) covers the walker side. The directed page-stride test needs
        the prefetcher and is not built yet.
+       Unit level: The promotion of a prefetch MSHR by a demand merge runs in prefetch
+       (dv/unit/l2tlb) and ptw_promote (dv/unit/ptw), and the prefetcher that issues the
+       prefetches runs in dv/unit/pref. The directed top-level case is not written.
    * - DR-13
      - A broadcast started in the cycle a replaying core became AWAKE, was appended to the finished
        queue and acknowledged, and the core opened lookups with a stale entry.

@@ -14,11 +14,6 @@ Features not built
 
    * - Item
      - Reason
-   * - Prefetcher (zt_pref) not built
-     - The L2 TLB prefetch port is tied off in the slice, and the prefetch targets cannot be
-       measured.
-   * - Counters (zt_perf) not built
-     - The per-core counter banks answer PSLVERR.
 
 Rules and figures not met
 -------------------------
@@ -67,6 +62,34 @@ Rules and figures not met
        the flow, met the clock with 83 ps of slack (4 ps by the synthesis tool's estimate of the
        layout). Its longest path runs from a walker context through the walk-cache compare, so
        that margin is small.
+   * - Prefetch targets not measured
+     - The top-level tests pref_stride and pref_random, which compare demand walks with the
+       prefetcher on and off, are not in the test lists yet, and the walker-target conditions
+       need warm walk caches, which are not built. The prefetcher is tested at unit level only
+       (dv/unit/pref).
+   * - ``READS_HIGH`` reset value above small walkers
+     - The reset value 7 cannot be reached by a walker with fewer than 7 contexts, so with
+       ``WALK_CTX`` below 7 the walker's occupancy never lowers the prefetch level until software
+       writes a smaller threshold.
+   * - One stream for each context
+     - Two interleaved page streams of one process (two arrays walked together) share a stream and
+       retrain against each other, so neither is prefetched. Found by reasoning, not measured.
+   * - Strides beyond 32,767 pages
+     - A larger stride does not fit the 16-bit stride field and is never learned.
+   * - Only the current context is prefetched
+     - A stream of another context keeps its state but issues nothing until the core switches
+       back to that context.
+   * - Out-of-order misses
+     - Demand misses from the three DTLB ports can reach the L2 out of page order. An event behind
+       the stream's last VPN lowers its confidence. Found by reasoning, not measured.
+   * - No prefetch walks while demand fills the walker
+     - A prefetch walk needs three free walker contexts. A page-stride stream that keeps the DTLB
+       miss queue full leaves fewer, so its prefetches wait and are promoted when the demand miss
+       merges, and the demand walks are not cut. The top-level measurement that would show it is
+       not in the test lists.
+   * - Level-0 cycles include sleep
+     - A slice in reset or asleep reports level 0, so ``LEVEL0_CYCLES`` also counts the time the
+       slice was off.
    * - Layout flow not run
      - ``make pnr`` has not been run, so there are no placed and routed results, no timing after
        routing and no GDS.

@@ -81,7 +81,6 @@ module zt_cluster
   logic [CORES-1:0] hub_slice_sync;
   zt_fence_req_t [CORES-1:0] hub_slice_fence;
   zt_pwr_slice_t [CORES-1:0] pwr_slice_ctl;
-  zt_pref_cfg_t [CORES-1:0] perf_slice_pref_cfg;
 
   // per-core reset and power
   logic [CORES-1:0] slice_rst_n;
@@ -105,9 +104,14 @@ module zt_cluster
   logic [CORES-1:0] hub_pwr_replay_done;
   logic hub_pwr_busy;
   logic [CORES-1:0] hub_pwr_hold;
-  logic [CORES-1:0] hub_perf_overflow;
   logic [CORES-1:0] guard_hub_discard;
   logic [CORES-1:0] hub_guard_discard_clear;
+
+  // counter banks
+  zt_bank_req_t [CORES-1:0] hub_perf_req;
+  zt_bank_rsp_t [CORES-1:0] perf_hub_rsp;
+  logic [CORES-1:0] hub_perf_overflow;
+  zt_pref_cfg_t [CORES-1:0] perf_slice_pref_cfg;
 
   // walker port between slice and guard
   logic [CORES-1:0] ptw_guard_arvalid;
@@ -117,8 +121,6 @@ module zt_cluster
   logic [CORES-1:0] ptw_guard_rready;
   zt_axi_r_t [CORES-1:0] guard_ptw_r;
   zt_pmp_req_t [CORES-1:0] slice_pmp_req;
-
-  assign perf_slice_pref_cfg = '0;
 
   zt_rst_sync u_aon_rst_sync (
       .clk        (clk),
@@ -238,6 +240,16 @@ module zt_cluster
         .discard_clear    (hub_guard_discard_clear[core])
     );
 
+    zt_perf u_perf (
+        .clk                (clk),
+        .rst_n              (aon_rst_n),
+        .slice_perf_event   (slice_perf_event_q[core]),
+        .hub_perf_overflow  (hub_perf_overflow[core]),
+        .hub_perf_req       (hub_perf_req[core]),
+        .perf_hub_rsp       (perf_hub_rsp[core]),
+        .perf_slice_pref_cfg(perf_slice_pref_cfg[core])
+    );
+
     zt_pwr u_pwr (
         .clk                (clk),
         .rst_n              (aon_rst_n),
@@ -282,7 +294,9 @@ module zt_cluster
       .guard_hub_discard      (guard_hub_discard),
       .hub_guard_discard_clear(hub_guard_discard_clear),
       .apb_hub_req            (apb_hub_req),
-      .hub_apb_rsp            (hub_apb_rsp)
+      .hub_apb_rsp            (hub_apb_rsp),
+      .hub_perf_req           (hub_perf_req),
+      .perf_hub_rsp           (perf_hub_rsp)
   );
 
 endmodule

@@ -23,3 +23,5 @@ rtl/assert/zt_hub_core_checker.sv
 rtl/assert/zt_pwr_checker.sv
 rtl/assert/zt_slice_rst_checker.sv
 rtl/assert/zt_slice_checker.sv
+rtl/assert/zt_pref_checker.sv
+rtl/assert/zt_perf_checker.sv

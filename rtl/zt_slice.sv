@@ -61,10 +61,11 @@ module zt_slice
   zt_walk_promote_t l2_ptw_promote;
   zt_walk_rsp_t ptw_l2_rsp;
 
-  // prefetch port, idle until the prefetcher is built
+  // prefetcher
   zt_pref_req_t pref_l2_req;
   logic l2_pref_ready;
   zt_pref_train_t l2_pref_train;
+  logic [1:0] pref_throttle;
 
   // power agent and counter bank, registered at the slice edge
   zt_pwr_slice_t pwr_ctl_q;
@@ -96,8 +97,6 @@ module zt_slice
   logic ptw_event_killed;
   logic fence_event_done;
   zt_event_t slice_event_d;
-
-  assign pref_l2_req = '0;
 
   // Register the power agent and counter bank inputs
   always_ff @(posedge clk or negedge rst_n) begin
@@ -225,6 +224,25 @@ module zt_slice
       .fence_event_done   (fence_event_done)
   );
 
+  zt_pref #(
+      .WALK_CTX(WALK_CTX)
+  ) u_pref (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pref_cfg       (pref_cfg),
+      .pwr_pref_cancel(pwr_pref_cancel),
+      .core_pref_ctx  (core_tlb_ctx),
+      .l2_pref_train  (l2_pref_train),
+      .pref_l2_req    (pref_l2_req),
+      .l2_pref_ready  (l2_pref_ready),
+      .fence_ptw_kill (fence_ptw_kill),
+      .ptw_mem_arvalid(ptw_mem_arvalid),
+      .mem_ptw_arready(mem_ptw_arready),
+      .mem_ptw_rvalid (mem_ptw_rvalid),
+      .ptw_mem_rready (ptw_mem_rready),
+      .pref_throttle  (pref_throttle)
+  );
+
   // Report closed, idle and broadcast pending through one register, so that closed never
   // reaches the power agent ahead of a broadcast taken before the drain
   always_comb begin
@@ -245,6 +263,7 @@ module zt_slice
     slice_event_d.prefetch_read = ptw_event_prefetch_read;
     slice_event_d.fence_done = fence_event_done;
     slice_event_d.walk_killed = ptw_event_killed;
+    slice_event_d.throttle = pref_throttle;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -13,6 +13,7 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
  |  IFU -----> zt_itlb --+                      +---PMP-----+--->|  ----------------> PMP    |
  |                                                          |    |                          |
  |  fences --> zt_fence <---- broadcast, delivery, ack -----+--->|  zt_slice_rst <-- resets  |
+ |             zt_pref (stride prefetch into zt_l2tlb) <----+----|  zt_perf (counters)       |
  |                      <---- drain, wake / status ---------+--->|  zt_pwr <-- power ctrl    |
  +---------------------------------------------------------+    +--------------------------+
 ```
@@ -37,9 +38,10 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
   its first lookup after waking.
 - Per-slice reset sequencing that closes the core's ports at once, clamps the slice's outputs and
   freezes retention writes before the slice reset asserts.
-
-Walk caches, the prefetcher and the counters are not built yet. doc/known_issues.rst lists them
-with every other open item.
+- Stride prefetcher in each slice with eight streams, fence cancellation and four throttle levels
+  chosen from prefetch accuracy and walker occupancy. It fills only the L2 TLB.
+- Always-on counter bank for each core with fourteen 48-bit event counters and the prefetcher
+  settings, on the APB4 port.
 
 ## Documents
 
