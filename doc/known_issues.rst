@@ -53,7 +53,7 @@ Rules and figures not met
    * - Walker timing checked by a unit synthesis outside the flow
      - The full-size cluster has not been synthesized with the walk caches. A synthesis of zt_ptw
        alone at 320 MHz and the slow corner, run by hand with its own constraints and not kept in
-       the flow, met the clock with 83 ps of slack (4 ps by the synthesis tool's estimate of the
+       the flow, met the clock with 99 ps of slack (34 ps by the synthesis tool's estimate of the
        layout). Its longest path runs from a walker context through the walk-cache compare, so
        that margin is small.
    * - Layout flow not run
