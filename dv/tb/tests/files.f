@@ -3,8 +3,12 @@ dv/tb/zt_tb_if.sv
 dv/tb/zt_tb_pkg.sv
 dv/tb/tests/zt_tb_tests.sv
 dv/tb/tests/zt_dir_base.sv
+dv/tb/tests/zt_walk_base.sv
 dv/tb/tests/zt_dir_walk.sv
 dv/tb/tests/zt_dir_fence.sv
 dv/tb/tests/zt_dir_reset.sv
 dv/tb/tests/zt_dir_mode.sv
+dv/tb/tests/zt_dir_wcache.sv
+dv/tb/tests/zt_dir_pref.sv
+dv/tb/tests/zt_dir_regs.sv
 dv/tb/tb_cluster.sv

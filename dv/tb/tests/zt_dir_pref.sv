@@ -1,0 +1,459 @@
+// Prefetcher tests
+
+package zt_dir_pref;
+  import zt_pkg::*;
+  import zt_ref_pkg::*;
+  import zt_tb_pkg::*;
+  import zt_dir_base::*;
+  import zt_walk_base::*;
+
+  // Prefetch targets of the requirements, in percent
+  localparam int unsigned STRIDE_CUT_TARGET = 50;
+  localparam int unsigned RANDOM_LOSS_TARGET = 5;
+
+  // Page-stride streams over the walker target's guest. A demand miss counts as a demand walk
+  // when its miss response comes at least one memory latency after the miss, because no
+  // answer can include a read sooner. A miss answered sooner was served by an entry that a
+  // prefetch walk placed in the L2, since every page of a stream is looked up once.
+  virtual class zt_stream_test extends zt_target_test;
+    int unsigned stream_pages = 400;
+    int unsigned gap = 24;
+    longint unsigned walked[CORES_MAX];
+    longint unsigned quick[CORES_MAX];
+    longint unsigned first_hits[CORES_MAX];
+
+    // Reserve one block of 4,096 pages per core and phase, so that warm-up never takes them
+    function int unsigned stream_base(int unsigned phase, int unsigned core);
+      int unsigned base;
+      base = (phase * cfg.cores + core) * 4096;
+      for (int unsigned i = 0; i < stream_pages + 64; i++) begin
+        if (!used[base + i]) used_count++;
+        used[base + i] = 1'b1;
+      end
+      return base;
+    endfunction
+
+    // Sort the miss responses of this edge by their latency
+    function void classify();
+      zt_miss_rsp_t rsp;
+      longint unsigned latency;
+      for (int c = 0; c < cfg.cores; c++) begin
+        rsp = env.vif.dtlb_lsu_miss_rsp[c];
+        if (!rsp.valid || !env.sb.tag_open[c][0][rsp.tag]) continue;
+        latency = zt_cycle + 1 - env.sb.tag_since[c][0][rsp.tag];
+        if (latency >= cfg.mem_latency) walked[c]++;
+        else quick[c]++;
+      end
+    endfunction
+
+    // A first lookup of a page may miss or fault, but never hit, because no demand has
+    // filled an L1 with it
+    function void check_first(int unsigned core, int unsigned port);
+      if (env.last_rsp[core][port].valid && env.last_rsp[core][port].kind == RSP_HIT) begin
+        first_hits[core]++;
+        zt_error($sformatf("core %0d port %0d: first lookup of a page hit in the L1", core, port));
+      end
+    endfunction
+
+    // One page every gap cycles on port 0 of every core, each page looked up once
+    task stream(int unsigned phase);
+      int unsigned base[CORES_MAX];
+      int unsigned next[CORES_MAX];
+      longint unsigned limit;
+      for (int c = 0; c < cfg.cores; c++) begin
+        base[c] = stream_base(phase, c);
+        next[c] = 0;
+        walked[c] = 0;
+        quick[c] = 0;
+      end
+      for (int unsigned n = 0; n < stream_pages * gap; n++) begin
+        for (int c = 0; c < cfg.cores; c++)
+          if (n % gap == (c * 5) % gap && next[c] < stream_pages) begin
+            lookup(c, 0, page_va(base[c] + next[c]) + 64'h28, ACC_LOAD, PRIV_S, 1'b1);
+            next[c]++;
+          end
+        wait_cycles(1);
+        classify();
+        stream_step(n);
+      end
+      limit = zt_cycle + cfg.watchdog;
+      while (!env.idle() && zt_cycle < limit) begin
+        wait_cycles(1);
+        classify();
+      end
+      wait_idle();
+    endtask
+
+    // Hook for tests that act while a stream runs
+    virtual task stream_step(int unsigned cycle);
+    endtask
+  endclass
+
+  // Demand walks of a page-stride stream with prefetch off and on
+  class zt_pref_stride extends zt_stream_test;
+    virtual function string name();
+      return "pref_stride";
+    endfunction
+
+    static function zt_test_base make();
+      zt_pref_stride test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual task run();
+      longint unsigned off[CORES_MAX];
+      longint unsigned cut;
+      longint unsigned worst;
+      void'($value$plusargs("gap=%d", gap));
+      worst = 100;
+      for (int phase = 0; phase < 2; phase++) begin
+        set_prefetch(phase == 1);
+        saturate(warm_cycles / 2);
+        drop_lookups();
+        wait_idle();
+        zt_info($sformatf("phase %0d: stream of %0d pages, one every %0d cycles, prefetch %s",
+                          phase, stream_pages, gap, (phase == 1) ? "on" : "off"));
+        stream(phase);
+        for (int c = 0; c < cfg.cores; c++) begin
+          zt_info($sformatf("core %0d prefetch %s: %0d demand walks, %0d misses answered without one",
+                            c, (phase == 1) ? "on" : "off", walked[c], quick[c]));
+          if (phase == 0) off[c] = walked[c];
+        end
+      end
+      for (int c = 0; c < cfg.cores; c++) begin
+        cut = (off[c] == 0 || walked[c] >= off[c]) ? 0 : 100 - walked[c] * 100 / off[c];
+        if (cut < worst) worst = cut;
+        $display("FIGURE pref_stride core %0d demand walks %0d off %0d on, cut %0d%% target %0d%%",
+                 c, off[c], walked[c], cut, STRIDE_CUT_TARGET);
+      end
+      require(worst >= STRIDE_CUT_TARGET,
+              $sformatf("prefetch cut demand walks of a page-stride stream by %0d%%, target %0d%%",
+                        worst, STRIDE_CUT_TARGET));
+    endtask
+  endclass
+
+  // Demand walk throughput of a random stream with prefetch off and on
+  class zt_pref_random extends zt_target_test;
+    virtual function string name();
+      return "pref_random";
+    endfunction
+
+    static function zt_test_base make();
+      zt_pref_random test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual task run();
+      zt_window_t result[2];
+      longint unsigned rates[2];
+      longint unsigned loss;
+      longint unsigned worst;
+      worst = 0;
+      for (int phase = 0; phase < 2; phase++) begin
+        set_prefetch(phase == 1);
+        saturate(warm_cycles);
+        measure(window, result[phase]);
+        void'(report(result[phase], (phase == 1) ? "pref_random_on" : "pref_random_off"));
+        drop_lookups();
+        wait_idle();
+      end
+      for (int c = 0; c < cfg.cores; c++) begin
+        rates[0] = rate(result[0], c);
+        rates[1] = rate(result[1], c);
+        loss = (rates[1] >= rates[0] || rates[0] == 0) ? 0 : (rates[0] - rates[1]) * 100 / rates[0];
+        if (loss > worst) worst = loss;
+        $display("FIGURE pref_random core %0d %s off %s on walks per 100 cycles, loss %0d%% target at most %0d%%",
+                 c, hundredths(rates[0]), hundredths(rates[1]), loss, RANDOM_LOSS_TARGET);
+        require(rates[0] != 0, $sformatf("core %0d completed no walk with prefetch off", c));
+      end
+      require(worst <= RANDOM_LOSS_TARGET,
+              $sformatf("prefetch cost %0d%% of demand walk throughput on a random stream, target at most %0d%%",
+                        worst, RANDOM_LOSS_TARGET));
+    endtask
+  endclass
+
+  // With prefetch on: no first lookup hits in an L1, no answer appears that no lookup asked
+  // for, pages ahead of the streams fault silently, and covering fences race the prefetch
+  // walks of pages ahead of the streams
+  class zt_pref_invariants extends zt_stream_test;
+    longint unsigned edits;
+    int unsigned base[CORES_MAX];
+
+    virtual function string name();
+      return "pref_invariants";
+    endfunction
+
+    static function zt_test_base make();
+      zt_pref_invariants test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    // Guest page the stream of a core reaches at a cycle
+    function int unsigned stream_page(int unsigned core, int unsigned cycle);
+      return base[core] + cycle / gap;
+    endfunction
+
+    // Move a page a few pages ahead of a stream, or make it invalid, then fence it
+    virtual task stream_step(int unsigned cycle);
+      int unsigned core;
+      int unsigned page;
+      zt_fence_t fence;
+      logic [63:0] va;
+      if (cycle % 97 != 50) return;
+      core = $urandom_range(cfg.cores - 1);
+      if (!env.fence[core].idle()) return;
+      page = stream_page(core, cycle) + 2 + $urandom_range(3);
+      va = page_va(page);
+      snapshot_va(guest_ctx(guest), 1'b1, va);
+      world.mem.map(guest.vsatp.ppn, guest.vsatp.mode, va, GUEST_GPN + PPN_W'(page ^ 32'h8000),
+                    SIZE_4K, chance(25) ? 8'hC6 : FLAGS_RW, 2'd0);
+      fence = make_fence(FENCE_HFENCE_VVMA, chance(50), chance(60), va, chance(50), 16'h0061, 1'b1,
+                         14'h0061);
+      if (fence.broadcast) send_fence(core, fence);
+      else for (int c = 0; c < cfg.cores; c++) send_fence(c, fence);
+      edits++;
+    endtask
+
+    virtual task run();
+      void'($value$plusargs("gap=%d", gap));
+      set_prefetch(1'b1);
+      saturate(warm_cycles / 2);
+      drop_lookups();
+      wait_idle();
+
+      // every eighth page past the stream's end is invalid, so prefetches run into faults
+      for (int c = 0; c < cfg.cores; c++) begin
+        base[c] = stream_base(0, c);
+        for (int unsigned i = 0; i < stream_pages + 64; i += 8)
+          world.mem.map(guest.vsatp.ppn, guest.vsatp.mode, page_va(base[c] + i + 7),
+                        GUEST_GPN + PPN_W'(base[c] + i + 7), SIZE_4K,
+                        (i >= stream_pages) ? 8'hC6 : FLAGS_RW, 2'd0);
+      end
+      for (int round = 0; round < 2; round++) begin
+        zt_info($sformatf("round %0d: streams with page moves and fences ahead of them", round));
+        stream_first_lookups(round);
+      end
+      zt_info($sformatf("%0d pages moved or invalidated ahead of the streams", edits));
+      require(edits != 0, "no page was edited ahead of a stream");
+    endtask
+
+    // Run the streams and check the answer of every first lookup
+    task stream_first_lookups(int unsigned round);
+      int unsigned next[CORES_MAX];
+      for (int c = 0; c < cfg.cores; c++) begin
+        if (round != 0) base[c] = stream_base(round, c);
+        next[c] = 0;
+      end
+      for (int unsigned n = 0; n < stream_pages * gap; n++) begin
+        for (int c = 0; c < cfg.cores; c++)
+          if (n % gap == 0 && next[c] < stream_pages) begin
+            lookup(c, 1, page_va(base[c] + next[c]) + 64'h30, ACC_LOAD, PRIV_S, 1'b1);
+            next[c]++;
+          end
+        wait_cycles(1);
+        for (int c = 0; c < cfg.cores; c++)
+          if (n % gap == 1) check_first(c, 1);
+        stream_step(n);
+      end
+      wait_idle();
+    endtask
+  endclass
+
+  // DR-12: a trained page-stride stream reaches a page whose PTE is invalid, and the demand
+  // load of that page, at several delays after the stream's last page, gets its page fault
+  class zt_dir_pref_fault extends zt_target_test;
+    virtual function string name();
+      return "dir_pref_fault";
+    endfunction
+
+    static function zt_test_base make();
+      zt_dir_pref_fault test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual task run();
+      int unsigned delays[10] = '{0, 1, 2, 4, 8, 16, 30, 45, 80, 200};
+      zt_lookup_rsp_t rsp;
+      zt_miss_rsp_t miss;
+      zt_ref_result_t result;
+      zt_fault_t seen;
+      int unsigned first;
+      logic [63:0] victim;
+      cfg.watchdog = 4000;
+      set_prefetch(1'b1);
+      saturate(warm_cycles / 2);
+      drop_lookups();
+      wait_idle();
+      foreach (delays[k]) begin
+        first = 1024 + k * 256;
+        victim = page_va(first + 8);
+        world.mem.map(guest.vsatp.ppn, guest.vsatp.mode, victim, GUEST_GPN + PPN_W'(first + 8),
+                      SIZE_4K, 8'hC6, 2'd0);
+        result = expect_now(0, victim + 64'h10, ACC_LOAD, PRIV_S, 1'b1);
+
+        // train on eight pages, then touch the invalid ninth
+        for (int i = 0; i < 8; i++) begin
+          lookup_wait_virt(0, 0, page_va(first + i) + 64'h10, ACC_LOAD, PRIV_S, 1'b1, rsp, miss);
+          wait_cycles(6);
+        end
+        if (delays[k] != 0) wait_cycles(delays[k]);
+        lookup_wait_virt(0, k % 2, victim + 64'h10, ACC_LOAD, PRIV_S, 1'b1, rsp, miss);
+        seen = answer_fault(rsp, miss);
+        zt_info($sformatf("invalid page %h looked up %0d cycles after the stream: %s", victim,
+                          delays[k], fault_text(seen)));
+        require(same_fault(seen, result.fault),
+                $sformatf("invalid page %h after a stride stream: seen %s, model %s", victim,
+                          fault_text(seen), fault_text(result.fault)));
+        settle();
+      end
+    endtask
+  endclass
+
+  // DR-5: every DTLB miss-queue entry and the ITLB demand and hint entries busy while
+  // page-stride streams run with prefetch on; every miss must find its answer
+  class zt_dir_pref_full_mq extends zt_stream_test;
+    virtual function string name();
+      return "dir_pref_full_mq";
+    endfunction
+
+    static function zt_test_base make();
+      zt_dir_pref_full_mq test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual task run();
+      int unsigned base[CORES_MAX];
+      longint unsigned retries_before;
+      logic [63:0] fetch_va;
+      set_prefetch(1'b1);
+      saturate(warm_cycles / 2);
+      drop_lookups();
+      wait_idle();
+      cfg.mem_latency = 120;
+      retries_before = env.sb.retries;
+      for (int c = 0; c < cfg.cores; c++) base[c] = stream_base(0, c);
+      zt_info("streams on port 0, random pages on ports 1 and 2, fetches at page ends, memory latency 120");
+      for (int unsigned n = 0; n < 6000; n++) begin
+        for (int c = 0; c < cfg.cores; c++) begin
+          if (n % 6 == 0 && n / 6 < stream_pages)
+            lookup(c, 0, page_va(base[c] + n / 6) + 64'h48, ACC_LOAD, PRIV_S, 1'b1);
+          for (int p = 1; p < DTLB_PORTS; p++)
+            if (env.lsu[c].directed[p].size() == 0)
+              lookup(c, p, fresh_va(), (p == 2) ? ACC_STORE : ACC_LOAD, PRIV_S, 1'b1);
+          if (env.lsu[c].directed[ITLB_PORT].size() == 0) begin
+            fetch_va = fresh_va();
+            fetch_va[11:0] = 12'hFC0 | 12'($urandom_range(15) * 4);
+            lookup(c, ITLB_PORT, fetch_va, ACC_FETCH, PRIV_S, 1'b1);
+          end
+        end
+        wait_cycles(1);
+      end
+      drop_lookups();
+      wait_idle();
+      zt_info($sformatf("%0d retries while the miss queues were full", env.sb.retries - retries_before));
+      require(env.sb.retries != retries_before, "the miss queues were never full");
+    endtask
+  endclass
+
+  // WALK_CTX=2: the prefetcher trains but never walks, so every first miss of a stream is
+  // walked on demand
+  class zt_pref_two_contexts extends zt_stream_test;
+    virtual function string name();
+      return "pref_two_contexts";
+    endfunction
+
+    static function zt_test_base make();
+      zt_pref_two_contexts test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual task run();
+      if (cfg.walk_ctx != 2) zt_error($sformatf("this test needs WALK_CTX=2, the build has %0d",
+                                                cfg.walk_ctx));
+      set_prefetch(1'b1);
+      saturate(warm_cycles / 2);
+      drop_lookups();
+      wait_idle();
+      stream(0);
+      for (int c = 0; c < cfg.cores; c++) begin
+        zt_info($sformatf("core %0d: %0d demand walks, %0d misses answered without one", c,
+                          walked[c], quick[c]));
+        require(quick[c] == 0,
+                $sformatf("core %0d: %0d stream misses answered without a demand walk with two contexts",
+                          c, quick[c]));
+        require(walked[c] == stream_pages,
+                $sformatf("core %0d: %0d demand walks for %0d pages", c, walked[c], stream_pages));
+      end
+    endtask
+  endclass
+
+  // Throttle: each of the four levels reached and left, and the residency counters moving
+  // by the elapsed cycles. The thresholds are driven to their ends: accuracy thresholds of 0
+  // take any accuracy as high, so the level climbs, and thresholds of 255 take it as low.
+  class zt_pref_throttle extends zt_stream_test;
+    localparam int unsigned SKEW = 40;
+
+    virtual function string name();
+      return "pref_throttle";
+    endfunction
+
+    static function zt_test_base make();
+      zt_pref_throttle test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    task read_levels(output longint unsigned levels[4], output longint unsigned at);
+      at = zt_cycle;
+      for (int l = 0; l < 4; l++) counter_read(0, zt_counter_e'(CNT_THROTTLE_0 + l), levels[l]);
+    endtask
+
+    virtual task run();
+      longint unsigned start[4];
+      longint unsigned now[4];
+      longint unsigned start_at;
+      longint unsigned now_at;
+      longint unsigned moved;
+      longint unsigned elapsed;
+      bit reached[4];
+      bit left[4];
+      set_prefetch(1'b1);
+      bank_write(0, BANK_PREF_INTERVAL, 32'd64);
+      read_levels(start, start_at);
+      for (int phase = 0; phase < 4; phase++) begin
+        bank_write(0, BANK_PREF_THRESH, (phase % 2 == 0) ? 32'h00FF_0000 : 32'h00FF_FFFF);
+        zt_info($sformatf("phase %0d: accuracy thresholds %s", phase,
+                          (phase % 2 == 0) ? "0, the level should climb" : "255, the level should fall"));
+        stream_pages = 120;
+        stream(phase);
+        read_levels(now, now_at);
+        moved = 0;
+        for (int l = 0; l < 4; l++) begin
+          moved += now[l] - start[l];
+          if (now[l] != start[l]) reached[l] = 1'b1;
+          if (reached[l] && now[l] - start[l] < now_at - start_at - SKEW) left[l] = 1'b1;
+        end
+        elapsed = now_at - start_at;
+        zt_info($sformatf("phase %0d: residency %0d %0d %0d %0d cycles over %0d cycles", phase,
+                          now[0] - start[0], now[1] - start[1], now[2] - start[2],
+                          now[3] - start[3], elapsed));
+        require(moved + SKEW >= elapsed && moved <= elapsed + SKEW,
+                $sformatf("phase %0d: residency counters moved %0d cycles in %0d", phase, moved,
+                          elapsed));
+        start = now;
+        start_at = now_at;
+      end
+      for (int l = 0; l < 4; l++) begin
+        require(reached[l], $sformatf("throttle level %0d was never reached", l));
+        require(left[l], $sformatf("throttle level %0d was never left", l));
+      end
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,349 @@
+// Register tests
+
+package zt_dir_regs;
+  import zt_pkg::*;
+  import zt_ref_pkg::*;
+  import zt_tb_pkg::*;
+  import zt_dir_base::*;
+  import zt_walk_base::*;
+
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 16'h0000;
+  localparam logic [APB_ADDR_W-1:0] REG_CONFIG = 16'h0004;
+  localparam logic [APB_ADDR_W-1:0] REG_BCAST_STATUS = 16'h0008;
+  localparam logic [APB_ADDR_W-1:0] REG_ERROR_STATUS = 16'h000C;
+  localparam logic [APB_ADDR_W-1:0] REG_CORE_STATUS = 16'h0100;
+  localparam logic [31:0] ID_VALUE = 32'h5A54_0100;
+
+  virtual class zt_reg_test extends zt_walk_test;
+    int unsigned transfers;
+
+    // One read with its answer, error and wait states checked
+    task expect_read(logic [APB_ADDR_W-1:0] addr, bit error_expected, logic [31:0] value,
+                     logic [31:0] mask = '1);
+      logic [31:0] data;
+      bit error;
+      apb_read(addr, data, error);
+      transfers++;
+      require(error == error_expected,
+              $sformatf("read of %h: PSLVERR %0d, expected %0d", addr, error, error_expected));
+      if (error) require(data == 0, $sformatf("read of %h with PSLVERR gave PRDATA %h", addr, data));
+      else require((data & mask) == (value & mask),
+                   $sformatf("read of %h gave %h, expected %h under mask %h", addr, data, value,
+                             mask));
+      require(env.apb.wait_states == 0,
+              $sformatf("read of %h took %0d wait states", addr, env.apb.wait_states));
+    endtask
+
+    task expect_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] data, bit error_expected);
+      bit error;
+      apb_write(addr, data, error);
+      transfers++;
+      require(error == error_expected,
+              $sformatf("write of %h to %h: PSLVERR %0d, expected %0d", data, addr, error,
+                        error_expected));
+      require(env.apb.last_data == 0,
+              $sformatf("write to %h returned PRDATA %h", addr, env.apb.last_data));
+      require(env.apb.wait_states == 0,
+              $sformatf("write to %h took %0d wait states", addr, env.apb.wait_states));
+    endtask
+
+    function logic [31:0] config_value();
+      logic [31:0] value;
+      value = '0;
+      value[3:0] = 4'(cfg.cores);
+      value[15:8] = 8'(cfg.dtlb_entries);
+      value[19:16] = 4'(cfg.walk_ctx);
+      value[29:24] = 6'(cfg.sq_depth);
+      return value;
+    endfunction
+
+    function bit hub_mapped(logic [APB_ADDR_W-1:0] addr);
+      if (addr <= REG_ERROR_STATUS) return 1'b1;
+      return addr >= REG_CORE_STATUS && addr < REG_CORE_STATUS + APB_ADDR_W'(4 * cfg.cores);
+    endfunction
+  endclass
+
+  // Every hub register's reset value and access type, PSLVERR and PRDATA 0 on every unmapped
+  // offset outside the counter banks, no wait states, and the effect of the status registers
+  class zt_regs_hub extends zt_reg_test;
+    virtual function string name();
+      return "regs_hub";
+    endfunction
+
+    static function zt_test_base make();
+      zt_regs_hub test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual task run();
+      logic [31:0] data;
+      bit error;
+      zt_space space;
+      logic [APB_ADDR_W-1:0] addr;
+
+      // reset values
+      zt_info("reset values");
+      expect_read(REG_ID, 1'b0, ID_VALUE);
+      expect_read(REG_CONFIG, 1'b0, config_value());
+      expect_read(REG_BCAST_STATUS, 1'b0, 32'h0);
+      expect_read(REG_ERROR_STATUS, 1'b0, 32'h0);
+      for (int c = 0; c < cfg.cores; c++)
+        expect_read(REG_CORE_STATUS + APB_ADDR_W'(4 * c), 1'b0, 32'h10, 32'h0001_3F77);
+
+      // every word offset below the counter banks, and a sample above them
+      zt_info("offsets 0x0000 to 0x0FFC and 0x1800 to 0xFFFC");
+      for (int unsigned offset = 0; offset < 32'h1000; offset += 4) begin
+        addr = APB_ADDR_W'(offset);
+        if (!hub_mapped(addr)) expect_read(addr, 1'b1, 0);
+      end
+      for (int unsigned offset = 32'h1800; offset < 32'h1_0000; offset += 32'h3C) begin
+        addr = APB_ADDR_W'(offset & ~32'h3);
+        expect_read(addr, 1'b1, 0);
+      end
+      expect_read(16'hFFFC, 1'b1, 0);
+      for (int unsigned offset = 1; offset < 4; offset++) begin
+        expect_read(REG_ID + APB_ADDR_W'(offset), 1'b1, 0);
+        expect_write(REG_ERROR_STATUS + APB_ADDR_W'(offset), 32'hFFFF_FFFF, 1'b1);
+      end
+
+      // read-only registers refuse writes and keep their value
+      zt_info("writes to read-only registers and unmapped offsets");
+      expect_write(REG_ID, 32'h1234_5678, 1'b1);
+      expect_write(REG_CONFIG, 32'h0, 1'b1);
+      expect_write(REG_BCAST_STATUS, 32'hFFFF_FFFF, 1'b1);
+      for (int c = 0; c < cfg.cores; c++)
+        expect_write(REG_CORE_STATUS + APB_ADDR_W'(4 * c), 32'hFFFF_FFFF, 1'b1);
+      expect_write(16'h0010, 32'h1, 1'b1);
+      expect_write(16'h0800, 32'h1, 1'b1);
+      expect_write(16'h2000, 32'h1, 1'b1);
+      expect_read(REG_ID, 1'b0, ID_VALUE);
+      expect_read(REG_CONFIG, 1'b0, config_value());
+      expect_write(REG_ERROR_STATUS, 32'hFFFF_FFFF, 1'b0);
+      expect_read(REG_ERROR_STATUS, 1'b0, 32'h0);
+
+      // a broadcast leaves its issuer in BCAST_STATUS
+      space = new_space(MODE_SV39, 16'h00A1);
+      for (int c = 0; c < cfg.cores; c++) use_ctx(c, plain_ctx(space));
+      for (int c = 0; c < cfg.cores; c++) begin
+        fence_wait(c, make_fence(FENCE_SFENCE_VMA, 1'b1));
+        settle();
+        expect_read(REG_BCAST_STATUS, 1'b0, 32'(c) << 4, 32'h00FF_0073);
+      end
+
+      // a slice reset with walker reads outstanding sets the core's DISCARD bit, which a
+      // write of 0 keeps and a write of 1 clears
+      zt_info("DISCARD after a slice reset with reads outstanding");
+      for (int i = 0; i < 8; i++)
+        void'(map_page(space, 64'h10_0000_0000 + 64'(i) * 64'h4000_0000, PPN_W'(32'h3C_0000 + i)));
+      cfg.mem_latency = 150;
+      for (int i = 0; i < 4; i++) lookup(0, i % 2, 64'h10_0000_0000 + 64'(i) * 64'h4000_0000, ACC_LOAD);
+      wait_cycles(30);
+      reset_core(0, 12, 1'b0);
+      wait_cycles(200);
+      cfg.mem_latency = 40;
+      settle();
+      apb_read(REG_ERROR_STATUS, data, error);
+      zt_info($sformatf("ERROR_STATUS after the reset: %h", data));
+      require(!error && data == 32'h1,
+              $sformatf("ERROR_STATUS after a core 0 reset with reads outstanding is %h, expected 1",
+                        data));
+      expect_write(REG_ERROR_STATUS, 32'h0, 1'b0);
+      expect_read(REG_ERROR_STATUS, 1'b0, 32'h1);
+      expect_write(REG_ERROR_STATUS, 32'hFFFF_FFFE, 1'b0);
+      expect_read(REG_ERROR_STATUS, 1'b0, 32'h1);
+      expect_write(REG_ERROR_STATUS, 32'h1, 1'b0);
+      expect_read(REG_ERROR_STATUS, 1'b0, 32'h0);
+
+      // accesses while another slice is in reset complete normally
+      if (cfg.cores > 1) begin
+        zt_info("reads while core 1 is in reset");
+        env.core_ret_lost[1] = 1'b1;
+        env.core_hold[1] = 40;
+        for (int n = 0; n < 10; n++) begin
+          expect_read(REG_ID, 1'b0, ID_VALUE);
+          expect_read(REG_CORE_STATUS + 16'h4, 1'b0, 0, 0);
+        end
+        settle();
+      end
+      zt_info($sformatf("%0d register transfers", transfers));
+    endtask
+  endclass
+
+  // Counter bank of every core: counters at 0 after reset, controls read back what was
+  // written, the walk, read and fence counters against the ports, and the high words
+  class zt_regs_bank extends zt_reg_test;
+    virtual function string name();
+      return "regs_bank";
+    endfunction
+
+    static function zt_test_base make();
+      zt_regs_bank test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual task run();
+      longint unsigned value;
+      longint unsigned counts_start[CORES_MAX][COUNTERS];
+      longint unsigned counts_end[CORES_MAX][COUNTERS];
+      longint unsigned reads_before[CORES_MAX];
+      logic [31:0] data;
+      logic [31:0] pattern;
+      zt_space space;
+      zt_lookup_rsp_t rsp;
+      zt_miss_rsp_t miss;
+
+      // counters start at 0
+      zt_info("counters after reset");
+      for (int c = 0; c < cfg.cores; c++)
+        for (int k = 0; k < COUNTERS; k++) begin
+          counter_read(c, zt_counter_e'(k), value);
+          require(value == 0, $sformatf("core %0d counter %s is %0d after reset", c,
+                                        zt_counter_e'(k).name(), value));
+          bank_read(c, counter_offset(zt_counter_e'(k)) + 8'd4, data);
+          require(data[31:16] == 0, $sformatf("core %0d counter %s high word %h has bits above 47",
+                                              c, zt_counter_e'(k).name(), data));
+        end
+
+      // controls read back, counters refuse writes
+      zt_info("control registers");
+      for (int c = 0; c < cfg.cores; c++) begin
+        bank_read(c, BANK_PREF_CTRL, data);
+        zt_info($sformatf("core %0d control %h after reset", c, data));
+        pattern = 32'($urandom);
+        bank_write(c, BANK_PREF_INTERVAL, {16'd0, pattern[15:0]});
+        bank_read(c, BANK_PREF_INTERVAL, data);
+        require(data == {16'd0, pattern[15:0]},
+                $sformatf("core %0d interval read %h after writing %h", c, data, pattern[15:0]));
+        bank_write(c, BANK_PREF_THRESH, {8'd0, pattern[23:0]});
+        bank_read(c, BANK_PREF_THRESH, data);
+        require(data == {8'd0, pattern[23:0]},
+                $sformatf("core %0d thresholds read %h after writing %h", c, data, pattern[23:0]));
+        bank_write(c, BANK_PREF_INTERVAL, 32'd256);
+        bank_write(c, BANK_PREF_THRESH, 32'h0010_C040);
+        expect_write(bank_addr(c, counter_offset(CNT_DEMAND_WALKS)), 32'hFFFF_FFFF, 1'b1);
+      end
+
+      // demand walks, reads and fences with prefetch off, against the ports
+      set_prefetch(1'b0);
+      space = new_space(MODE_SV39, 16'h00A2);
+      for (int i = 0; i < 24; i++)
+        void'(map_page(space, 64'h10_0000_0000 + 64'(i) * 64'h20_1000, PPN_W'(32'h3D_0000 + i)));
+      for (int c = 0; c < cfg.cores; c++) use_ctx(c, plain_ctx(space));
+      wait_cycles(2);
+      for (int c = 0; c < cfg.cores; c++) begin
+        for (int k = 0; k < COUNTERS; k++) counter_read(c, zt_counter_e'(k), counts_start[c][k]);
+        reads_before[c] = ar_reads(c);
+      end
+      for (int c = 0; c < cfg.cores; c++)
+        for (int i = 0; i < 8 + 4 * c; i++)
+          lookup_wait_virt(c, 0, 64'h10_0000_0000 + 64'(i) * 64'h20_1000 + 64'h18, ACC_LOAD,
+                           PRIV_S, 1'b0, rsp, miss);
+      for (int c = 0; c < cfg.cores; c++) fence_wait(c, make_fence(FENCE_SFENCE_VMA, 1'b0));
+      fence_wait(0, make_fence(FENCE_SFENCE_VMA, 1'b1));
+      settle();
+      for (int c = 0; c < cfg.cores; c++) begin
+        for (int k = 0; k < COUNTERS; k++) counter_read(c, zt_counter_e'(k), counts_end[c][k]);
+        zt_info($sformatf("core %0d: demand walks %0d, demand reads %0d (AXI %0d), fences %0d",
+                          c, counts_end[c][CNT_DEMAND_WALKS] - counts_start[c][CNT_DEMAND_WALKS],
+                          counts_end[c][CNT_DEMAND_READS] - counts_start[c][CNT_DEMAND_READS],
+                          ar_reads(c) - reads_before[c],
+                          counts_end[c][CNT_FENCES] - counts_start[c][CNT_FENCES]));
+        require(counts_end[c][CNT_DEMAND_WALKS] - counts_start[c][CNT_DEMAND_WALKS] == 8 + 4 * c,
+                $sformatf("core %0d counted %0d demand walks for %0d new pages", c,
+                          counts_end[c][CNT_DEMAND_WALKS] - counts_start[c][CNT_DEMAND_WALKS], 8 + 4 * c));
+        require(counts_end[c][CNT_DEMAND_READS] - counts_start[c][CNT_DEMAND_READS] ==
+                ar_reads(c) - reads_before[c],
+                $sformatf("core %0d counted %0d demand reads, the AXI port carried %0d", c,
+                          counts_end[c][CNT_DEMAND_READS] - counts_start[c][CNT_DEMAND_READS],
+                          ar_reads(c) - reads_before[c]));
+        require(counts_end[c][CNT_PREF_WALKS] == counts_start[c][CNT_PREF_WALKS],
+                $sformatf("core %0d counted prefetch walks with prefetch off", c));
+        require(counts_end[c][CNT_FENCES] - counts_start[c][CNT_FENCES] == 2,
+                $sformatf("core %0d counted %0d fences for one local fence and one broadcast", c,
+                          counts_end[c][CNT_FENCES] - counts_start[c][CNT_FENCES]));
+      end
+    endtask
+  endclass
+
+  // Counters kept across slice resets that stand for RET (core_rst_n) and OFF (with
+  // core_ret_rst_n), and across the power handshake with +handshake
+  class zt_regs_keep extends zt_reg_test;
+    virtual function string name();
+      return "regs_keep";
+    endfunction
+
+    static function zt_test_base make();
+      zt_regs_keep test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    // Ask the power controller port for a state and wait for its answer
+    task power(int unsigned core, zt_pwr_state_e state, output bit accepted);
+      longint unsigned accepted_before;
+      longint unsigned denied_before;
+      accepted_before = env.pwr[core].accepted;
+      denied_before = env.pwr[core].denied;
+      env.pwr[core].queue.push_back(state);
+      while (env.pwr[core].accepted == accepted_before && env.pwr[core].denied == denied_before)
+        wait_cycles(1);
+      accepted = env.pwr[core].accepted != accepted_before;
+      while (!env.pwr[core].idle()) wait_cycles(1);
+      zt_info($sformatf("core %0d power request %s %s", core, state.name(),
+                        accepted ? "accepted" : "denied"));
+    endtask
+
+    virtual task run();
+      longint unsigned counts_start[COUNTERS];
+      longint unsigned counts_end[COUNTERS];
+      zt_space space;
+      zt_lookup_rsp_t rsp;
+      zt_miss_rsp_t miss;
+      bit handshake;
+      bit accepted;
+      handshake = $test$plusargs("handshake");
+      cfg.pwr_expect_deny = 1'b0;
+      space = new_space(MODE_SV39, 16'h00A3);
+      for (int i = 0; i < 16; i++)
+        void'(map_page(space, 64'h10_0000_0000 + 64'(i) * 64'h20_1000, PPN_W'(32'h3E_0000 + i)));
+      use_ctx(0, plain_ctx(space));
+      wait_cycles(2);
+
+      for (int round = 0; round < 4; round++) begin
+        // count some events, then read every counter
+        for (int i = 0; i < 4; i++)
+          lookup_wait_virt(0, 0, 64'h10_0000_0000 + 64'(4 * round + i) * 64'h20_1000, ACC_LOAD,
+                           PRIV_S, 1'b0, rsp, miss);
+        fence_wait(0, make_fence(FENCE_SFENCE_VMA, 1'b0));
+        settle();
+        for (int k = 0; k < COUNTERS; k++) counter_read(0, zt_counter_e'(k), counts_start[k]);
+        require(counts_start[CNT_DEMAND_WALKS] != 0, "no demand walk was counted");
+
+        // RET on even rounds, OFF on odd ones
+        if (handshake) begin
+          power(0, (round % 2 == 0) ? PWR_RET : PWR_OFF, accepted);
+          require(accepted, $sformatf("core 0 %s request was denied",
+                                      (round % 2 == 0) ? "RET" : "OFF"));
+          reset_core(0, 30, round % 2 == 1);
+          power(0, PWR_RUN, accepted);
+          require(accepted, "core 0 RUN request was denied");
+        end else begin
+          reset_core(0, 30, round % 2 == 1);
+        end
+        wait_ready();
+        for (int k = 0; k < COUNTERS; k++) begin
+          counter_read(0, zt_counter_e'(k), counts_end[k]);
+          // the wake flush may count as a fence, and throttle residency counts every cycle
+          if ((k >= CNT_THROTTLE_0 && k <= CNT_THROTTLE_3) || k == CNT_FENCES) continue;
+          require(counts_end[k] == counts_start[k],
+                  $sformatf("round %0d: counter %s was %0d before the %s and is %0d after", round,
+                            zt_counter_e'(k).name(), counts_start[k],
+                            (round % 2 == 0) ? "RET" : "OFF", counts_end[k]));
+        end
+      end
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,377 @@
+// Walker and walk-cache test helpers
+
+package zt_walk_base;
+  import zt_pkg::*;
+  import zt_ref_pkg::*;
+  import zt_tb_pkg::*;
+  import zt_dir_base::*;
+
+  // G-stage leaf flags (D A U W R V, and X for FLAGS_G_RWX of zt_dir_base)
+  localparam logic [7:0] FLAGS_G_RW = 8'hD7;
+
+  // Pages of the table pool per 2 MiB page
+  localparam int unsigned PAGES_2M = 512;
+
+  // Counter bank of each core at BANK_BASE + BANK_STRIDE x core. The specification does not
+  // give the layout of a bank yet, so these offsets are the testbench's own: a control word
+  // with the prefetch enable in bit 0, the throttle interval, the three thresholds, and the
+  // 48-bit counters from BANK_COUNTERS, each as a low word and then a high word.
+  localparam logic [APB_ADDR_W-1:0] BANK_BASE = 16'h1000;
+  localparam logic [APB_ADDR_W-1:0] BANK_STRIDE = 16'h0100;
+  localparam logic [7:0] BANK_PREF_CTRL = 8'h00;
+  localparam logic [7:0] BANK_PREF_INTERVAL = 8'h04;
+  localparam logic [7:0] BANK_PREF_THRESH = 8'h08;
+  localparam logic [7:0] BANK_COUNTERS = 8'h10;
+
+  typedef enum int unsigned {
+    CNT_DEMAND_WALKS,
+    CNT_PREF_WALKS,
+    CNT_DEMAND_READS,
+    CNT_PREF_READS,
+    CNT_THROTTLE_0,
+    CNT_THROTTLE_1,
+    CNT_THROTTLE_2,
+    CNT_THROTTLE_3,
+    CNT_SQ_OVERFLOW,
+    CNT_L1D_MISS,
+    CNT_L1I_MISS,
+    CNT_L2_MISS,
+    CNT_FENCES,
+    CNT_WALKS_KILLED,
+    COUNTERS
+  } zt_counter_e;
+
+  function automatic logic [APB_ADDR_W-1:0] bank_addr(int unsigned core, logic [7:0] offset);
+    return BANK_BASE + BANK_STRIDE * APB_ADDR_W'(core) + APB_ADDR_W'(offset);
+  endfunction
+
+  function automatic logic [7:0] counter_offset(zt_counter_e counter);
+    return BANK_COUNTERS + 8'(8 * int'(counter));
+  endfunction
+
+  // A stale item with this sequence number is never removed by a fence done
+  localparam longint unsigned SEQ_HELD = 64'hFFFF_FFFF_FFFF_FFFF;
+
+  function automatic logic [63:0] leaf_pte(logic [PPN_W-1:0] ppn, logic [7:0] flags,
+                                           logic [1:0] pbmt = 2'd0);
+    return {1'b0, pbmt, 7'd0, ppn, 2'd0, flags};
+  endfunction
+
+  function automatic logic [3:0] mode_of(int unsigned bits);
+    return (bits == 48) ? MODE_SV48 : (bits == 39) ? MODE_SV39 : MODE_BARE;
+  endfunction
+
+  function automatic string mode_text(logic [3:0] mode, bit gstage);
+    if (mode == MODE_BARE) return "Bare";
+    return {(mode == MODE_SV48) ? "Sv48" : "Sv39", gstage ? "x4" : ""};
+  endfunction
+
+  // Roots of one guest; a Bare vsatp makes a G-stage-only guest
+  class zt_guest;
+    zt_satp_t vsatp;
+    zt_hgatp_t hgatp;
+  endclass
+
+  // Two level-0 tables for one 2 MiB region, one of them linked at a time
+  class zt_region;
+    logic [63:0] base;
+    logic [PPN_W-1:0] tables[2];
+    int unsigned linked;
+    logic [63:0] vas[$];
+  endclass
+
+  virtual class zt_walk_test extends zt_dir_test;
+
+    // Guests
+    function zt_guest new_guest(logic [3:0] vs_mode, logic [3:0] g_mode, zt_asid_t asid,
+                                zt_vmid_t vmid);
+      zt_guest guest;
+      guest = new();
+      guest.vsatp = world.mem.new_root(vs_mode, asid);
+      guest.hgatp = world.mem.new_groot(g_mode, vmid);
+      return guest;
+    endfunction
+
+    function zt_ctx_t guest_ctx(zt_guest guest);
+      zt_ctx_t ctx;
+      ctx = '0;
+      ctx.vsatp = guest.vsatp;
+      ctx.hgatp = guest.hgatp;
+      ctx.menv_pbmte = 1'b1;
+      ctx.henv_pbmte = 1'b1;
+      return ctx;
+    endfunction
+
+    // Map the whole table pool at its own address with 2 MiB G-stage pages
+    function void gmap_pool_2m(zt_guest guest);
+      for (int unsigned page = 0; page < POOL_PAGES; page += PAGES_2M)
+        world.mem.gmap(guest.hgatp.ppn, guest.hgatp.mode, {8'd0, POOL_BASE + PPN_W'(page), 12'd0},
+                       POOL_BASE + PPN_W'(page), SIZE_2M, FLAGS_G_RW, 2'd0);
+    endfunction
+
+    // Link one of the two level-0 tables of a region under a root
+    function void link_region(logic [PPN_W-1:0] root, logic [3:0] mode, zt_region region,
+                              int unsigned which);
+      region.linked = which;
+      world.mem.set_pte(root, mode, region.base, 1, pointer_pte(region.tables[which]));
+    endfunction
+
+    // Write one leaf straight into a level-0 table
+    function void table_leaf(logic [PPN_W-1:0] table_ppn, logic [63:0] va, logic [63:0] pte);
+      world.mem.write64({table_ppn, 12'd0} + PA_W'({va[20:12], 3'd0}), pte);
+    endfunction
+
+    // Record what every core may still answer for a page until a covering fence is done
+    function void snapshot_va(zt_ctx_t ctx, logic virt, logic [63:0] va,
+                              longint unsigned seq = 0);
+      zt_ref_result_t result;
+      zt_stale item;
+      result = world.model.translate(ctx, virt, PRIV_S, ACC_LOAD, va);
+      if (seq == 0) seq = env.sb.next_seq();
+      for (int c = 0; c < cfg.cores; c++) begin
+        item = new();
+        item.result = result;
+        item.virt = virt;
+        item.vmid = zt_ctx_vmid(ctx, virt);
+        item.asid = zt_ctx_asid(ctx, virt);
+        item.mode = virt ? ctx.vsatp.mode : ctx.satp.mode;
+        item.va = {va[63:12], 12'd0};
+        item.span = 64'h1000;
+        item.seq = seq;
+        item.removed_at = -1;
+        env.sb.stale[c].push_back(item);
+      end
+    endfunction
+
+    // End the stale items made with SEQ_HELD
+    function void release_held();
+      for (int c = 0; c < cfg.cores; c++)
+        foreach (env.sb.stale[c][i])
+          if (env.sb.stale[c][i].seq == SEQ_HELD && env.sb.stale[c][i].removed_at < 0)
+            env.sb.stale[c][i].removed_at = longint'(zt_cycle);
+    endfunction
+
+    // Run one lookup to its end, with the V bit of the access
+    task lookup_wait_virt(int unsigned core, int unsigned port, logic [63:0] va,
+                          zt_access_e access, zt_priv_e priv, logic virt,
+                          output zt_lookup_rsp_t rsp, output zt_miss_rsp_t miss);
+      longint unsigned count;
+      int unsigned l1;
+      l1 = (port == ITLB_PORT) ? 1 : 0;
+      miss = '0;
+      do begin
+        count = env.answers[core][port];
+        lookup(core, port, va, access, priv, virt);
+        while (env.answers[core][port] == count) wait_cycles(1);
+        rsp = env.answered[core][port];
+      end while (rsp.kind == RSP_RETRY);
+      if (rsp.kind == RSP_MISS) begin
+        while (env.sb.tag_open[core][l1][rsp.tag]) wait_cycles(1);
+        miss = env.last_miss_rsp[core][l1];
+      end
+    endtask
+
+    // Fault report an answer carries, EXC_NONE for a translation
+    function zt_fault_t answer_fault(zt_lookup_rsp_t rsp, zt_miss_rsp_t miss);
+      zt_fault_t fault;
+      fault = '0;
+      fault.exc = EXC_NONE;
+      fault.reason = RSN_NONE;
+      if (rsp.kind == RSP_FAULT) fault = rsp.fault;
+      else if (rsp.kind == RSP_MISS) fault = miss.fault;
+      return fault;
+    endfunction
+
+    // Compare every field of a fault report, the GPA and implicit bit included
+    function bit same_fault(zt_fault_t seen, zt_fault_t expected);
+      if (seen.exc != expected.exc || seen.reason != expected.reason) return 1'b0;
+      if (expected.exc != EXC_GUEST_PAGE) return 1'b1;
+      return (seen.gpa == expected.gpa) && (seen.implicit == expected.implicit);
+    endfunction
+
+    function string fault_text(zt_fault_t fault);
+      if (fault.exc == EXC_NONE) return "no fault";
+      return $sformatf("%s %s gpa=%h implicit=%0d", fault.exc.name(), fault.reason.name(),
+                       fault.gpa, fault.implicit);
+    endfunction
+
+    // Counter bank access; an error answer fails the test, because the check cannot run
+    task bank_write(int unsigned core, logic [7:0] offset, logic [31:0] data);
+      bit error;
+      apb_write(bank_addr(core, offset), data, error);
+      if (error)
+        zt_error($sformatf("core %0d counter bank write of %h at offset %h answered PSLVERR", core,
+                           data, offset));
+    endtask
+
+    task bank_read(int unsigned core, logic [7:0] offset, output logic [31:0] data);
+      bit error;
+      apb_read(bank_addr(core, offset), data, error);
+      if (error)
+        zt_error($sformatf("core %0d counter bank read at offset %h answered PSLVERR", core, offset));
+    endtask
+
+    // Read a 48-bit counter as high, low, high, and read the low word again if the high word
+    // moved in between, so that a carry across bit 32 is never torn
+    task counter_read(int unsigned core, zt_counter_e counter, output longint unsigned value);
+      logic [31:0] high;
+      logic [31:0] low;
+      logic [31:0] high_again;
+      bank_read(core, counter_offset(counter) + 8'd4, high);
+      bank_read(core, counter_offset(counter), low);
+      bank_read(core, counter_offset(counter) + 8'd4, high_again);
+      if (high_again != high) bank_read(core, counter_offset(counter), low);
+      value = {high_again[15:0], low};
+    endtask
+
+    task set_prefetch(bit enable);
+      logic [31:0] control;
+      for (int c = 0; c < cfg.cores; c++) begin
+        bank_read(c, BANK_PREF_CTRL, control);
+        control[0] = enable;
+        bank_write(c, BANK_PREF_CTRL, control);
+      end
+      zt_info($sformatf("prefetch %s on every core", enable ? "enabled" : "disabled"));
+    endtask
+
+    // Stop every queued lookup
+    function void drop_lookups();
+      for (int c = 0; c < cfg.cores; c++)
+        for (int p = 0; p < LOOKUP_PORTS; p++) env.lsu[c].directed[p].delete();
+    endfunction
+
+    // Walks completed, for the walker figures: miss responses seen at this edge
+    function bit miss_rsp_now(int unsigned core);
+      return env.vif.dtlb_lsu_miss_rsp[core].valid;
+    endfunction
+
+    function string hundredths(longint unsigned value);
+      return $sformatf("%0d.%02d", value / 100, value % 100);
+    endfunction
+  endclass
+
+  // Counts of one measured window, per core
+  typedef struct {
+    longint unsigned cycles;
+    longint unsigned walks[CORES_MAX];
+    longint unsigned faults[CORES_MAX];
+    longint unsigned reads[CORES_MAX];
+  } zt_window_t;
+
+  // The walker target's conditions: a guest Sv39 over Sv39x4 (+sv48 for Sv48 over Sv48x4)
+  // with 256 MiB of 4 KiB pages on 2 MiB G-stage pages, the 40-cycle memory, and lookups
+  // of random pages on every DTLB port of every core, so that the miss queues stay full.
+  //
+  // A completed demand walk is counted as one DTLB miss response. Every lookup names a 4 KiB
+  // guest page that no core has asked for before, so no L1, L2 or merge can answer it, and
+  // each miss response ends exactly one walk. Reads per walk are the AXI AR transfers of the
+  // slice in the window over its miss responses in the window.
+  virtual class zt_target_test extends zt_walk_test;
+    localparam int unsigned REGION_PAGES = 65536;
+    localparam logic [63:0] GUEST_VA = 64'h4000_0000;
+    localparam logic [PPN_W-1:0] GUEST_GPN = 44'h10_0000;
+    localparam logic [PPN_W-1:0] HOST_PPN = 44'h40_0000;
+
+    int unsigned warm_cycles = 3000;
+    int unsigned window = 6000;
+    bit used[REGION_PAGES];
+    int unsigned used_count;
+    zt_guest guest;
+
+    virtual function void build();
+      logic [3:0] mode;
+      void'($value$plusargs("window=%d", window));
+      void'($value$plusargs("warm=%d", warm_cycles));
+      cfg.max_cycles = 4 * (warm_cycles + window) + 200000;
+      mode = $test$plusargs("sv48") ? MODE_SV48 : MODE_SV39;
+      guest = new_guest(mode, mode, 16'h0061, 14'h0061);
+      for (int unsigned i = 0; i < REGION_PAGES; i++)
+        world.mem.map(guest.vsatp.ppn, mode, GUEST_VA + 64'(i) * 64'h1000, GUEST_GPN + PPN_W'(i),
+                      SIZE_4K, FLAGS_RW, 2'd0);
+      for (int unsigned j = 0; j < REGION_PAGES / PAGES_2M; j++)
+        world.mem.gmap(guest.hgatp.ppn, mode, {8'd0, GUEST_GPN + PPN_W'(j * PAGES_2M), 12'd0},
+                       HOST_PPN + PPN_W'(j * PAGES_2M), SIZE_2M, FLAGS_G_RW, 2'd0);
+      gmap_pool_2m(guest);
+      for (int c = 0; c < cfg.cores; c++) use_ctx(c, guest_ctx(guest));
+      zt_info($sformatf("guest %s over %s, %0d pages of 4 KiB over 2 MiB G-stage pages, memory latency %0d",
+                        mode_text(mode, 1'b0), mode_text(mode, 1'b1), REGION_PAGES,
+                        cfg.mem_latency));
+    endfunction
+
+    function logic [63:0] page_va(int unsigned index);
+      return GUEST_VA + 64'(index) * 64'h1000;
+    endfunction
+
+    // A page no core has looked up yet
+    function logic [63:0] fresh_va();
+      int unsigned index;
+      if (used_count == REGION_PAGES) $fatal(1, "%s ran out of fresh pages", name());
+      do index = $urandom_range(REGION_PAGES - 1); while (used[index]);
+      used[index] = 1'b1;
+      used_count++;
+      return page_va(index) + 64'($urandom_range(511) * 8);
+    endfunction
+
+    // Keep a new page waiting on every DTLB port
+    function void top_up();
+      for (int c = 0; c < cfg.cores; c++)
+        for (int p = 0; p < DTLB_PORTS; p++)
+          if (env.lsu[c].directed[p].size() == 0)
+            lookup(c, p, fresh_va(), (p == 2) ? ACC_STORE : ACC_LOAD, PRIV_S, 1'b1);
+    endfunction
+
+    task saturate(int unsigned cycles);
+      for (int n = 0; n < cycles; n++) begin
+        top_up();
+        wait_cycles(1);
+      end
+    endtask
+
+    task automatic measure(int unsigned cycles, output zt_window_t result);
+      longint unsigned reads_start[CORES_MAX];
+      zt_info($sformatf("measuring for %0d cycles", cycles));
+      result.cycles = cycles;
+      for (int c = 0; c < cfg.cores; c++) begin
+        reads_start[c] = env.axi[c].reads;
+        result.walks[c] = 0;
+        result.faults[c] = 0;
+      end
+      for (int n = 0; n < cycles; n++) begin
+        top_up();
+        wait_cycles(1);
+        for (int c = 0; c < cfg.cores; c++)
+          if (miss_rsp_now(c)) begin
+            result.walks[c]++;
+            if (env.vif.dtlb_lsu_miss_rsp[c].fault.exc != EXC_NONE) result.faults[c]++;
+          end
+        if (n % 2000 == 1999)
+          zt_info($sformatf("%0d of %0d cycles, core 0 walks %0d", n + 1, cycles, result.walks[0]));
+      end
+      for (int c = 0; c < cfg.cores; c++) result.reads[c] = env.axi[c].reads - reads_start[c];
+    endtask
+
+    function longint unsigned rate(zt_window_t result, int unsigned core);
+      return result.walks[core] * 10000 / result.cycles;
+    endfunction
+
+    // Print every slice's figures and return the slowest rate, in hundredths
+    function longint unsigned report(zt_window_t result, string figure);
+      longint unsigned worst;
+      longint unsigned per_walk;
+      worst = '1;
+      for (int c = 0; c < cfg.cores; c++) begin
+        per_walk = (result.walks[c] == 0) ? 0 : result.reads[c] * 100 / result.walks[c];
+        if (rate(result, c) < worst) worst = rate(result, c);
+        zt_info($sformatf("core %0d: %0d demand walks in %0d cycles, %s per 100 cycles, %0d reads, %s reads per walk",
+                          c, result.walks[c], result.cycles, hundredths(rate(result, c)),
+                          result.reads[c], hundredths(per_walk)));
+        $display("FIGURE %s core %0d %s walks per 100 cycles, %s reads per walk", figure, c,
+                 hundredths(rate(result, c)), hundredths(per_walk));
+        require(result.faults[c] == 0, $sformatf("core %0d: %0d walks faulted on mapped pages", c,
+                                                 result.faults[c]));
+      end
+      return worst;
+    endfunction
+  endclass
+
+endpackage
