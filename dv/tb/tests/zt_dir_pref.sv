@@ -22,15 +22,15 @@ package zt_dir_pref;
     longint unsigned quick[CORES_MAX];
     longint unsigned first_hits[CORES_MAX];
 
-    // Reserve one block of 4,096 pages per core and phase, so that warm-up never takes them
+    // One block of 1,024 pages per core and phase, kept out of the random streams
     function int unsigned stream_base(int unsigned phase, int unsigned core);
-      int unsigned base;
-      base = (phase * cfg.cores + core) * 4096;
-      for (int unsigned i = 0; i < stream_pages + 64; i++) begin
-        if (!used[base + i]) used_count++;
-        used[base + i] = 1'b1;
-      end
-      return base;
+      return (phase * cfg.cores + core) * 1024;
+    endfunction
+
+    virtual function void build();
+      super.build();
+      for (int phase = 0; phase < 4; phase++)
+        for (int c = 0; c < cfg.cores; c++) reserve(stream_base(phase, c), 1024);
     endfunction
 
     // Sort the miss responses of this edge by their latency
@@ -49,7 +49,7 @@ package zt_dir_pref;
     // A first lookup of a page may miss or fault, but never hit, because no demand has
     // filled an L1 with it
     function void check_first(int unsigned core, int unsigned port);
-      if (env.last_rsp[core][port].valid && env.last_rsp[core][port].kind == RSP_HIT) begin
+      if (env.answered[core][port].kind == RSP_HIT) begin
         first_hits[core]++;
         zt_error($sformatf("core %0d port %0d: first lookup of a page hit in the L1", core, port));
       end
@@ -255,7 +255,7 @@ package zt_dir_pref;
           end
         wait_cycles(1);
         for (int c = 0; c < cfg.cores; c++)
-          if (n % gap == 1) check_first(c, 1);
+          if (n % gap == 3) check_first(c, 1);
         stream_step(n);
       end
       wait_idle();
@@ -284,6 +284,7 @@ package zt_dir_pref;
       int unsigned first;
       logic [63:0] victim;
       cfg.watchdog = 4000;
+      foreach (delays[k]) reserve(1024 + k * 256, 16);
       set_prefetch(1'b1);
       saturate(warm_cycles / 2);
       drop_lookups();

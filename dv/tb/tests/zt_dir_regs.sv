@@ -185,6 +185,7 @@ package zt_dir_regs;
 
     virtual task run();
       longint unsigned value;
+      zt_counter_e counter;
       longint unsigned counts_start[CORES_MAX][COUNTERS];
       longint unsigned counts_end[CORES_MAX][COUNTERS];
       longint unsigned reads_before[CORES_MAX];
@@ -198,12 +199,13 @@ package zt_dir_regs;
       zt_info("counters after reset");
       for (int c = 0; c < cfg.cores; c++)
         for (int k = 0; k < COUNTERS; k++) begin
-          counter_read(c, zt_counter_e'(k), value);
-          require(value == 0, $sformatf("core %0d counter %s is %0d after reset", c,
-                                        zt_counter_e'(k).name(), value));
-          bank_read(c, counter_offset(zt_counter_e'(k)) + 8'd4, data);
+          counter = zt_counter_e'(k);
+          counter_read(c, counter, value);
+          require(value == 0, $sformatf("core %0d counter %s is %0d after reset", c, counter.name(),
+                                        value));
+          bank_read(c, counter_offset(counter) + 8'd4, data);
           require(data[31:16] == 0, $sformatf("core %0d counter %s high word %h has bits above 47",
-                                              c, zt_counter_e'(k).name(), data));
+                                              c, counter.name(), data));
         end
 
       // controls read back, counters refuse writes
@@ -301,6 +303,7 @@ package zt_dir_regs;
       zt_space space;
       zt_lookup_rsp_t rsp;
       zt_miss_rsp_t miss;
+      zt_counter_e counter;
       bit handshake;
       bit accepted;
       handshake = $test$plusargs("handshake");
@@ -334,12 +337,13 @@ package zt_dir_regs;
         end
         wait_ready();
         for (int k = 0; k < COUNTERS; k++) begin
-          counter_read(0, zt_counter_e'(k), counts_end[k]);
+          counter = zt_counter_e'(k);
+          counter_read(0, counter, counts_end[k]);
           // the wake flush may count as a fence, and throttle residency counts every cycle
           if ((k >= CNT_THROTTLE_0 && k <= CNT_THROTTLE_3) || k == CNT_FENCES) continue;
           require(counts_end[k] == counts_start[k],
                   $sformatf("round %0d: counter %s was %0d before the %s and is %0d after", round,
-                            zt_counter_e'(k).name(), counts_start[k],
+                            counter.name(), counts_start[k],
                             (round % 2 == 0) ? "RET" : "OFF", counts_end[k]));
         end
       end

@@ -302,6 +302,7 @@ package zt_dir_wcache;
       logic [63:0] va;
       zt_case_e kind;
 
+      zt_max_errors = 4 * CASES;
       nested = !$test$plusargs("single");
       mode = $test$plusargs("sv48") || !nested ? MODE_SV48 : MODE_SV39;
       if (nested) begin
@@ -353,8 +354,9 @@ package zt_dir_wcache;
           require(reads != 0 || kind == VS_PERMISSION,
                   $sformatf("%s pass %0d at %h: answered with no walk, so a fault was cached",
                             kind.name(), pass, va));
+          // the model counts the read that a PMP denial keeps off the port
           if (pass == 0)
-            require(reads < longint'(result.reads),
+            require(reads < longint'(result.reads) - ((result.fault.reason == RSN_PMP) ? 1 : 0),
                     $sformatf("%s at %h: %0d reads, as many as a walk with no cached level",
                               kind.name(), va, reads));
         end

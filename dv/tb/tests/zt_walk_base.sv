@@ -302,6 +302,14 @@ package zt_walk_base;
       return GUEST_VA + 64'(index) * 64'h1000;
     endfunction
 
+    // Keep pages out of the random streams
+    function void reserve(int unsigned first, int unsigned count);
+      for (int unsigned i = first; i < first + count; i++) begin
+        if (!used[i]) used_count++;
+        used[i] = 1'b1;
+      end
+    endfunction
+
     // A page no core has looked up yet
     function logic [63:0] fresh_va();
       int unsigned index;
