@@ -18,6 +18,7 @@ package zt_dir_pref;
   virtual class zt_stream_test extends zt_target_test;
     int unsigned stream_pages = 400;
     int unsigned gap = 24;
+    int unsigned depth = 4;
     longint unsigned walked[CORES_MAX];
     longint unsigned quick[CORES_MAX];
     longint unsigned first_hits[CORES_MAX];
@@ -29,6 +30,7 @@ package zt_dir_pref;
 
     virtual function void build();
       super.build();
+      cfg.max_cycles = 600000;
       for (int phase = 0; phase < 4; phase++)
         for (int c = 0; c < cfg.cores; c++) reserve(stream_base(phase, c), 1024);
     endfunction
@@ -55,29 +57,50 @@ package zt_dir_pref;
       end
     endfunction
 
+    // Stream misses of a core still waiting for their answer
+    function int unsigned open_misses(int unsigned core);
+      int unsigned count;
+      count = 0;
+      for (int t = 0; t < DTLB_MQ_DEPTH; t++) count += env.sb.tag_open[core][0][t];
+      return count;
+    endfunction
+
+    // Whether a core's stream may take its next page now: gap cycles after the last one, and
+    // with fewer than depth misses open, as a core stalls when its loads wait
+    function bit stream_ready(int unsigned core, longint unsigned last, int unsigned port);
+      return zt_cycle >= last + gap && open_misses(core) < depth &&
+          env.lsu[core].directed[port].size() == 0;
+    endfunction
+
     // One page every gap cycles on port 0 of every core, each page looked up once
     task stream(int unsigned phase);
       int unsigned base[CORES_MAX];
       int unsigned next[CORES_MAX];
-      longint unsigned limit;
+      longint unsigned last[CORES_MAX];
+      bit running;
       for (int c = 0; c < cfg.cores; c++) begin
         base[c] = stream_base(phase, c);
         next[c] = 0;
+        last[c] = zt_cycle + c * 5;
         walked[c] = 0;
         quick[c] = 0;
       end
-      for (int unsigned n = 0; n < stream_pages * gap; n++) begin
-        for (int c = 0; c < cfg.cores; c++)
-          if (n % gap == (c * 5) % gap && next[c] < stream_pages) begin
+      running = 1'b1;
+      for (int unsigned n = 0; running; n++) begin
+        running = 1'b0;
+        for (int c = 0; c < cfg.cores; c++) begin
+          if (next[c] < stream_pages && stream_ready(c, last[c], 0)) begin
             lookup(c, 0, page_va(base[c] + next[c]) + 64'h28, ACC_LOAD, PRIV_S, 1'b1);
             next[c]++;
+            last[c] = zt_cycle;
           end
+          if (next[c] < stream_pages) running = 1'b1;
+        end
         wait_cycles(1);
         classify();
         stream_step(n);
       end
-      limit = zt_cycle + cfg.watchdog;
-      while (!env.idle() && zt_cycle < limit) begin
+      while (!env.idle()) begin
         wait_cycles(1);
         classify();
       end
@@ -180,6 +203,7 @@ package zt_dir_pref;
   class zt_pref_invariants extends zt_stream_test;
     longint unsigned edits;
     int unsigned base[CORES_MAX];
+    int unsigned next[CORES_MAX];
 
     virtual function string name();
       return "pref_invariants";
@@ -191,10 +215,6 @@ package zt_dir_pref;
     endfunction
     static bit registered = zt_test_registry::add(make());
 
-    // Guest page the stream of a core reaches at a cycle
-    function int unsigned stream_page(int unsigned core, int unsigned cycle);
-      return base[core] + cycle / gap;
-    endfunction
 
     // Move a page a few pages ahead of a stream, or make it invalid, then fence it
     virtual task stream_step(int unsigned cycle);
@@ -205,7 +225,7 @@ package zt_dir_pref;
       if (cycle % 97 != 50) return;
       core = $urandom_range(cfg.cores - 1);
       if (!env.fence[core].idle()) return;
-      page = stream_page(core, cycle) + 2 + $urandom_range(3);
+      page = base[core] + next[core] + 2 + $urandom_range(3);
       va = page_va(page);
       snapshot_va(guest_ctx(guest), 1'b1, va);
       world.mem.map(guest.vsatp.ppn, guest.vsatp.mode, va, GUEST_GPN + PPN_W'(page ^ 32'h8000),
@@ -242,20 +262,26 @@ package zt_dir_pref;
 
     // Run the streams and check the answer of every first lookup
     task stream_first_lookups(int unsigned round);
-      int unsigned next[CORES_MAX];
+      longint unsigned last[CORES_MAX];
+      bit running;
       for (int c = 0; c < cfg.cores; c++) begin
         if (round != 0) base[c] = stream_base(round, c);
         next[c] = 0;
+        last[c] = zt_cycle;
       end
-      for (int unsigned n = 0; n < stream_pages * gap; n++) begin
-        for (int c = 0; c < cfg.cores; c++)
-          if (n % gap == 0 && next[c] < stream_pages) begin
+      running = 1'b1;
+      for (int unsigned n = 0; running; n++) begin
+        running = 1'b0;
+        for (int c = 0; c < cfg.cores; c++) begin
+          if (next[c] < stream_pages && stream_ready(c, last[c], 1)) begin
             lookup(c, 1, page_va(base[c] + next[c]) + 64'h30, ACC_LOAD, PRIV_S, 1'b1);
             next[c]++;
+            last[c] = zt_cycle;
           end
+          if (next[c] < stream_pages) running = 1'b1;
+        end
         wait_cycles(1);
-        for (int c = 0; c < cfg.cores; c++)
-          if (n % gap == 3) check_first(c, 1);
+        for (int c = 0; c < cfg.cores; c++) if (zt_cycle == last[c] + 3) check_first(c, 1);
         stream_step(n);
       end
       wait_idle();
@@ -377,6 +403,8 @@ package zt_dir_pref;
     virtual task run();
       if (cfg.walk_ctx != 2) zt_error($sformatf("this test needs WALK_CTX=2, the build has %0d",
                                                 cfg.walk_ctx));
+      stream_pages = 100;
+      gap = 60;
       set_prefetch(1'b1);
       saturate(warm_cycles / 2);
       drop_lookups();

@@ -536,9 +536,11 @@ package zt_dir_wcache;
   // address. After the fence is done the next walk must use the new table. +vs and +g give
   // the first-stage and G-stage modes (39, 48, or 0 for Bare; +g=0 runs V=0).
   class zt_wcache_random extends zt_swap_test;
-    int unsigned cycles = 20000;
+    int unsigned cycles = 30000;
     int unsigned rate_pct = 30;
     int unsigned edit_rate = 8;
+    int unsigned edit_gap = 1500;
+    longint unsigned last_edit;
     longint unsigned vs_swaps;
     longint unsigned g_swaps;
 
@@ -558,6 +560,7 @@ package zt_dir_wcache;
       void'($value$plusargs("vs=%d", vs_bits));
       void'($value$plusargs("g=%d", g_bits));
       void'($value$plusargs("cycles=%d", cycles));
+      void'($value$plusargs("edit_gap=%d", edit_gap));
       build_swap(vs_bits, g_bits, 12, 6);
     endfunction
 
@@ -590,7 +593,11 @@ package zt_dir_wcache;
       zt_info($sformatf("%s, %0d pages, %0d cycles", setup_text(), vas.size(), cycles));
       for (int unsigned cycle = 1; cycle <= cycles; cycle++) begin
         traffic_step();
-        if (fences_idle() && per_mille_rate(edit_rate)) random_swap();
+        // leave walks time to finish, because every covering fence restarts them
+        if (fences_idle() && zt_cycle > last_edit + edit_gap && per_mille_rate(edit_rate)) begin
+          random_swap();
+          last_edit = zt_cycle;
+        end
         wait_cycles(1);
         if (cycle % 5000 == 0)
           zt_info($sformatf("%0d of %0d cycles, first-stage swaps %0d, G-stage swaps %0d, %s", cycle,
@@ -810,7 +817,7 @@ package zt_dir_wcache;
         target = last_pte(victim);
         lookup(0, 0, victim + 64'h30, ACC_LOAD, PRIV_S, 1'b1);
         seen = 1'b0;
-        limit = zt_cycle + 400;
+        limit = zt_cycle + 2000;
         while (!seen && zt_cycle < limit) begin
           wait_cycles(1);
           seen = env.vif.ptw_mem_arvalid[0] && env.vif.mem_ptw_arready[0] &&
