@@ -11,4 +11,5 @@ dv/tb/tests/zt_dir_mode.sv
 dv/tb/tests/zt_dir_wcache.sv
 dv/tb/tests/zt_dir_pref.sv
 dv/tb/tests/zt_dir_regs.sv
+dv/tb/tests/zt_dir_iss.sv
 dv/tb/tb_cluster.sv
