@@ -202,6 +202,8 @@ package zt_dir_pref;
   // walks of pages ahead of the streams
   class zt_pref_invariants extends zt_stream_test;
     longint unsigned edits;
+    longint unsigned last_edit;
+    int unsigned edit_gap = 1500;
     int unsigned base[CORES_MAX];
     int unsigned next[CORES_MAX];
 
@@ -222,9 +224,11 @@ package zt_dir_pref;
       int unsigned page;
       zt_fence_t fence;
       logic [63:0] va;
-      if (cycle % 97 != 50) return;
+      // leave walks time to finish, because every covering fence restarts them
+      if (zt_cycle < last_edit + edit_gap || cycle % 97 != 50) return;
       core = $urandom_range(cfg.cores - 1);
       if (!env.fence[core].idle()) return;
+      last_edit = zt_cycle;
       page = base[core] + next[core] + 2 + $urandom_range(3);
       va = page_va(page);
       snapshot_va(guest_ctx(guest), 1'b1, va);
@@ -239,6 +243,7 @@ package zt_dir_pref;
 
     virtual task run();
       void'($value$plusargs("gap=%d", gap));
+      void'($value$plusargs("edit_gap=%d", edit_gap));
       set_prefetch(1'b1);
       saturate(warm_cycles / 2);
       drop_lookups();
