@@ -25,7 +25,9 @@ Architecture review
      - high
      - A killed walk answers only the misses already waiting on it and fills nothing. Covered
        misses take no merges once the fence starts.
-     - dir_asid_reuse (dv/tb/tests)
+     - dir_asid_reuse (dv/tb/tests). For the walk caches, dir_fence_last_pte fences a walk
+       waiting on its last PTE, and the wcache_random tests swap non-leaf PTEs under live
+       traffic, and both then require the next walk to use the new tables (dv/tb/tests).
    * - DR-2
      - A guest store that hit a combined entry with the G stage read-only, or with D clear, was
        re-requested, hit the same L2 entry again and livelocked or faulted without its GPA.
@@ -54,7 +56,8 @@ Architecture review
      - Prefetches hold at most 6 MSHRs.
      - The L2 checker asserts that every L1 request finds or merges into an MSHR
        (rtl/assert/zt_l2tlb_checker.sv), and prefetch (dv/unit/l2tlb) holds six prefetches with
-       demand misses waiting.
+       demand misses waiting. At the top level, dir_pref_full_mq (dv/tb/tests) keeps every DTLB
+       and ITLB miss-queue entry busy while page-stride streams run with prefetch on.
    * - DR-6
      - OFF was accepted but the retention reset never asserted. The queue was discarded on wake and
        the L1s kept entries that had not been fenced.
@@ -81,7 +84,9 @@ Architecture review
      - Streams also advance on the first demand hit to a prefetched entry, and a demand miss that
        merges into a prefetch promotes it. A walker saturated by demand alone is reported as a
        figure beside the target.
-     - Not built yet (prefetcher). Nothing covers it today.
+     - pref_stride and pref_random (dv/tb/tests) measure demand walks and demand walk throughput
+       with prefetch off and on. Both are known failures until the prefetcher and the counter
+       bank are built (see doc/known_issues.rst).
    * - DR-10
      - Every fence killed every walk, so a burst of broadcasts stalled all walks in every slice.
      - medium
@@ -99,8 +104,10 @@ Architecture review
        fault, and the load waited forever.
      - high
      - A merge promotes the prefetch to demand, so it returns faults.
-     - Not built yet (prefetcher). The promotion of a prefetch MSHR by a demand merge runs today
-       in prefetch (dv/unit/l2tlb) and ptw_promote (dv/unit/ptw).
+     - dir_pref_fault (dv/tb/tests) trains a page-stride stream up to an invalid PTE and looks the
+       page up at ten delays, and pref_invariants (dv/tb/tests) invalidates pages ahead of the
+       streams. The promotion of a prefetch MSHR by a demand merge also runs in prefetch
+       (dv/unit/l2tlb) and ptw_promote (dv/unit/ptw).
    * - DR-13
      - A broadcast started in the cycle a replaying core became AWAKE, was appended to the finished
        queue and acknowledged, and the core opened lookups with a stale entry.

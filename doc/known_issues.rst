@@ -47,6 +47,19 @@ Rules and figures not met
    * - Layout flow not run
      - ``make pnr`` has not been run, so there are no placed and routed results, no timing after
        routing and no GDS.
+   * - Walker target not met
+     - ``walk_throughput`` (``make test``) measures 1.60 demand walks per 100 cycles per slice and
+       10.66 reads per walk against the target of 8, because every walk still reads every level
+       from memory.
+   * - Prefetch targets not measured
+     - ``pref_stride`` and ``pref_random`` (``make test``) run, but with no prefetcher and no way to
+       switch prefetch on and off they show no cut (0% on the stride stream) and no cost.
+   * - Covering fences can starve demand walks
+     - Every covering fence restarts the walks it covers, and the specification sets no bound on
+       how often that may happen. With fences about 100 cycles apart and nested walks of about
+       700 cycles, a miss went unanswered for 20,000 cycles in an early run of
+       ``pref_invariants``. The random walk-cache and prefetch tests now leave at least 1,500
+       cycles between their page-table edits.
    * - CI run time over the ten-minute aim
      - ``.ci/run`` (``make ci``: lint, every test, elaboration and the planted-fault table) took
        859 s on a clean clone on 8 cores. The Verilator builds of the cluster testbench, one for
@@ -91,7 +104,46 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``walk_throughput``
+     - Measures 1.60 demand walks per 100 cycles per slice, target 8, because the walk caches are
+       not built.
+   * - ``dir_wcache_faults``, ``dir_wcache_faults_sv48``, ``dir_wcache_faults_v0``
+     - Every fault report agrees with the model, but a walk after its sibling page's walk still
+       makes as many reads as a walk with nothing cached, because the walk caches are not built.
+   * - ``pref_stride``, ``pref_random``, ``pref_invariants``, ``dir_pref_fault``,
+       ``dir_pref_full_mq``, ``pref_two_contexts``, ``pref_throttle``
+     - The prefetch enable is written in the counter bank, which answers PSLVERR, and the
+       prefetcher is not built. Apart from that error, ``dir_pref_fault``, ``dir_pref_full_mq`` and
+       ``pref_two_contexts`` find every answer as the model gives it.
+   * - ``regs_bank``, ``regs_keep``, ``regs_keep_handshake``
+     - The counter banks answer PSLVERR. ``regs_keep_handshake`` also needs the power agent,
+       which denies every request.
    * - ``dir_iss_implicit_mxr``
      - With sstatus.MXR set, the cluster refuses the implicit read of a first-stage page table
        through an execute-only G-stage leaf, where the specification and the model allow it (see
        the MXR row of `Simulator cross-check differences`_).
+
+Checks not run
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason
+   * - Layout of the counter banks
+     - The register section gives no layout for a counter bank yet. The prefetch and counter tests
+       use the testbench's own offsets (``dv/tb/tests/zt_walk_base.sv``): a control word with the
+       prefetch enable in bit 0 at 0x00, the throttle interval at 0x04, the thresholds at 0x08 and
+       the 48-bit counters from 0x10 as a low and a high word each. They must follow the
+       register section once it gives the layout.
+   * - Counter carry across bit 32
+     - No counter can be preloaded, and 2^32 events do not fit in a test, so ``regs_bank`` and
+       ``regs_keep`` only check the high-low-high read and the bits above 47.
+   * - ERROR_STATUS write with PSTRB[0] clear, PPROT, a transfer across the end of the hub reset
+     - The testbench's APB driver drives PSTRB all ones on writes, PPROT 0, and starts no transfer
+       during a reset, so ``regs_hub`` does not reach these cases.
+   * - Throttle thresholds
+     - ``pref_throttle`` assumes that accuracy thresholds of 0 make the level climb and 255 make
+       it fall. The specification does not give the rule.

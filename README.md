@@ -56,8 +56,9 @@ built yet. doc/known_issues.rst lists them with every other open item.
 | Cycles added by the walker to each read | at most 6 | 5 | make test (ptw_latency) |
 | L2 hit latency at one lookup a cycle | 4 cycles | 4 | make test (hit_latency) |
 | Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | met, worst slack +101 ps (855,000 cells) | make synth |
-| Demand walks per 100 cycles per slice | 8 | not measured (walk caches not built) | |
-| Prefetch cut of demand walks | 50% | not measured (prefetcher not built) | |
+| Demand walks per 100 cycles per slice | 8 | 1.60, at 10.66 reads per walk (walk caches not built) | make test (walk_throughput) |
+| Prefetch cut of demand walks, page-stride stream | 50% | 0% (prefetcher not built) | make test (pref_stride) |
+| Prefetch cost in demand walk throughput, random stream | at most 5% | not measured (prefetcher not built) | make test (pref_random) |
 | Full sleep queue replay | 64 cycles | not measured (sleep queues not built) | |
 
 ## Running
