@@ -427,11 +427,14 @@ package zt_dir_pref;
     endtask
   endclass
 
-  // Throttle: each of the four levels reached and left, and the residency counters moving
-  // by the elapsed cycles. The thresholds are driven to their ends: accuracy thresholds of 0
-  // take any accuracy as high, so the level climbs, and thresholds of 255 take it as low.
-  class zt_pref_throttle extends zt_stream_test;
-    localparam int unsigned SKEW = 40;
+  // Throttle: each of the four levels reached and left, with the residency counters. With no
+  // walker read outstanding for READS_HIGH of 255 and no accuracy report while the core is
+  // idle, the level climbs by one each interval; with READS_HIGH of 0 every cycle is busy and
+  // it falls by one each interval. Each level between the ends lasts exactly one interval.
+  class zt_pref_throttle extends zt_walk_test;
+    localparam int unsigned INTERVAL = 64;
+    localparam int unsigned SETTLE = 8 * INTERVAL;
+    localparam int unsigned SKEW = 24;
 
     virtual function string name();
       return "pref_throttle";
@@ -443,49 +446,60 @@ package zt_dir_pref;
     endfunction
     static bit registered = zt_test_registry::add(make());
 
-    task read_levels(output longint unsigned levels[4], output longint unsigned at);
-      at = zt_cycle;
-      for (int l = 0; l < 4; l++) counter_read(0, zt_counter_e'(CNT_THROTTLE_0 + l), levels[l]);
+    task read_levels(int unsigned core, output longint unsigned levels[4]);
+      for (int l = 0; l < 4; l++) counter_read(core, zt_counter_e'(CNT_LEVEL0_CYCLES + l), levels[l]);
     endtask
+
+    function bit near(longint unsigned value, longint unsigned target);
+      return value + SKEW >= target && value <= target + SKEW;
+    endfunction
 
     virtual task run();
       longint unsigned start[4];
       longint unsigned now[4];
       longint unsigned start_at;
-      longint unsigned now_at;
       longint unsigned moved;
-      longint unsigned elapsed;
-      bit reached[4];
-      bit left[4];
-      set_prefetch(1'b1);
-      bank_write(0, BANK_PREF_INTERVAL, 32'd64);
-      read_levels(start, start_at);
-      for (int phase = 0; phase < 4; phase++) begin
-        bank_write(0, BANK_PREF_THRESH, (phase % 2 == 0) ? 32'h00FF_0000 : 32'h00FF_FFFF);
-        zt_info($sformatf("phase %0d: accuracy thresholds %s", phase,
-                          (phase % 2 == 0) ? "0, the level should climb" : "255, the level should fall"));
-        stream_pages = 120;
-        stream(phase);
-        read_levels(now, now_at);
+      longint unsigned spent[4];
+      logic [31:0] status;
+      for (int c = 0; c < cfg.cores; c++) begin
+        bank_write(c, BANK_PREF_INTERVAL, 32'(INTERVAL));
+        bank_write(c, BANK_PREF_THRESHOLD, 32'h00FF_C040);
+        bank_write(c, BANK_CTRL, CTRL_COUNT_ENABLE | CTRL_PREF_ENABLE);
+      end
+
+      // fall first from wherever the level is, then climb, then fall again
+      for (int phase = 0; phase < 3; phase++) begin
+        for (int c = 0; c < cfg.cores; c++) begin
+          bank_write(c, BANK_PREF_THRESHOLD, (phase % 2 == 0) ? 32'h0000_C040 : 32'h00FF_C040);
+        end
+        start_at = zt_cycle;
+        read_levels(0, start);
+        wait_cycles(SETTLE);
+        read_levels(0, now);
         moved = 0;
         for (int l = 0; l < 4; l++) begin
-          moved += now[l] - start[l];
-          if (now[l] != start[l]) reached[l] = 1'b1;
-          if (reached[l] && now[l] - start[l] < now_at - start_at - SKEW) left[l] = 1'b1;
+          spent[l] = now[l] - start[l];
+          moved += spent[l];
         end
-        elapsed = now_at - start_at;
-        zt_info($sformatf("phase %0d: residency %0d %0d %0d %0d cycles over %0d cycles", phase,
-                          now[0] - start[0], now[1] - start[1], now[2] - start[2],
-                          now[3] - start[3], elapsed));
-        require(moved + SKEW >= elapsed && moved <= elapsed + SKEW,
+        zt_info($sformatf("phase %0d (%s): %0d %0d %0d %0d cycles at levels 0 to 3 over %0d cycles",
+                          phase, (phase % 2 == 0) ? "busy, falling" : "idle, climbing", spent[0],
+                          spent[1], spent[2], spent[3], zt_cycle - start_at));
+        require(near(moved, zt_cycle - start_at),
                 $sformatf("phase %0d: residency counters moved %0d cycles in %0d", phase, moved,
-                          elapsed));
-        start = now;
-        start_at = now_at;
-      end
-      for (int l = 0; l < 4; l++) begin
-        require(reached[l], $sformatf("throttle level %0d was never reached", l));
-        require(left[l], $sformatf("throttle level %0d was never left", l));
+                          zt_cycle - start_at));
+        for (int c = 0; c < cfg.cores; c++) begin
+          bank_read(c, BANK_PREF_STATUS, status);
+          require(status == ((phase % 2 == 0) ? 32'd0 : 32'd3),
+                  $sformatf("core %0d: level %0d after phase %0d, expected %0d", c, status, phase,
+                            (phase % 2 == 0) ? 0 : 3));
+        end
+        if (phase != 0) begin
+          require(near(spent[1], INTERVAL) && near(spent[2], INTERVAL),
+                  $sformatf("phase %0d: levels 1 and 2 lasted %0d and %0d cycles, one interval is %0d",
+                            phase, spent[1], spent[2], INTERVAL));
+          require(spent[(phase % 2 == 0) ? 0 : 3] + 3 * INTERVAL + SKEW >= SETTLE,
+                  $sformatf("phase %0d: the level did not stay at its end", phase));
+        end
       end
     endtask
   endclass

@@ -19,7 +19,7 @@ package zt_dir_regs;
 
     // One read with its answer, error and wait states checked
     task expect_read(logic [APB_ADDR_W-1:0] addr, bit error_expected, logic [31:0] value,
-                     logic [31:0] mask = '1);
+                     logic [31:0] mask = '1, int unsigned waits = 0);
       logic [31:0] data;
       bit error;
       apb_read(addr, data, error);
@@ -30,11 +30,13 @@ package zt_dir_regs;
       else require((data & mask) == (value & mask),
                    $sformatf("read of %h gave %h, expected %h under mask %h", addr, data, value,
                              mask));
-      require(env.apb.wait_states == 0,
-              $sformatf("read of %h took %0d wait states", addr, env.apb.wait_states));
+      require(env.apb.wait_states == waits,
+              $sformatf("read of %h took %0d wait states, expected %0d", addr, env.apb.wait_states,
+                        waits));
     endtask
 
-    task expect_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] data, bit error_expected);
+    task expect_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] data, bit error_expected,
+                      int unsigned waits = 0);
       bit error;
       apb_write(addr, data, error);
       transfers++;
@@ -43,8 +45,9 @@ package zt_dir_regs;
                         error_expected));
       require(env.apb.last_data == 0,
               $sformatf("write to %h returned PRDATA %h", addr, env.apb.last_data));
-      require(env.apb.wait_states == 0,
-              $sformatf("write to %h took %0d wait states", addr, env.apb.wait_states));
+      require(env.apb.wait_states == waits,
+              $sformatf("write to %h took %0d wait states, expected %0d", addr, env.apb.wait_states,
+                        waits));
     endtask
 
     function logic [31:0] config_value();
@@ -170,8 +173,8 @@ package zt_dir_regs;
     endtask
   endclass
 
-  // Counter bank of every core: counters at 0 after reset, controls read back what was
-  // written, the walk, read and fence counters against the ports, and the high words
+  // Counter bank of every core: reset values, access types, errors and wait states, CLEAR
+  // and COUNT_ENABLE, and the walk, read, miss and fence counters against the ports
   class zt_regs_bank extends zt_reg_test;
     virtual function string name();
       return "regs_bank";
@@ -183,54 +186,82 @@ package zt_dir_regs;
     endfunction
     static bit registered = zt_test_registry::add(make());
 
+    function bit level_counter(int k);
+      return k >= CNT_LEVEL0_CYCLES && k <= CNT_LEVEL3_CYCLES;
+    endfunction
+
+    // Count demand walks of new pages with prefetch off, each page looked up once
+    task walk_pages(int unsigned first, int unsigned count);
+      zt_lookup_rsp_t rsp;
+      zt_miss_rsp_t miss;
+      for (int c = 0; c < cfg.cores; c++)
+        for (int unsigned i = first; i < first + count; i++)
+          lookup_wait_virt(c, 0, 64'h10_0000_0000 + 64'(i) * 64'h20_1000 + 64'h18, ACC_LOAD,
+                           PRIV_S, 1'b0, rsp, miss);
+      settle();
+    endtask
+
     virtual task run();
       longint unsigned value;
       zt_counter_e counter;
       longint unsigned counts_start[CORES_MAX][COUNTERS];
       longint unsigned counts_end[CORES_MAX][COUNTERS];
       longint unsigned reads_before[CORES_MAX];
-      logic [31:0] data;
+      longint unsigned delta;
       logic [31:0] pattern;
       zt_space space;
-      zt_lookup_rsp_t rsp;
-      zt_miss_rsp_t miss;
 
-      // counters start at 0
-      zt_info("counters after reset");
-      for (int c = 0; c < cfg.cores; c++)
+      // reset values, before the first throttle interval ends
+      zt_info("reset values");
+      for (int c = 0; c < cfg.cores; c++) begin
+        expect_read(bank_addr(c, BANK_PREF_STATUS), 1'b0, 32'h0, '1, 1);
+        expect_read(bank_addr(c, BANK_CTRL), 1'b0, 32'h0000_0101, '1, 1);
+        expect_read(bank_addr(c, BANK_PREF_THRESHOLD), 1'b0, 32'h0007_C040, '1, 1);
+        expect_read(bank_addr(c, BANK_PREF_INTERVAL), 1'b0, 32'h0000_0400, '1, 1);
         for (int k = 0; k < COUNTERS; k++) begin
           counter = zt_counter_e'(k);
           counter_read(c, counter, value);
-          require(value == 0, $sformatf("core %0d counter %s is %0d after reset", c, counter.name(),
-                                        value));
-          bank_read(c, counter_offset(counter) + 8'd4, data);
-          require(data[31:16] == 0, $sformatf("core %0d counter %s high word %h has bits above 47",
-                                              c, counter.name(), data));
+          if (!level_counter(k))
+            require(value == 0, $sformatf("core %0d counter %s is %0d after reset", c,
+                                          counter.name(), value));
         end
-
-      // controls read back, counters refuse writes
-      zt_info("control registers");
-      for (int c = 0; c < cfg.cores; c++) begin
-        bank_read(c, BANK_PREF_CTRL, data);
-        zt_info($sformatf("core %0d control %h after reset", c, data));
-        pattern = 32'($urandom);
-        bank_write(c, BANK_PREF_INTERVAL, {16'd0, pattern[15:0]});
-        bank_read(c, BANK_PREF_INTERVAL, data);
-        require(data == {16'd0, pattern[15:0]},
-                $sformatf("core %0d interval read %h after writing %h", c, data, pattern[15:0]));
-        bank_write(c, BANK_PREF_THRESH, {8'd0, pattern[23:0]});
-        bank_read(c, BANK_PREF_THRESH, data);
-        require(data == {8'd0, pattern[23:0]},
-                $sformatf("core %0d thresholds read %h after writing %h", c, data, pattern[23:0]));
-        bank_write(c, BANK_PREF_INTERVAL, 32'd256);
-        bank_write(c, BANK_PREF_THRESH, 32'h0010_C040);
-        expect_write(bank_addr(c, counter_offset(CNT_DEMAND_WALKS)), 32'hFFFF_FFFF, 1'b1);
       end
 
-      // demand walks, reads and fences with prefetch off, against the ports
-      set_prefetch(1'b0);
+      // errors: holes in the bank, unaligned offsets, writes to counters and status, banks of
+      // missing cores
+      zt_info("errors and wait states");
+      for (int c = 0; c < cfg.cores; c++) begin
+        for (int unsigned offset = 8 * COUNTERS; offset < 32'h80; offset += 4)
+          expect_read(bank_addr(c, 8'(offset)), 1'b1, 0, '1, 1);
+        for (int unsigned offset = 32'h90; offset < 32'h100; offset += 4)
+          expect_read(bank_addr(c, 8'(offset)), 1'b1, 0, '1, 1);
+        expect_read(bank_addr(c, BANK_CTRL) + 16'd2, 1'b1, 0, '1, 1);
+        expect_write(bank_addr(c, counter_offset(CNT_DEMAND_WALKS)), 32'hFFFF_FFFF, 1'b1, 1);
+        expect_write(bank_addr(c, counter_offset(CNT_FENCES) + 8'd4), 32'hFFFF_FFFF, 1'b1, 1);
+        expect_write(bank_addr(c, BANK_PREF_STATUS), 32'h3, 1'b1, 1);
+      end
+      for (int c = cfg.cores; c < CORES_MAX; c++) begin
+        expect_read(bank_addr(c, BANK_CTRL), 1'b1, 0, '1, 0);
+        expect_write(bank_addr(c, BANK_CTRL), 32'h0, 1'b1, 0);
+      end
+
+      // read-write fields read back, unused bits read 0
+      zt_info("control registers");
+      for (int c = 0; c < cfg.cores; c++) begin
+        pattern = 32'($urandom);
+        expect_write(bank_addr(c, BANK_PREF_INTERVAL), pattern, 1'b0, 1);
+        expect_read(bank_addr(c, BANK_PREF_INTERVAL), 1'b0, {16'd0, pattern[15:0]}, '1, 1);
+        expect_write(bank_addr(c, BANK_PREF_THRESHOLD), ~pattern, 1'b0, 1);
+        expect_read(bank_addr(c, BANK_PREF_THRESHOLD), 1'b0, {8'd0, ~pattern[23:0]}, '1, 1);
+        expect_write(bank_addr(c, BANK_CTRL), 32'hFFFF_FEFD, 1'b0, 1);
+        expect_read(bank_addr(c, BANK_CTRL), 1'b0, 32'h0000_0001, '1, 1);
+        expect_write(bank_addr(c, BANK_PREF_INTERVAL), 32'h400, 1'b0, 1);
+        expect_write(bank_addr(c, BANK_PREF_THRESHOLD), 32'h0007_C040, 1'b0, 1);
+      end
+
+      // walks, reads, misses and fences against the ports, prefetch off from above
       space = new_space(MODE_SV39, 16'h00A2);
-      for (int i = 0; i < 24; i++)
+      for (int i = 0; i < 48; i++)
         void'(map_page(space, 64'h10_0000_0000 + 64'(i) * 64'h20_1000, PPN_W'(32'h3D_0000 + i)));
       for (int c = 0; c < cfg.cores; c++) use_ctx(c, plain_ctx(space));
       wait_cycles(2);
@@ -238,33 +269,67 @@ package zt_dir_regs;
         for (int k = 0; k < COUNTERS; k++) counter_read(c, zt_counter_e'(k), counts_start[c][k]);
         reads_before[c] = ar_reads(c);
       end
-      for (int c = 0; c < cfg.cores; c++)
-        for (int i = 0; i < 8 + 4 * c; i++)
-          lookup_wait_virt(c, 0, 64'h10_0000_0000 + 64'(i) * 64'h20_1000 + 64'h18, ACC_LOAD,
-                           PRIV_S, 1'b0, rsp, miss);
+      walk_pages(0, 12);
       for (int c = 0; c < cfg.cores; c++) fence_wait(c, make_fence(FENCE_SFENCE_VMA, 1'b0));
       fence_wait(0, make_fence(FENCE_SFENCE_VMA, 1'b1));
       settle();
       for (int c = 0; c < cfg.cores; c++) begin
         for (int k = 0; k < COUNTERS; k++) counter_read(c, zt_counter_e'(k), counts_end[c][k]);
-        zt_info($sformatf("core %0d: demand walks %0d, demand reads %0d (AXI %0d), fences %0d",
+        zt_info($sformatf("core %0d: demand walks %0d, demand reads %0d (AXI %0d), DTLB misses %0d, L2 misses %0d, fences %0d",
                           c, counts_end[c][CNT_DEMAND_WALKS] - counts_start[c][CNT_DEMAND_WALKS],
                           counts_end[c][CNT_DEMAND_READS] - counts_start[c][CNT_DEMAND_READS],
                           ar_reads(c) - reads_before[c],
+                          counts_end[c][CNT_DTLB_MISSES] - counts_start[c][CNT_DTLB_MISSES],
+                          counts_end[c][CNT_L2_MISSES] - counts_start[c][CNT_L2_MISSES],
                           counts_end[c][CNT_FENCES] - counts_start[c][CNT_FENCES]));
-        require(counts_end[c][CNT_DEMAND_WALKS] - counts_start[c][CNT_DEMAND_WALKS] == 8 + 4 * c,
-                $sformatf("core %0d counted %0d demand walks for %0d new pages", c,
-                          counts_end[c][CNT_DEMAND_WALKS] - counts_start[c][CNT_DEMAND_WALKS], 8 + 4 * c));
-        require(counts_end[c][CNT_DEMAND_READS] - counts_start[c][CNT_DEMAND_READS] ==
-                ar_reads(c) - reads_before[c],
-                $sformatf("core %0d counted %0d demand reads, the AXI port carried %0d", c,
-                          counts_end[c][CNT_DEMAND_READS] - counts_start[c][CNT_DEMAND_READS],
-                          ar_reads(c) - reads_before[c]));
-        require(counts_end[c][CNT_PREF_WALKS] == counts_start[c][CNT_PREF_WALKS],
-                $sformatf("core %0d counted prefetch walks with prefetch off", c));
-        require(counts_end[c][CNT_FENCES] - counts_start[c][CNT_FENCES] == 2,
-                $sformatf("core %0d counted %0d fences for one local fence and one broadcast", c,
-                          counts_end[c][CNT_FENCES] - counts_start[c][CNT_FENCES]));
+        foreach (counts_end[c][k]) begin
+          counter = zt_counter_e'(k);
+          delta = counts_end[c][k] - counts_start[c][k];
+          unique case (counter)
+            CNT_DEMAND_WALKS, CNT_DTLB_MISSES, CNT_L2_MISSES:
+              require(delta == 12, $sformatf("core %0d %s moved %0d for 12 new pages", c,
+                                            counter.name(), delta));
+            CNT_DEMAND_READS:
+              require(delta == ar_reads(c) - reads_before[c],
+                      $sformatf("core %0d DEMAND_READS moved %0d, the AXI port carried %0d", c,
+                                delta, ar_reads(c) - reads_before[c]));
+            CNT_FENCES:
+              require(delta == 2, $sformatf("core %0d FENCES moved %0d for one local fence and one broadcast",
+                                           c, delta));
+            CNT_LEVEL0_CYCLES, CNT_LEVEL1_CYCLES, CNT_LEVEL2_CYCLES, CNT_LEVEL3_CYCLES: ;
+            default:
+              require(delta == 0, $sformatf("core %0d %s moved %0d with prefetch off and no kill",
+                                            c, counter.name(), delta));
+          endcase
+        end
+      end
+
+      // COUNT_ENABLE 0 holds every counter, CLEAR empties them
+      zt_info("COUNT_ENABLE and CLEAR");
+      for (int c = 0; c < cfg.cores; c++) expect_write(bank_addr(c, BANK_CTRL), 32'h0, 1'b0, 1);
+      walk_pages(12, 4);
+      for (int c = 0; c < cfg.cores; c++) begin
+        for (int k = 0; k < COUNTERS; k++) begin
+          counter = zt_counter_e'(k);
+          counter_read(c, counter, value);
+          require(value == counts_end[c][k],
+                  $sformatf("core %0d %s moved from %0d to %0d with COUNT_ENABLE 0", c,
+                            counter.name(), counts_end[c][k], value));
+        end
+        expect_write(bank_addr(c, BANK_CTRL), CTRL_COUNT_ENABLE | CTRL_CLEAR, 1'b0, 1);
+        expect_read(bank_addr(c, BANK_CTRL), 1'b0, CTRL_COUNT_ENABLE, '1, 1);
+        for (int k = 0; k < COUNTERS; k++) begin
+          counter = zt_counter_e'(k);
+          counter_read(c, counter, value);
+          if (!level_counter(k))
+            require(value == 0, $sformatf("core %0d %s is %0d after CLEAR", c, counter.name(), value));
+        end
+      end
+      walk_pages(16, 4);
+      for (int c = 0; c < cfg.cores; c++) begin
+        counter_read(c, CNT_DEMAND_WALKS, value);
+        require(value == 4, $sformatf("core %0d counted %0d demand walks after CLEAR for 4 pages", c,
+                                      value));
       end
     endtask
   endclass
@@ -340,7 +405,7 @@ package zt_dir_regs;
           counter = zt_counter_e'(k);
           counter_read(0, counter, counts_end[k]);
           // the wake flush may count as a fence, and throttle residency counts every cycle
-          if ((k >= CNT_THROTTLE_0 && k <= CNT_THROTTLE_3) || k == CNT_FENCES) continue;
+          if ((k >= CNT_LEVEL0_CYCLES && k <= CNT_LEVEL3_CYCLES) || k == CNT_FENCES) continue;
           require(counts_end[k] == counts_start[k],
                   $sformatf("round %0d: counter %s was %0d before the %s and is %0d after", round,
                             counter.name(), counts_start[k],

@@ -12,30 +12,34 @@ package zt_walk_base;
   // Pages of the table pool per 2 MiB page
   localparam int unsigned PAGES_2M = 512;
 
-  // Counter bank of each core at BANK_BASE + BANK_STRIDE x core. The specification does not
-  // give the layout of a bank yet, so these offsets are the testbench's own: a control word
-  // with the prefetch enable in bit 0, the throttle interval, the three thresholds, and the
-  // 48-bit counters from BANK_COUNTERS, each as a low word and then a high word.
+  // Counter bank of each core at BANK_BASE + BANK_STRIDE x core: counter n as a low word at
+  // 8 x n and a high word after it, then the control registers
   localparam logic [APB_ADDR_W-1:0] BANK_BASE = 16'h1000;
   localparam logic [APB_ADDR_W-1:0] BANK_STRIDE = 16'h0100;
-  localparam logic [7:0] BANK_PREF_CTRL = 8'h00;
-  localparam logic [7:0] BANK_PREF_INTERVAL = 8'h04;
-  localparam logic [7:0] BANK_PREF_THRESH = 8'h08;
-  localparam logic [7:0] BANK_COUNTERS = 8'h10;
+  localparam logic [7:0] BANK_COUNTERS = 8'h00;
+  localparam logic [7:0] BANK_CTRL = 8'h80;
+  localparam logic [7:0] BANK_PREF_THRESHOLD = 8'h84;
+  localparam logic [7:0] BANK_PREF_INTERVAL = 8'h88;
+  localparam logic [7:0] BANK_PREF_STATUS = 8'h8C;
+
+  // CTRL fields
+  localparam logic [31:0] CTRL_COUNT_ENABLE = 32'h0000_0001;
+  localparam logic [31:0] CTRL_CLEAR = 32'h0000_0002;
+  localparam logic [31:0] CTRL_PREF_ENABLE = 32'h0000_0100;
 
   typedef enum int unsigned {
     CNT_DEMAND_WALKS,
-    CNT_PREF_WALKS,
+    CNT_PREFETCH_WALKS,
     CNT_DEMAND_READS,
-    CNT_PREF_READS,
-    CNT_THROTTLE_0,
-    CNT_THROTTLE_1,
-    CNT_THROTTLE_2,
-    CNT_THROTTLE_3,
-    CNT_SQ_OVERFLOW,
-    CNT_L1D_MISS,
-    CNT_L1I_MISS,
-    CNT_L2_MISS,
+    CNT_PREFETCH_READS,
+    CNT_LEVEL0_CYCLES,
+    CNT_LEVEL1_CYCLES,
+    CNT_LEVEL2_CYCLES,
+    CNT_LEVEL3_CYCLES,
+    CNT_SQ_OVERFLOWS,
+    CNT_DTLB_MISSES,
+    CNT_ITLB_MISSES,
+    CNT_L2_MISSES,
     CNT_FENCES,
     CNT_WALKS_KILLED,
     COUNTERS
@@ -211,25 +215,24 @@ package zt_walk_base;
         zt_error($sformatf("core %0d counter bank read at offset %h answered PSLVERR", core, offset));
     endtask
 
-    // Read a 48-bit counter as high, low, high, and read the low word again if the high word
-    // moved in between, so that a carry across bit 32 is never torn
+    // Read a 48-bit counter low word first, which holds its high word for the next read
     task counter_read(int unsigned core, zt_counter_e counter, output longint unsigned value);
       logic [31:0] high;
       logic [31:0] low;
-      logic [31:0] high_again;
-      bank_read(core, counter_offset(counter) + 8'd4, high);
       bank_read(core, counter_offset(counter), low);
-      bank_read(core, counter_offset(counter) + 8'd4, high_again);
-      if (high_again != high) bank_read(core, counter_offset(counter), low);
-      value = {high_again[15:0], low};
+      bank_read(core, counter_offset(counter) + 8'd4, high);
+      if (high[31:16] != 0)
+        zt_error($sformatf("core %0d counter %s high word %h has bits above 47", core,
+                           counter.name(), high));
+      value = {high[15:0], low};
     endtask
 
     task set_prefetch(bit enable);
       logic [31:0] control;
       for (int c = 0; c < cfg.cores; c++) begin
-        bank_read(c, BANK_PREF_CTRL, control);
-        control[0] = enable;
-        bank_write(c, BANK_PREF_CTRL, control);
+        bank_read(c, BANK_CTRL, control);
+        control = enable ? (control | CTRL_PREF_ENABLE) : (control & ~CTRL_PREF_ENABLE);
+        bank_write(c, BANK_CTRL, control);
       end
       zt_info($sformatf("prefetch %s on every core", enable ? "enabled" : "disabled"));
     endtask
