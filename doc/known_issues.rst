@@ -132,18 +132,15 @@ Checks not run
 
    * - Item
      - Reason
-   * - Layout of the counter banks
-     - The register section gives no layout for a counter bank yet. The prefetch and counter tests
-       use the testbench's own offsets (``dv/tb/tests/zt_walk_base.sv``): a control word with the
-       prefetch enable in bit 0 at 0x00, the throttle interval at 0x04, the thresholds at 0x08 and
-       the 48-bit counters from 0x10 as a low and a high word each. They must follow the
-       register section once it gives the layout.
+   * - Counter-bank map
+     - The register section still lists the counter banks as reserved. The prefetch and counter
+       tests follow the counter-bank map, CTRL fields and throttle rule specified with the
+       prefetcher, kept in one place (``dv/tb/tests/zt_walk_base.sv``), which must follow the
+       register section once it gives the map.
    * - Counter carry across bit 32
      - No counter can be preloaded, and 2^32 events do not fit in a test, so ``regs_bank`` and
-       ``regs_keep`` only check the high-low-high read and the bits above 47.
-   * - ERROR_STATUS write with PSTRB[0] clear, PPROT, a transfer across the end of the hub reset
+       ``regs_keep`` only read every counter low word first and check that the high word has no
+       bit above 47. A carry between the two reads is not reached.
+   * - Writes with PSTRB bits clear, PPROT, a transfer across the end of the hub reset
      - The testbench's APB driver drives PSTRB all ones on writes, PPROT 0, and starts no transfer
-       during a reset, so ``regs_hub`` does not reach these cases.
-   * - Throttle thresholds
-     - ``pref_throttle`` assumes that accuracy thresholds of 0 make the level climb and 255 make
-       it fall. The specification does not give the rule.
+       during a reset, so ``regs_hub`` and ``regs_bank`` do not reach these cases.
