@@ -84,9 +84,9 @@ Architecture review
      - Streams also advance on the first demand hit to a prefetched entry, and a demand miss that
        merges into a prefetch promotes it. A walker saturated by demand alone is reported as a
        figure beside the target.
-     - pref_stride and pref_random (dv/tb/tests) measure demand walks and demand walk throughput
-       with prefetch off and on. Both are known failures until the prefetcher and the counter
-       bank are built (see doc/known_issues.rst).
+     - pref_stride and pref_random_rate (dv/tb/tests) measure demand walks and demand walk
+       throughput with prefetch off and on. Both are known failures until the prefetcher and the
+       counter bank are built (see doc/known_issues.rst).
    * - DR-10
      - Every fence killed every walk, so a burst of broadcasts stalled all walks in every slice.
      - medium

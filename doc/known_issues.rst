@@ -52,8 +52,8 @@ Rules and figures not met
        10.66 reads per walk against the target of 8, because every walk still reads every level
        from memory.
    * - Prefetch targets not measured
-     - ``pref_stride`` and ``pref_random`` (``make test``) run, but with no prefetcher and no way to
-       switch prefetch on and off they show no cut (0% on the stride stream) and no cost.
+     - ``pref_stride`` and ``pref_random_rate`` (``make test``) run, but with no prefetcher and no
+       way to switch prefetch on and off they show no cut (0% on the stride stream) and no cost.
    * - Covering fences can starve demand walks
      - Every covering fence restarts the walks it covers, and the specification sets no bound on
        how often that may happen. With fences about 100 cycles apart and nested walks of about
@@ -102,8 +102,8 @@ Failing tests
    * - ``dir_wcache_faults``, ``dir_wcache_faults_sv48``, ``dir_wcache_faults_v0``
      - Every fault report agrees with the model, but a walk after its sibling page's walk still
        makes as many reads as a walk with nothing cached, because the walk caches are not built.
-   * - ``pref_stride``, ``pref_random``, ``pref_invariants``, ``dir_pref_fault``,
-       ``dir_pref_full_mq``, ``pref_two_contexts``, ``pref_throttle``
+   * - ``pref_stride``, ``pref_random_rate``, ``pref_invariants``, ``dir_pref_fault``,
+       ``dir_pref_full_mq``, ``pref_two_contexts``, ``pref_throttle_levels``
      - The prefetch enable is written in the counter bank, which answers PSLVERR, and the
        prefetcher is not built. Apart from that error, ``dir_pref_fault``, ``dir_pref_full_mq`` and
        ``pref_two_contexts`` find every answer as the model gives it.

@@ -157,13 +157,13 @@ package zt_dir_pref;
   endclass
 
   // Demand walk throughput of a random stream with prefetch off and on
-  class zt_pref_random extends zt_target_test;
+  class zt_pref_random_rate extends zt_target_test;
     virtual function string name();
-      return "pref_random";
+      return "pref_random_rate";
     endfunction
 
     static function zt_test_base make();
-      zt_pref_random test = new();
+      zt_pref_random_rate test = new();
       return test;
     endfunction
     static bit registered = zt_test_registry::add(make());
@@ -187,7 +187,7 @@ package zt_dir_pref;
         rates[1] = rate(result[1], c);
         loss = (rates[1] >= rates[0] || rates[0] == 0) ? 0 : (rates[0] - rates[1]) * 100 / rates[0];
         if (loss > worst) worst = loss;
-        $display("FIGURE pref_random core %0d %s off %s on walks per 100 cycles, loss %0d%% target at most %0d%%",
+        $display("FIGURE pref_random_rate core %0d %s off %s on walks per 100 cycles, loss %0d%% target at most %0d%%",
                  c, hundredths(rates[0]), hundredths(rates[1]), loss, RANDOM_LOSS_TARGET);
         require(rates[0] != 0, $sformatf("core %0d completed no walk with prefetch off", c));
       end
@@ -431,17 +431,17 @@ package zt_dir_pref;
   // walker read outstanding for READS_HIGH of 255 and no accuracy report while the core is
   // idle, the level climbs by one each interval; with READS_HIGH of 0 every cycle is busy and
   // it falls by one each interval. Each level between the ends lasts exactly one interval.
-  class zt_pref_throttle extends zt_walk_test;
+  class zt_pref_throttle_levels extends zt_walk_test;
     localparam int unsigned INTERVAL = 64;
     localparam int unsigned SETTLE = 8 * INTERVAL;
     localparam int unsigned SKEW = 24;
 
     virtual function string name();
-      return "pref_throttle";
+      return "pref_throttle_levels";
     endfunction
 
     static function zt_test_base make();
-      zt_pref_throttle test = new();
+      zt_pref_throttle_levels test = new();
       return test;
     endfunction
     static bit registered = zt_test_registry::add(make());

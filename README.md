@@ -58,7 +58,7 @@ built yet. doc/known_issues.rst lists them with every other open item.
 | Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | met, worst slack +101 ps (855,000 cells) | make synth |
 | Demand walks per 100 cycles per slice | 8 | 1.60, at 10.66 reads per walk (walk caches not built) | make test (walk_throughput) |
 | Prefetch cut of demand walks, page-stride stream | 50% | 0% (prefetcher not built) | make test (pref_stride) |
-| Prefetch cost in demand walk throughput, random stream | at most 5% | not measured (prefetcher not built) | make test (pref_random) |
+| Prefetch cost in demand walk throughput, random stream | at most 5% | not measured (prefetcher not built) | make test (pref_random_rate) |
 | Full sleep queue replay | 64 cycles | not measured (sleep queues not built) | |
 
 ## Running
