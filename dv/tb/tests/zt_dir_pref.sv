@@ -12,9 +12,11 @@ package zt_dir_pref;
   localparam int unsigned RANDOM_LOSS_TARGET = 5;
 
   // Page-stride streams over the walker target's guest. A demand miss counts as a demand walk
-  // when its miss response comes at least one memory latency after the miss, because no
-  // answer can include a read sooner. A miss answered sooner was served by an entry that a
-  // prefetch walk placed in the L2, since every page of a stream is looked up once.
+  // when the read of its page's first-stage leaf PTE is issued after the miss, because every
+  // walk of a 4 KiB guest page reads that PTE and no walk cache holds leaves. A miss answered
+  // without such a read was served by a prefetch walk, finished or under way. A walk that
+  // started as a prefetch but reads the leaf after the miss counts as a demand walk here, so
+  // the count is never below the walks that started with a demand waiting.
   virtual class zt_stream_test extends zt_target_test;
     int unsigned stream_pages = 400;
     int unsigned gap = 24;
@@ -22,6 +24,7 @@ package zt_dir_pref;
     longint unsigned walked[CORES_MAX];
     longint unsigned quick[CORES_MAX];
     longint unsigned first_hits[CORES_MAX];
+    longint unsigned leaf_read_at[bit [63:0]];
 
     // One block of 1,024 pages per core and phase, kept out of the random streams
     function int unsigned stream_base(int unsigned phase, int unsigned core);
@@ -35,15 +38,27 @@ package zt_dir_pref;
         for (int c = 0; c < cfg.cores; c++) reserve(stream_base(phase, c), 1024);
     endfunction
 
-    // Sort the miss responses of this edge by their latency
+    // Host address of the first-stage leaf PTE of a page; the pool is mapped at its own address
+    function bit [63:0] leaf_key(int unsigned core, logic [63:0] va);
+      logic [PA_W-1:0] addr;
+      addr = world.mem.pte_addr(guest.vsatp.ppn, guest.vsatp.mode, va, 0);
+      return {5'(core), 3'd0, addr};
+    endfunction
+
+    // Record the reads of this edge and sort its miss responses
     function void classify();
       zt_miss_rsp_t rsp;
-      longint unsigned latency;
+      zt_axi_ar_t ar;
+      bit [63:0] key;
       for (int c = 0; c < cfg.cores; c++) begin
+        ar = env.vif.ptw_mem_ar[c];
+        if (env.vif.ptw_mem_arvalid[c] && env.vif.mem_ptw_arready[c])
+          leaf_read_at[{5'(c), 3'd0, ar.addr}] = zt_cycle + 1;
         rsp = env.vif.dtlb_lsu_miss_rsp[c];
         if (!rsp.valid || !env.sb.tag_open[c][0][rsp.tag]) continue;
-        latency = zt_cycle + 1 - env.sb.tag_since[c][0][rsp.tag];
-        if (latency >= cfg.mem_latency) walked[c]++;
+        key = leaf_key(c, env.sb.tag_waiters[c][0][rsp.tag][0].req.va);
+        if (leaf_read_at.exists(key) && leaf_read_at[key] + 1 >= env.sb.tag_since[c][0][rsp.tag])
+          walked[c]++;
         else quick[c]++;
       end
     endfunction

@@ -42,7 +42,10 @@ package zt_dir_wcache;
     endtask
   endclass
 
-  // Cold Sv48 over Sv48x4: the worst walk makes exactly 24 reads on the AXI port
+  // Cold Sv48 over Sv48x4: the worst walk makes exactly 24 reads on the AXI port. Every
+  // first-stage table and the final page sit in their own 512 GiB region of guest-physical
+  // space, so that no G-stage walk of the five shares a table with another, and no walk cache
+  // can save a read inside the walk.
   class zt_dir_cold_sv48x4 extends zt_walk_test;
     virtual function string name();
       return "dir_cold_sv48x4";
@@ -54,37 +57,51 @@ package zt_dir_wcache;
     endfunction
     static bit registered = zt_test_registry::add(make());
 
+    // Guest-physical address of table or page j of walk k, each in its own top-level region
+    function logic [63:0] region_gpa(int unsigned k, int unsigned j);
+      return 64'(8 * k + j + 1) * 64'h80_0000_0000 + 64'(k) * 64'h20_3000 + 64'(j) * 64'h1000;
+    endfunction
+
     virtual task run();
-      zt_guest guest;
+      zt_hgatp_t hgatp;
+      zt_ctx_t ctx;
       zt_ref_result_t result;
       zt_lookup_rsp_t rsp;
       zt_miss_rsp_t miss;
+      logic [PPN_W-1:0] host[4];
       longint unsigned reads_before;
       longint unsigned reads;
       logic [63:0] va;
-      logic [63:0] gpa;
+      logic [63:0] pte;
 
-      // every page in its own top-level region of both stages, every leaf 4 KiB
-      guest = new_guest(MODE_SV48, MODE_SV48, 16'h0048, 14'h0048);
+      hgatp = world.mem.new_groot(MODE_SV48, 14'h0048);
       for (int k = 0; k < 6; k++) begin
-        va = 64'h0000_0000_4000_0000 + 64'(k) * 64'h80_0000_0000;
-        gpa = 64'h0000_0001_0000_0000 + 64'(k) * 64'h80_0000_0000 + 64'(k) * 64'h20_3000;
-        world.mem.map(guest.vsatp.ppn, MODE_SV48, va, gpa[55:12], SIZE_4K, FLAGS_RW, 2'd0);
-        world.mem.map(guest.vsatp.ppn, MODE_SV48, va + 64'h1000, gpa[55:12] + 1, SIZE_4K,
-                      FLAGS_RW, 2'd0);
-        world.mem.gmap(guest.hgatp.ppn, MODE_SV48, gpa, PPN_W'(32'h60_0000 + k * 2), SIZE_4K,
+        va = 64'h0000_0000_4000_0000 + 64'(k) * 64'h80_0000_0000 + 64'(k) * 64'h4020_1000;
+
+        // four first-stage tables in host pages, reached through the G stage
+        for (int j = 0; j < 4; j++) begin
+          host[j] = world.mem.alloc_page();
+          world.mem.gmap(hgatp.ppn, MODE_SV48, region_gpa(k, j), host[j], SIZE_4K, FLAGS_G_RW,
+                         2'd0);
+        end
+        for (int j = 0; j < 4; j++) begin
+          pte = (j == 3) ? leaf_pte(region_gpa(k, 4) >> 12, FLAGS_RW) :
+              pointer_pte(region_gpa(k, j + 1) >> 12);
+          world.mem.write64({host[j], 12'd0} + PA_W'({table_index(va, 3 - j, 4, 1'b0), 3'd0}), pte);
+        end
+        world.mem.gmap(hgatp.ppn, MODE_SV48, region_gpa(k, 4), PPN_W'(32'h60_0000 + k), SIZE_4K,
                        FLAGS_G_RW, 2'd0);
-        world.mem.gmap(guest.hgatp.ppn, MODE_SV48, gpa + 64'h1000, PPN_W'(32'h60_0001 + k * 2),
-                       SIZE_4K, FLAGS_G_RW, 2'd0);
-      end
-      world.mem.gmap_pool(guest.hgatp.ppn, MODE_SV48);
-      use_ctx(0, guest_ctx(guest));
-      wait_cycles(2);
+        ctx = '0;
+        ctx.vsatp.mode = MODE_SV48;
+        ctx.vsatp.asid = 16'h0048;
+        ctx.vsatp.ppn = region_gpa(k, 0) >> 12;
+        ctx.hgatp = hgatp;
+        ctx.menv_pbmte = 1'b1;
+        ctx.henv_pbmte = 1'b1;
+        use_ctx(0, ctx);
+        wait_cycles(2);
 
-      for (int k = 0; k < 6; k++) begin
-        va = 64'h0000_0000_4000_0000 + 64'(k) * 64'h80_0000_0000;
-
-        // empty every walk cache of the guest: the G stage by HFENCE.GVMA, the VS stage by
+        // empty every walk cache of the guest: the G stage by HFENCE.GVMA, the first stage by
         // HFENCE.VVMA, except before the first walk after reset
         if (k != 0) begin
           fence_wait(0, make_fence(FENCE_HFENCE_GVMA, 1'b0));
@@ -98,18 +115,12 @@ package zt_dir_wcache;
         reads = ar_reads(0) - reads_before;
         zt_info($sformatf("cold walk of %h: %0d reads on the AXI port, model %0d, answer %s", va,
                           reads, result.reads, fault_text(answer_fault(rsp, miss))));
-        require(result.reads == WORST_READS,
-                $sformatf("model gives %0d reads for the worst walk, expected %0d", result.reads,
-                          WORST_READS));
+        require(result.fault.exc == EXC_NONE && result.reads == WORST_READS,
+                $sformatf("model gives %0d reads and %s for the worst walk, expected %0d reads",
+                          result.reads, fault_text(result.fault), WORST_READS));
         require(reads == WORST_READS,
                 $sformatf("cold Sv48 over Sv48x4 walk of %h made %0d reads, expected exactly %0d",
                           va, reads, WORST_READS));
-
-        // the neighbouring page shares every table, for the record only
-        reads_before = ar_reads(0);
-        lookup_wait_virt(0, 1, va + 64'h1010, ACC_LOAD, PRIV_S, 1'b1, rsp, miss);
-        settle();
-        zt_info($sformatf("warm walk of the next page made %0d reads", ar_reads(0) - reads_before));
       end
     endtask
   endclass
@@ -299,6 +310,7 @@ package zt_dir_wcache;
       zt_access_e access;
       longint unsigned reads_before;
       longint unsigned reads;
+      longint unsigned denials_before;
       logic [63:0] va;
       zt_case_e kind;
 
@@ -339,6 +351,7 @@ package zt_dir_wcache;
         result = expect_now(0, va + 64'h40, access, PRIV_S, nested);
         for (int pass = 0; pass < 2; pass++) begin
           reads_before = ar_reads(0);
+          denials_before = env.pmp[0].denials;
           lookup_wait_virt(0, (access == ACC_STORE) ? 2 : pass, va + 64'h40, access, PRIV_S,
                            nested, rsp, miss);
           settle();
@@ -354,11 +367,22 @@ package zt_dir_wcache;
           require(reads != 0 || kind == VS_PERMISSION,
                   $sformatf("%s pass %0d at %h: answered with no walk, so a fault was cached",
                             kind.name(), pass, va));
-          // the model counts the read that a PMP denial keeps off the port
-          if (pass == 0)
-            require(reads < longint'(result.reads) - ((result.fault.reason == RSN_PMP) ? 1 : 0),
+          // A walk that faults after a walk-cache hit is walked again from the top with the
+          // caches ignored, so it makes more reads than a walk with nothing cached, or for a
+          // PMP denial, which keeps the read off the port, meets the denial twice. A walk that
+          // succeeds, with the fault found by the access check, keeps its cached levels.
+          if (pass == 0 && result.entry_valid)
+            require(reads < longint'(result.reads),
                     $sformatf("%s at %h: %0d reads, as many as a walk with no cached level",
                               kind.name(), va, reads));
+          else if (pass == 0 && result.fault.reason == RSN_PMP)
+            require(env.pmp[0].denials - denials_before >= 2,
+                    $sformatf("%s at %h: %0d PMP denials, no cached attempt before the walk from the top",
+                              kind.name(), va, env.pmp[0].denials - denials_before));
+          else if (pass == 0)
+            require(reads > longint'(result.reads),
+                    $sformatf("%s at %h: %0d reads, a walk with nothing cached makes %0d, so no cached attempt came first",
+                              kind.name(), va, reads, result.reads));
         end
       end
     endtask
