@@ -473,6 +473,7 @@ package zt_dir_pref;
       longint unsigned start[4];
       longint unsigned now[4];
       longint unsigned start_at;
+      longint unsigned now_at;
       longint unsigned moved;
       longint unsigned spent[4];
       logic [31:0] status;
@@ -487,9 +488,11 @@ package zt_dir_pref;
         for (int c = 0; c < cfg.cores; c++) begin
           bank_write(c, BANK_PREF_THRESHOLD, (phase % 2 == 0) ? 32'h0000_C040 : 32'h00FF_C040);
         end
+        // each counter is read at the same offset from the start of its group of reads
         start_at = zt_cycle;
         read_levels(0, start);
         wait_cycles(SETTLE);
+        now_at = zt_cycle;
         read_levels(0, now);
         moved = 0;
         for (int l = 0; l < 4; l++) begin
@@ -498,10 +501,10 @@ package zt_dir_pref;
         end
         zt_info($sformatf("phase %0d (%s): %0d %0d %0d %0d cycles at levels 0 to 3 over %0d cycles",
                           phase, (phase % 2 == 0) ? "busy, falling" : "idle, climbing", spent[0],
-                          spent[1], spent[2], spent[3], zt_cycle - start_at));
-        require(near(moved, zt_cycle - start_at),
+                          spent[1], spent[2], spent[3], now_at - start_at));
+        require(near(moved, now_at - start_at),
                 $sformatf("phase %0d: residency counters moved %0d cycles in %0d", phase, moved,
-                          zt_cycle - start_at));
+                          now_at - start_at));
         for (int c = 0; c < cfg.cores; c++) begin
           bank_read(c, BANK_PREF_STATUS, status);
           require(status == ((phase % 2 == 0) ? 32'd0 : 32'd3),

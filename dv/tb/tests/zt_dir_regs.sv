@@ -306,7 +306,10 @@ package zt_dir_regs;
 
       // COUNT_ENABLE 0 holds every counter, CLEAR empties them
       zt_info("COUNT_ENABLE and CLEAR");
-      for (int c = 0; c < cfg.cores; c++) expect_write(bank_addr(c, BANK_CTRL), 32'h0, 1'b0, 1);
+      for (int c = 0; c < cfg.cores; c++) begin
+        expect_write(bank_addr(c, BANK_CTRL), 32'h0, 1'b0, 1);
+        for (int k = 0; k < COUNTERS; k++) counter_read(c, zt_counter_e'(k), counts_end[c][k]);
+      end
       walk_pages(12, 4);
       for (int c = 0; c < cfg.cores; c++) begin
         for (int k = 0; k < COUNTERS; k++) begin
