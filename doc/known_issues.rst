@@ -100,8 +100,10 @@ Failing tests
      - Measures 1.60 demand walks per 100 cycles per slice, target 8, because the walk caches are
        not built.
    * - ``dir_wcache_faults``, ``dir_wcache_faults_sv48``, ``dir_wcache_faults_v0``
-     - Every fault report agrees with the model, but a walk after its sibling page's walk still
-       makes as many reads as a walk with nothing cached, because the walk caches are not built.
+     - Every fault report agrees with the model, but every walk after its sibling page's walk
+       makes exactly as many reads as a walk with nothing cached, because the walk caches are not
+       built. The test expects a walk fault met after a walk-cache hit to be walked again from
+       the top, and a walk that succeeds to save reads.
    * - ``pref_stride``, ``pref_random_rate``, ``pref_invariants``, ``dir_pref_fault``,
        ``dir_pref_full_mq``, ``pref_two_contexts``, ``pref_throttle_levels``
      - The prefetch enable is written in the counter bank, which answers PSLVERR, and the
@@ -125,6 +127,11 @@ Checks not run
        tests follow the counter-bank map, CTRL fields and throttle rule specified with the
        prefetcher, kept in one place (``dv/tb/tests/zt_walk_base.sv``), which must follow the
        register section once it gives the map.
+   * - Walk-cache rules
+     - ``dir_wcache_faults`` follows the rule, specified with the walk caches, that a walk which
+       meets a fault after a walk-cache hit is walked again from the top with every cache hit
+       ignored. It must follow the interface specification if that rule changes when the walk
+       caches land.
    * - Counter carry across bit 32
      - No counter can be preloaded, and 2^32 events do not fit in a test, so ``regs_bank`` and
        ``regs_keep`` only read every counter low word first and check that the high word has no
