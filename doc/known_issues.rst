@@ -17,9 +17,6 @@ Features not built
    * - Walk caches (zt_wcache) not built
      - The walker reads every level of every walk from memory. The walker target assumes warm walk
        caches, and it has not been measured.
-   * - Sleep queues, replay and the power agent not built
-     - Every power request is denied. A slice reset is handled as a wake from OFF, so the L1s are
-       invalidated and retained entries are not used.
    * - Prefetcher (zt_pref) not built
      - The L2 TLB prefetch port is tied off in the slice, and the prefetch targets cannot be
        measured.
@@ -35,15 +32,35 @@ Rules and figures not met
 
    * - Item
      - Reason
-   * - Replayed fences run all five steps
-     - Fences with the replay bit are executed like any other, because the pipelined replay that
-       skips steps 1 to 3 is not built. No fence is replayed until the sleep queues exist.
-   * - Fills one per 5 cycles
-     - The L2 writes walk results one at a time, so a result reaches the L1 at least 5 cycles after
-       the walk ends, and a slice takes at least 5 cycles for each walk result it stores.
-   * - L2 replacement is round-robin
-     - One global round-robin counter picks the victim way for every set, so replacement does not
-       follow the use of the entries in a set.
+   * - Power agent settle time assumed of the slice
+     - The power agent waits 6 cycles after each change of state. This assumes that the slice
+       finishes its wake invalidation within 3 cycles of the pulse at its input and that its closed
+       report returns within 6 cycles of ``drain``. The unit testbench models a slice that meets
+       this, and no assertion checks it in the cluster.
+   * - Settle time not in the protocol models
+     - The models leave out the 6-cycle settle time of the power agent, and the cycle model cannot
+       reach the hold of a wake from OFF by the core's own broadcast from before a reset.
+   * - Replay-ordering proof not written
+     - The SymbiYosys proof of replay ordering at two cores and queue depth 4 does not exist yet.
+       The sleep queue checker compares every replayed fence with a copy of the queue in
+       simulation only.
+   * - The power agent's side of the wake rules is not checked
+     - No assertion checks that a wake pulse reaches a slice after its retention freeze has
+       dropped, that lookups stay closed until the wake invalidation has taken effect, or that
+       replayed fences reach only a slice woken since its reset. The fence unit checker sees only
+       the fence unit's ports.
+   * - ITLB next-page hints train the prefetcher as demand
+     - The L2 does not tell a hint from a demand miss, so a hint that misses reports
+       ``demand_miss`` and counts as an L2 miss, and a hint that hits a prefetched entry reports it
+       as useful. The specification does not say how hints train the prefetcher.
+   * - Useless reports undercount flashes
+     - A flash, or a fill that drops a prefetched entry and its copy together, gives one useless
+       report however many prefetched-unused entries it drops, and the report does not name their
+       pages. The accuracy count of the prefetcher therefore sees fewer useless prefetches than
+       there were.
+   * - Prefetch MSHRs are not cancelled when the slice drains for sleep
+     - The L2 has no drain input. Prefetch MSHRs already taken finish their walks, and the idle
+       report of a draining slice waits for them. Only a covering fence start cancels them.
    * - Layout flow not run
      - ``make pnr`` has not been run, so there are no placed and routed results, no timing after
        routing and no GDS.
@@ -110,8 +127,12 @@ Failing tests
        prefetcher is not built. Apart from that error, ``dir_pref_fault``, ``dir_pref_full_mq`` and
        ``pref_two_contexts`` find every answer as the model gives it.
    * - ``regs_bank``, ``regs_keep``, ``regs_keep_handshake``
-     - The counter banks answer PSLVERR. ``regs_keep_handshake`` also needs the power agent,
-       which denies every request.
+     - The counter banks answer PSLVERR.
+   * - ``pwr_resets``
+     - The power controller model of the cluster testbench expects a deny for a RUN request that
+       was raised before a slice reset without a handshake and is still held when the core becomes
+       AWAKE. The specification (Slice reset without a handshake) keeps that request and accepts
+       it, and the cluster does so, so the test's model is to be corrected.
 
 Checks not run
 --------------

@@ -42,7 +42,8 @@ module tb_shootdown #(
     zt_fence u_fence (
         .clk             (clk),
         .rst_n           (rst_n),
-        .wake_flush_l1   (1'b1),
+        .pwr_fence_wake_ret(1'b0),
+        .pwr_fence_wake_off(1'b0),
         .core_fence_req  (core_fence_req[core]),
         .fence_core_ready(fence_core_ready[core]),
         .fence_core_done (fence_core_done[core]),
@@ -56,6 +57,7 @@ module tb_shootdown #(
         .l2_fence_ready  (l2_fence_ready[core]),
         .fence_ptw_kill  (fence_ptw_kill[core]),
         .fence_idle      (fence_idle[core]),
+        .fence_bcast_pending(),
         .fence_event_done(fence_event_done[core])
     );
 
@@ -101,6 +103,12 @@ module tb_shootdown #(
       .hub_slice_fence        (hub_slice_fence),
       .slice_hub_ack          (slice_hub_ack_q),
       .pwr_hub_state          (pwr_hub_state),
+      .pwr_hub_reset          ('0),
+      .pwr_hub_commit         ('0),
+      .hub_pwr_replay_done    (),
+      .hub_pwr_busy           (),
+      .hub_pwr_hold           (),
+      .hub_perf_overflow      (),
       .slice_hub_idle         (fence_idle),
       .guard_hub_discard      ('0),
       .hub_guard_discard_clear(hub_guard_discard_clear),
