@@ -25,8 +25,10 @@ Architecture review
      - high
      - A killed walk answers only the misses already waiting on it and fills nothing. Covered
        misses take no merges once the fence starts.
-     - dir_asid_reuse (dv/tb/tests), and for the walk caches ptw_kill_fill and ptw_ctx2_kill_fill
-       (dv/unit/ptw), which move a pointer and fence at every cycle of a walk
+     - dir_asid_reuse (dv/tb/tests). For the walk caches, ptw_kill_fill and ptw_ctx2_kill_fill
+       (dv/unit/ptw) move a pointer and fence at every cycle of a walk, dir_fence_last_pte fences a
+       walk waiting on its last PTE, and the wcache_random tests swap non-leaf PTEs under live
+       traffic, and both then require the next walk to use the new tables (dv/tb/tests).
    * - DR-2
      - A guest store that hit a combined entry with the G stage read-only, or with D clear, was
        re-requested, hit the same L2 entry again and livelocked or faulted without its GPA.
@@ -64,8 +66,8 @@ Architecture review
      - The L2 checker asserts that every L1 request finds or merges into an MSHR
        (rtl/assert/zt_l2tlb_checker.sv). At unit level, pref_cap (dv/unit/l2tlb) holds six
        prefetch MSHRs, then fills the 8 DTLB and 2 ITLB miss-queue entries and checks that all ten
-       misses take the other MSHRs. The random stream with full L1 queues at top level needs the
-       prefetcher.
+       misses take the other MSHRs. At the top level, dir_pref_full_mq (dv/tb/tests) keeps every
+       DTLB and ITLB miss-queue entry busy while page-stride streams run with prefetch on.
    * - DR-6
      - OFF was accepted but the retention reset never asserted. The queue was discarded on wake and
        the L1s kept entries that had not been fenced.
@@ -105,12 +107,12 @@ Architecture review
      - Streams also advance on the first demand hit to a prefetched entry, and a demand miss that
        merges into a prefetch promotes it. A walker saturated by demand alone is reported as a
        figure beside the target.
-     - Not built yet (prefetcher), so the measurement is not run. At unit level, pref_fill and
-       pref_train (dv/unit/l2tlb) check the training report on the first demand hit to a
-       prefetched entry, and pref_promote checks the promotion on a merge.
-       Unit level: pref_train and pref_degree (dv/unit/pref) check that a stream advances on
-       the first demand hit to a prefetched entry and stays the degree ahead. The cut in demand
-       walks is not measured.
+     - pref_stride and pref_random_rate (dv/tb/tests) measure demand walks and demand walk
+       throughput with prefetch off and on. At unit level, pref_fill and pref_train
+       (dv/unit/l2tlb) check the training report on the first demand hit to a prefetched entry,
+       pref_promote checks the promotion on a merge, and pref_train and pref_degree
+       (dv/unit/pref) check that a stream advances on the first demand hit to a prefetched entry
+       and stays the degree ahead.
    * - DR-10
      - Every fence killed every walk, so a burst of broadcasts stalled all walks in every slice.
      - medium
@@ -128,13 +130,11 @@ Architecture review
        fault, and the load waited forever.
      - high
      - A merge promotes the prefetch to demand, so it returns faults.
-     - At unit level, pref_promote (dv/unit/l2tlb) merges a demand miss into a running prefetch walk
-       and into one not yet requested, both of which fault, and checks that the miss gets the page
-       fault. ptw_promote (dv/unit/ptw) covers the walker side. The directed page-stride test needs
-       the prefetcher and is not built yet.
-       Unit level: The promotion of a prefetch MSHR by a demand merge runs in prefetch
-       (dv/unit/l2tlb) and ptw_promote (dv/unit/ptw), and the prefetcher that issues the
-       prefetches runs in dv/unit/pref. The directed top-level case is not written.
+     - dir_pref_fault (dv/tb/tests) trains a page-stride stream up to an invalid PTE and looks the
+       page up at ten delays, and pref_invariants (dv/tb/tests) invalidates pages ahead of the
+       streams. At unit level, pref_promote (dv/unit/l2tlb) merges a demand miss into a running
+       prefetch walk and into one not yet requested, both of which fault, and checks that the
+       miss gets the page fault. ptw_promote (dv/unit/ptw) covers the walker side.
    * - DR-13
      - A broadcast started in the cycle a replaying core became AWAKE, was appended to the finished
        queue and acknowledged, and the core opened lookups with a stale entry.

@@ -93,6 +93,19 @@ Rules and figures not met
    * - Layout flow not run
      - ``make pnr`` has not been run, so there are no placed and routed results, no timing after
        routing and no GDS.
+   * - Walker target not met
+     - ``walk_throughput`` (``make test``) measures 1.60 demand walks per 100 cycles per slice and
+       10.66 reads per walk against the target of 8, because every walk still reads every level
+       from memory.
+   * - Prefetch targets not measured
+     - ``pref_stride`` and ``pref_random_rate`` (``make test``) run, but with no prefetcher and no
+       way to switch prefetch on and off they show no cut (0% on the stride stream) and no cost.
+   * - Covering fences can starve demand walks
+     - Every covering fence restarts the walks it covers, and the specification sets no bound on
+       how often that may happen. With fences about 100 cycles apart and nested walks of about
+       700 cycles, a miss went unanswered for 20,000 cycles in an early run of
+       ``pref_invariants``. The random walk-cache and prefetch tests now leave at least 1,500
+       cycles between their page-table edits.
    * - CI run time over the ten-minute aim
      - ``.ci/run`` (``make ci``: lint, every test, elaboration and the planted-fault table) took
        859 s on a clean clone on 8 cores before the power tests and the parameter-range builds were
@@ -137,8 +150,50 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``walk_throughput``
+     - Measures 1.60 demand walks per 100 cycles per slice, target 8, because the walk caches are
+       not built.
+   * - ``dir_wcache_faults``, ``dir_wcache_faults_sv48``, ``dir_wcache_faults_v0``
+     - Every fault report agrees with the model, but every walk after its sibling page's walk
+       makes exactly as many reads as a walk with nothing cached, because the walk caches are not
+       built. The test expects a walk fault met after a walk-cache hit to be walked again from
+       the top, and a walk that succeeds to save reads.
+   * - ``pref_stride``, ``pref_random_rate``, ``pref_invariants``, ``dir_pref_fault``,
+       ``dir_pref_full_mq``, ``pref_two_contexts``, ``pref_throttle_levels``
+     - The prefetch enable is written in the counter bank, which answers PSLVERR, and the
+       prefetcher is not built. Apart from that error, ``dir_pref_fault``, ``dir_pref_full_mq`` and
+       ``pref_two_contexts`` find every answer as the model gives it.
+   * - ``regs_bank``, ``regs_keep``, ``regs_keep_handshake``
+     - The counter banks answer PSLVERR.
    * - ``pwr_resets``
      - The power controller model of the cluster testbench expects a deny for a RUN request that
        was raised before a slice reset without a handshake and is still held when the core becomes
        AWAKE. The specification (Slice reset without a handshake) keeps that request and accepts
        it, and the cluster does so, so the test's model is to be corrected.
+
+Checks not run
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason
+   * - Counter-bank map
+     - The register section still lists the counter banks as reserved. The prefetch and counter
+       tests follow the counter-bank map, CTRL fields and throttle rule specified with the
+       prefetcher, kept in one place (``dv/tb/tests/zt_walk_base.sv``), which must follow the
+       register section once it gives the map.
+   * - Walk-cache rules
+     - ``dir_wcache_faults`` follows the rule, specified with the walk caches, that a walk which
+       meets a fault after a walk-cache hit is walked again from the top with every cache hit
+       ignored. It must follow the interface specification if that rule changes when the walk
+       caches land.
+   * - Counter carry across bit 32
+     - No counter can be preloaded, and 2^32 events do not fit in a test, so ``regs_bank`` and
+       ``regs_keep`` only read every counter low word first and check that the high word has no
+       bit above 47. A carry between the two reads is not reached.
+   * - Writes with PSTRB bits clear, PPROT, a transfer across the end of the hub reset
+     - The testbench's APB driver drives PSTRB all ones on writes, PPROT 0, and starts no transfer
+       during a reset, so ``regs_hub`` and ``regs_bank`` do not reach these cases.

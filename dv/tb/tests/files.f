@@ -4,10 +4,14 @@ dv/tb/zt_tb_pkg.sv
 dv/tb/zt_tb_pwr.sv
 dv/tb/tests/zt_tb_tests.sv
 dv/tb/tests/zt_dir_base.sv
+dv/tb/tests/zt_walk_base.sv
 dv/tb/tests/zt_dir_walk.sv
 dv/tb/tests/zt_dir_fence.sv
 dv/tb/tests/zt_dir_reset.sv
 dv/tb/tests/zt_dir_mode.sv
+dv/tb/tests/zt_dir_wcache.sv
+dv/tb/tests/zt_dir_pref.sv
+dv/tb/tests/zt_dir_regs.sv
 dv/tb/tests/zt_dir_iss.sv
 dv/tb/tests/zt_dir_power.sv
 dv/tb/tests/zt_rand_power.sv
