@@ -943,8 +943,9 @@ fences sent back to back is acknowledged N + 2 cycles after the first fence arri
 count in the fence-executed event like any other fence.
 
 A replayed fence leaves the L2, the walk caches and the walks alone, so you must send replayed
-fences only to a slice that has been woken with a wake pulse (see `Wake invalidation`_) and has
-taken no lookup since. The cluster meets this by replaying only while the core is in REPLAY, when
+fences to a slice only after its wake pulse (see `Wake invalidation`_), at the earliest in the
+cycle in which the pulse is on the slice port, and before it takes a lookup. A replayed fence can
+reach the L1s before or after the wake flush, with the same result. The cluster meets this by replaying only while the core is in REPLAY, when
 the core's lookup and fence ports are closed. Replayed fences meet other fences in the slice as
 follows.
 

@@ -45,8 +45,8 @@ Rules and figures not met
        The sleep queue checker compares every replayed fence with a copy of the queue in
        simulation only.
    * - Lookups closed until the wake invalidation is not checked
-     - The slice checker asserts that a wake pulse comes after the retention freeze and that
-       replayed fences reach only a slice woken since its reset. No assertion checks that the
+     - The slice checker asserts that a wake pulse comes after the retention freeze and that a
+       replayed fence reaches a slice no earlier than its wake pulse. No assertion checks that the
        core's lookup ports stay closed until the wake invalidation has taken effect.
    * - ITLB next-page hints train the prefetcher as demand
      - The L2 does not tell a hint from a demand miss, so a hint that misses reports
