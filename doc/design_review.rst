@@ -108,7 +108,7 @@ Architecture review
        merges into a prefetch promotes it. A walker saturated by demand alone is reported as a
        figure beside the target.
      - pref_stride and pref_random_rate (dv/tb/tests) measure demand walks and demand walk
-       throughput with prefetch off and on. At unit level, pref_fill and pref_train
+       throughput with prefetch off and on. At unit level, pref_fill and l2_pref_train
        (dv/unit/l2tlb) check the training report on the first demand hit to a prefetched entry,
        pref_promote checks the promotion on a merge, and pref_train and pref_degree
        (dv/unit/pref) check that a stream advances on the first demand hit to a prefetched entry
