@@ -39,7 +39,6 @@ module tb_hub #(
   zt_apb_rsp_t hub_apb_rsp;
   zt_bank_req_t [CORES-1:0] hub_perf_req;
   zt_bank_rsp_t [CORES-1:0] perf_hub_rsp;
-  logic [CORES-1:0] hub_perf_overflow;
   zt_pref_cfg_t [CORES-1:0] perf_slice_pref_cfg;
 
   zt_hub #(
@@ -67,8 +66,7 @@ module tb_hub #(
       .apb_hub_req            (apb_hub_req),
       .hub_apb_rsp            (hub_apb_rsp),
       .hub_perf_req           (hub_perf_req),
-      .perf_hub_rsp           (perf_hub_rsp),
-      .hub_perf_overflow      (hub_perf_overflow)
+      .perf_hub_rsp           (perf_hub_rsp)
   );
 
   // Counter banks with no events

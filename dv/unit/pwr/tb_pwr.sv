@@ -137,7 +137,9 @@ module tb_pwr #(
       .guard_hub_discard      (guard_hub_discard),
       .hub_guard_discard_clear(hub_guard_discard_clear),
       .apb_hub_req            (apb_hub_req),
-      .hub_apb_rsp            (hub_apb_rsp)
+      .hub_apb_rsp            (hub_apb_rsp),
+      .hub_perf_req           (),
+      .perf_hub_rsp           ('0)
   );
 
   // knobs
