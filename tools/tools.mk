@@ -33,10 +33,8 @@ elab-%:
 	  cat $(BUILD)/elab/$*.log; \
 	  test $$status -eq 0 && ! grep -q '\[LINT-' $(BUILD)/elab/$*.log; })
 
-# Synthesis at the slow corner with the macros' Liberty last, because the first sets the units
-synth-cluster: synth-default
-
-# Synthesize one parameter set into build/synth-<set>
+# Synthesize one parameter set into build/synth-<set>, at the slow corner with the macros'
+# Liberty last, because the first library sets the units
 synth-%:
 	@$(call need,gatesyn)
 	@test -d $(ASAP7) || { echo "ASAP7 platform not found at $(ASAP7)"; exit 1; }
