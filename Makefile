@@ -62,7 +62,7 @@ iss:
 	$(call check,iss,dv/iss/iss.sh run $(BUILD)/iss $(ISS_JOBS))
 
 # Synthesize the full-size design and report timing (outside CI); synth-large for the largest set
-synth: synth-cluster
+synth: synth-default
 
 include tools/tools.mk
 
