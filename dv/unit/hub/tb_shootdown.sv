@@ -110,7 +110,6 @@ module tb_shootdown #(
       .hub_pwr_replay_done    (),
       .hub_pwr_busy           (),
       .hub_pwr_hold           (),
-      .hub_perf_overflow      (),
       .slice_hub_idle         (fence_idle),
       .guard_hub_discard      ('0),
       .hub_guard_discard_clear(hub_guard_discard_clear),
