@@ -256,7 +256,7 @@ is always ``ACC_FETCH``. An HLV or HSV instruction presents ``virt`` 1 and its e
      - reason code, see `Faults`_
    * - ``gpa``
      - logic [49:0]
-     - guest-physical address of a guest-page fault, see `Faults`_
+     - guest-physical address of a guest-page fault, see `Fault order`_
    * - ``implicit``
      - logic
      - the guest-page fault happened on a VS-stage page-table read
@@ -534,9 +534,9 @@ Address checks
 A VA that is not sign-extended for a paged first stage answers ``RSP_FAULT`` with ``EXC_PAGE`` and
 ``RSN_NONCANONICAL``. For Sv39 bits 63 to 38 must be equal, and for Sv48 bits 63 to 47. With V=1,
 vsatp Bare and hgatp paged, the VA is the guest-physical address. If it has a bit set above bit 40
-(Sv39x4) or bit 49 (Sv48x4), the lookup answers ``EXC_GUEST_PAGE`` with ``RSN_GPA_RANGE`` and
-``fault.gpa`` holds the page base of that address. A final GPA of a VS walk out of range for hgatp
-gives the same guest-page fault from the walk.
+(Sv39x4) or bit 49 (Sv48x4), the lookup answers ``EXC_GUEST_PAGE`` with ``RSN_GPA_RANGE``, and
+``fault.gpa`` is formed as for any guest-page fault (see `Fault order`_). A final GPA of a VS walk
+out of range for hgatp gives the same guest-page fault from the walk.
 
 Entries and matching
 ~~~~~~~~~~~~~~~~~~~~
@@ -749,6 +749,11 @@ privileged architecture orders them. The G-stage permission and D checks come la
 base of the guest-physical address, with bits 11 to 0 zero, and the core adds ``va[11:0]``. For a
 fault on a VS page-table read (``implicit`` 1) it holds the full guest-physical address of that PTE.
 An access fault reports ``gpa`` 0 and ``implicit`` 0.
+
+A guest-physical address with any of bits 63 to 50 set does not fit in ``gpa``. Its fault, which is
+always ``RSN_GPA_RANGE``, reports ``gpa`` 0 instead. For a range fault with ``gpa`` 0 you must write
+0 to htval and not add ``va[11:0]``, as the privileged architecture allows. A range fault on an
+address that fits never reports ``gpa`` 0, because page 0 is in range for both Sv39x4 and Sv48x4.
 
 L2 TLB
 ------

@@ -163,7 +163,8 @@ module zt_dtlb
         rsp_d[p].kind = RSP_FAULT;
         rsp_d[p].fault.exc = EXC_GUEST_PAGE;
         rsp_d[p].fault.reason = RSN_GPA_RANGE;
-        rsp_d[p].fault.gpa = {lsu_dtlb_req[p].va[GPA_W-1:OFFSET_W], {OFFSET_W{1'b0}}};
+        rsp_d[p].fault.gpa =
+            zt_fault_gpa({lsu_dtlb_req[p].va[VA_W-1:OFFSET_W], {OFFSET_W{1'b0}}});
       end else if (array_hit[p] && (array_check[p].exc == EXC_NONE)) begin
         rsp_d[p].kind = RSP_HIT;
         rsp_d[p].pa   = {array_ppn[p], lsu_dtlb_req[p].va[OFFSET_W-1:0]};

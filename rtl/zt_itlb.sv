@@ -164,7 +164,7 @@ module zt_itlb
       rsp_d.kind = RSP_FAULT;
       rsp_d.fault.exc = EXC_GUEST_PAGE;
       rsp_d.fault.reason = RSN_GPA_RANGE;
-      rsp_d.fault.gpa = {ifu_itlb_req.va[GPA_W-1:OFFSET_W], {OFFSET_W{1'b0}}};
+      rsp_d.fault.gpa = zt_fault_gpa({ifu_itlb_req.va[VA_W-1:OFFSET_W], {OFFSET_W{1'b0}}});
     end else if (array_hit && (array_check.exc == EXC_NONE)) begin
       rsp_d.kind = RSP_HIT;
       rsp_d.pa   = {array_ppn, ifu_itlb_req.va[OFFSET_W-1:0]};

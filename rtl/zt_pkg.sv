@@ -558,6 +558,11 @@ package zt_pkg;
     return 1'b1;
   endfunction
 
+  // Report a GPA that does not fit fault.gpa as 0, so that the core writes htval 0
+  function automatic logic [GPA_W-1:0] zt_fault_gpa(input logic [VA_W-1:0] gpa);
+    return (|gpa[VA_W-1:GPA_W]) ? '0 : gpa[GPA_W-1:0];
+  endfunction
+
   // PTE PBMT field: 3 is reserved, and a nonzero value needs PBMTE
   function automatic logic zt_pbmt_ok(input logic [1:0] pbmt, input logic pbmte);
     return (pbmt != 2'd3) && (pbmte || (pbmt == 2'd0));

@@ -313,6 +313,7 @@ package zt_ptw_pkg;
     next.g_final = final_gpa;
     next.gpa = GPA_W'(gpa);
     if (!gpa_fits(gpa, walk.ctx.hgatp.mode)) begin
+      next.gpa = zt_fault_gpa(VA_W'(gpa));
       return finish_fault(next, EXC_GUEST_PAGE, RSN_GPA_RANGE);
     end
     next.state  = CTX_STEP;

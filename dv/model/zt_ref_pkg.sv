@@ -396,7 +396,7 @@ package zt_ref_pkg;
       end else if (!gpa_ok(va, g_mode)) begin
         result.fault.exc = EXC_GUEST_PAGE;
         result.fault.reason = RSN_GPA_RANGE;
-        result.fault.gpa = {va[GPA_W-1:12], 12'd0};
+        result.fault.gpa = fault_gpa({va[63:12], 12'd0});
         return result;
       end
 
@@ -469,7 +469,7 @@ package zt_ref_pkg;
           walk_fault.exc = g.exc;
           walk_fault.reason = g.reason;
         end
-        if (walk_fault.exc == EXC_GUEST_PAGE) walk_fault.gpa = result.gpa;
+        if (walk_fault.exc == EXC_GUEST_PAGE) walk_fault.gpa = fault_gpa({8'd0, gpa_ppn, 12'd0});
         final_g_fault = (walk_fault.exc != EXC_NONE);
         g_level = 32'(g.level);
         if (!final_g_fault) host_ppn = leaf_page(g.pte, g_level, gpa_ppn);
@@ -544,12 +544,17 @@ package zt_ref_pkg;
       return 1'b1;
     endfunction
 
+    // A guest-physical address too wide for fault.gpa is reported as 0
+    function logic [GPA_W-1:0] fault_gpa(logic [63:0] gpa);
+      return (gpa >> GPA_W) != 0 ? '0 : gpa[GPA_W-1:0];
+    endfunction
+
     // An access fault carries no guest-physical address
     function zt_fault_t implicit_fault(zt_exc_e exc, zt_reason_e reason, logic [63:0] pte_gpa);
       zt_fault_t fault;
       fault.exc = exc;
       fault.reason = reason;
-      fault.gpa = (exc == EXC_GUEST_PAGE) ? pte_gpa[GPA_W-1:0] : '0;
+      fault.gpa = (exc == EXC_GUEST_PAGE) ? fault_gpa(pte_gpa) : '0;
       fault.implicit = (exc == EXC_GUEST_PAGE);
       return fault;
     endfunction

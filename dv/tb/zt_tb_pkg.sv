@@ -379,12 +379,13 @@ package zt_tb_pkg;
       return 1'b1;
     endfunction
 
-    // Compare an answer, where miss responses carry the 4 KiB page and the guest-fault GPA
+    // Compare an answer, where miss responses carry the 4 KiB page. Every guest-page fault
+    // carries its GPA, including the range fault that a lookup answers at once.
     function bit same(zt_outcome_t seen, zt_outcome_t expected, bit miss_rsp);
       if (seen.fault != expected.fault) return 1'b0;
       if (seen.fault) begin
         if (seen.exc != expected.exc || seen.reason != expected.reason) return 1'b0;
-        if (miss_rsp && seen.exc == EXC_GUEST_PAGE && seen.gpa != expected.gpa) return 1'b0;
+        if (seen.exc == EXC_GUEST_PAGE && seen.gpa != expected.gpa) return 1'b0;
         return 1'b1;
       end
       if (miss_rsp) return (seen.pa[PA_W-1:12] == expected.pa[PA_W-1:12]) &&

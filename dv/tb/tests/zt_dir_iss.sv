@@ -6,8 +6,8 @@ package zt_dir_iss;
   import zt_tb_pkg::*;
   import zt_dir_base::*;
 
-  // Guest-physical addresses with bits above 49 set: fault.gpa holds bits 49 to 12 only,
-  // where the simulator's htval holds the whole address
+  // Guest-physical addresses with bits above 49 set do not fit fault.gpa, so the range fault
+  // reports gpa 0 and the core writes htval 0
   class zt_dir_iss_wide_gpa extends zt_dir_test;
     virtual function string name();
       return "dir_iss_wide_gpa";
@@ -19,20 +19,26 @@ package zt_dir_iss;
     endfunction
     static bit registered = zt_test_registry::add(make());
 
-    // Look an address up as a load, a store and a fetch, and pin the model's answer
+    // Check the model's range fault for a load and a store, then look the address up on
+    // every L1 port kind, where the scoreboard compares the cluster's gpa with the model's
     task expect_range_fault(zt_ctx_t ctx, logic [63:0] va, logic [GPA_W-1:0] gpa,
                             bit implicit, string what);
       zt_ref_result_t result;
+      zt_access_e accesses[2];
+      accesses = '{ACC_LOAD, ACC_STORE};
       use_ctx(0, ctx);
       wait_cycles(2);
-      result = expect_now(0, va, ACC_LOAD, PRIV_S, 1'b1);
-      zt_info($sformatf("%s: va %h gives %s", what, va, world.model.describe(result)));
-      require(result.fault.exc == EXC_GUEST_PAGE && result.fault.reason == RSN_GPA_RANGE &&
-              result.fault.gpa == gpa && result.fault.implicit == implicit,
-              $sformatf("%s: the model gives %s, the specification a range fault at gpa %h",
-                        what, world.model.describe(result), gpa));
+      foreach (accesses[i]) begin
+        result = expect_now(0, va, accesses[i], PRIV_S, 1'b1);
+        zt_info($sformatf("%s: %s at va %h gives %s", what, accesses[i].name(), va,
+                          world.model.describe(result)));
+        require(result.fault.exc == EXC_GUEST_PAGE && result.fault.reason == RSN_GPA_RANGE &&
+                result.fault.gpa == gpa && result.fault.implicit == implicit,
+                $sformatf("%s: %s: the model gives %s, the specification a range fault at gpa %h",
+                          what, accesses[i].name(), world.model.describe(result), gpa));
+      end
       lookup(0, 0, va, ACC_LOAD, PRIV_S, 1'b1);
-      lookup(0, 2, va, ACC_STORE, PRIV_U, 1'b1);
+      lookup(0, 2, va, ACC_STORE, PRIV_S, 1'b1);
       lookup(0, ITLB_PORT, va, ACC_FETCH, PRIV_S, 1'b1);
       settle();
     endtask
@@ -40,9 +46,11 @@ package zt_dir_iss;
     virtual task run();
       zt_satp_t vsatp;
       zt_hgatp_t hgatp;
+      zt_hgatp_t hgatp39;
       zt_ctx_t ctx;
       vsatp = world.mem.new_root(MODE_SV48, 16'h0031);
       hgatp = world.mem.new_groot(MODE_SV48, 14'h0031);
+      hgatp39 = world.mem.new_groot(MODE_SV39, 14'h0033);
 
       // first-stage leaf and pointer whose PPN bits 43 to 38 are set
       world.mem.map(vsatp.ppn, MODE_SV48, 64'h1000_0000, 44'h100_0009_0002, SIZE_4K, FLAGS_RWX,
@@ -59,17 +67,22 @@ package zt_dir_iss;
       ctx.menv_pbmte = 1'b1;
       ctx.henv_pbmte = 1'b1;
 
-      // V=1 with vsatp Bare: the VA is the guest-physical address
-      expect_range_fault(ctx, 64'h0004_0000_0000_0000, '0, 1'b0, "G stage only, bit 50");
-      expect_range_fault(ctx, 64'hFFFF_8000_1234_5678, 50'h3_8000_1234_5000, 1'b0,
-                         "G stage only, bits 63 to 47");
+      // V=1 with vsatp Bare, where the VA is the guest-physical address
+      expect_range_fault(ctx, 64'h0004_0000_1234_5000, '0, 1'b0, "G stage only, bit 50");
+      expect_range_fault(ctx, 64'hFFFF_8000_1234_5678, '0, 1'b0, "G stage only, bits 63 to 47");
 
-      // nested: a final guest-physical address and a first-stage table address out of range
+      // Sv39x4 range fault on a GPA that fits keeps its page base
+      ctx.hgatp = hgatp39;
+      expect_range_fault(ctx, 64'h0000_0200_1234_5678, 50'h0_0200_1234_5000, 1'b0,
+                         "G stage only, bit 41");
+      ctx.hgatp = hgatp;
+
+      // nested, with a final GPA and a first-stage table address above bit 49
       ctx.vsatp = vsatp;
-      expect_range_fault(ctx, 64'h1000_0008, 50'h0_0000_9000_2000, 1'b0, "nested, final GPA");
-      expect_range_fault(ctx, 64'h1020_0000, '0, 1'b1, "nested, first-stage table");
+      expect_range_fault(ctx, 64'h1000_0008, '0, 1'b0, "nested, final GPA");
+      expect_range_fault(ctx, 64'h1020_5000, '0, 1'b1, "nested, first-stage table");
 
-      // an in-range neighbour still translates
+      // check that an in-range neighbour still translates
       lookup(0, 0, 64'h1000_1008, ACC_LOAD, PRIV_S, 1'b1);
       settle();
     endtask

@@ -269,7 +269,7 @@
           x.must_fault = 1;
           x.fault.exc = EXC_GUEST_PAGE;
           x.fault.reason = RSN_GPA_RANGE;
-          x.fault.gpa = {va[GPA_W-1:12], 12'd0};
+          x.fault.gpa = (va[63:GPA_W] != '0) ? '0 : {va[GPA_W-1:12], 12'd0};
           return x;
         end
       end

@@ -363,6 +363,11 @@ module tb_ptw;
       return (mode == MODE_SV39) ? (gpa >> 41) == 0 : (gpa >> 50) == 0;
     endfunction
 
+    // A GPA too wide for the fault record is reported as 0
+    function logic [GPA_W-1:0] reported_gpa(input logic [PA_W-1:0] gpa);
+      return (gpa >> GPA_W) != 0 ? '0 : GPA_W'(gpa);
+    endfunction
+
     // G-stage translation of one GPA, as a walk with vsatp Bare
     function expect_t g_translate(input zt_walk_req_t req, input logic [PA_W-1:0] gpa);
       zt_walk_req_t g_req;
@@ -408,7 +413,7 @@ module tb_ptw;
         zt_reason_e reason;
         pte_gpa = entry_address(table_ppn, req.vpn, level, 0);
         result.exc = EXC_GUEST_PAGE;
-        result.fault_gpa = GPA_W'(pte_gpa);
+        result.fault_gpa = reported_gpa(pte_gpa);
         result.implicit = 1;
         if (!gpa_fits(pte_gpa, req.ctx.hgatp.mode)) begin
           result.reason = RSN_GPA_RANGE;
@@ -465,7 +470,7 @@ module tb_ptw;
         final_gpa = {pte[53:10], 12'd0};
         for (int low = 0; low < 9 * level; low++) final_gpa[12+low] = req.vpn[low];
         result.exc = EXC_GUEST_PAGE;
-        result.fault_gpa = GPA_W'(final_gpa);
+        result.fault_gpa = reported_gpa(final_gpa);
         if (!gpa_fits(final_gpa, req.ctx.hgatp.mode)) begin
           result.reason = RSN_GPA_RANGE;
           result.perm_vs = zt_perm_t'(pte[7:1]);
