@@ -79,24 +79,12 @@ Rules and figures not met
 Simulator cross-check differences
 ---------------------------------
 
-``make iss`` runs the same accesses over the same images in the reference model and in Spike. The
-accesses below differ, and ``dv/iss/known_differences.txt`` lists them so that the run reports
-them without failing.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Item
-     - Reason
-   * - Guest-physical addresses above bit 49 lose their upper bits in ``fault.gpa``
-     - A guest-page fault with ``RSN_GPA_RANGE`` on a GPA with bits 63 to 50 set (V=1 with vsatp
-       Bare, or a first-stage leaf or pointer PPN with bits 43 to 38 set) reports bits 49 to 12
-       only, because ``fault.gpa`` is 50 bits wide. Spike writes the whole address shifted right
-       by 2 to htval. The privileged architecture allows htval to hold that value or zero, so the
-       core cannot form a correct htval from ``fault.gpa`` for these faults. The interface
-       specification does not say how the core forms htval here. Directed test
-       ``dir_iss_wide_gpa`` pins the model's answer and checks the cluster against it.
+``make iss`` runs the same accesses over the same images in the reference model and in Spike. No
+access differs at present. An access that does is listed in ``dv/iss/known_differences.txt`` and
+here, so that the run reports it without failing. A range fault on a guest-physical address above
+bit 49 gives htval 0 in the project and the whole address shifted right by 2 in Spike. The
+architecture allows both, and the cross-check accepts that pair by rule, as Verification describes
+under Instruction-set simulator cross-check.
 
 Failing tests
 -------------

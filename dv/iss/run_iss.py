@@ -39,6 +39,7 @@ CAUSE = {
 }
 ILLEGAL_INSTRUCTION = 2
 MASK64 = (1 << 64) - 1
+GPA_BITS = 50
 
 
 def say(text):
@@ -74,6 +75,11 @@ class Check:
     def ok(self):
         return self.bare or self.exc == "EXC_NONE"
 
+    @property
+    def wide_gpa(self):
+        """A range fault at gpa 0, which the model gives only for a GPA too wide for fault.gpa"""
+        return self.exc == "EXC_GUEST_PAGE" and self.reason == "RSN_GPA_RANGE" and self.gpa == 0
+
     def describe(self):
         mode = ("V" if self.virt else "") + self.priv
         return f"{mode} {self.access} {self.va:#x}"
@@ -90,7 +96,7 @@ class Check:
             return ("T", ILLEGAL_INSTRUCTION, None, None, None)
         cause = CAUSE[self.exc][self.access]
         htval = 0
-        if self.exc == "EXC_GUEST_PAGE":
+        if self.exc == "EXC_GUEST_PAGE" and not self.wide_gpa:
             htval = (self.gpa if self.implicit else self.gpa + (self.va & 0xFFF)) >> 2
         return ("T", cause, self.va, htval, None)
 
@@ -186,7 +192,10 @@ def compare(check, record):
     if cause is not None:
         wrong |= got_cause != cause
     if tval is not None:
-        wrong |= got_tval != tval or got_htval != htval
+        # A GPA too wide for fault.gpa gives htval 0 in the project and the whole GPA shifted
+        # right by 2 in the simulator, and the privileged architecture allows either
+        wide = check.wide_gpa and got_htval >> (GPA_BITS - 2) != 0
+        wrong |= got_tval != tval or (got_htval != htval and not wide)
     if value is not None:
         wrong |= got_value != value
     if check.access == "X":
