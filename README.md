@@ -27,7 +27,10 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
   a four-cycle pipelined hit, sixteen merging MSHRs and out-of-order walk answers.
 - Page-table walker with 2 to 8 concurrent walks sharing one AXI4 read master: Sv39 and Sv48,
   Sv39x4 and Sv48x4 G-stage walks, and nested walks. Every read is checked on the PMP/PMA port.
-  Faults are classified with a reason code and the GPA.
+  Faults are classified with a reason code and the GPA. Walk caches in flops (64 first-stage
+  non-leaf entries, 32 G-stage non-leaf entries and a 128-entry G-stage leaf TLB) skip most reads.
+- Instruction-set simulator cross-check of the reference model's walks and faults in Spike with
+  the H extension (make iss, in CI).
 - SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA with every operand filter, local or broadcast. Walks,
   misses and fills that a fence covers never fill a TLB after the fence is done.
 - Shootdown hub that serializes broadcasts in one global order and returns one sync done to the
@@ -49,7 +52,7 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
 |---|---|
 | doc/interface.rst | ports, registers, translation and fence rules, reset behaviour |
 | doc/design_review.rst | review findings, their fixes and the tests that cover them |
-| doc/known_issues.rst | features not built, rules and targets not met |
+| doc/known_issues.rst | rules and targets not met, failing tests, checks not run |
 | dv/README.rst | test lists and how to run one test |
 | tools/README.rst | the tools behind each make target and their versions |
 
@@ -59,13 +62,13 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
 |---|---|---|---|
 | DTLB hits per cycle per core | 3, no bubble | 3.00 | make test (dtlb_hit_rate, dtlb_three_hits) |
 | Single-address broadcast to sync done, four cores awake | 40 cycles | SFENCE.VMA 20, HFENCE.VVMA 20, HFENCE.GVMA 17 | make test (bcast_latency) |
-| Cycles added by the walker to each read | at most 6 | 5 | make test (ptw_latency) |
+| Full sleep queue replay (16 fences), RUN at the power port to the first lookup | 64 cycles | 29 | make test (replay_latency) |
+| Demand walks per 100 cycles per slice, warm walk caches | 8 | 8.38 on the slowest of four slices, 1.56 to 1.60 reads per walk | make test (walk_throughput) |
+| Prefetch cut of demand walks, page-stride stream | at least 50% | 94% to 95% | make test (pref_stride) |
+| Prefetch cost in demand walk throughput, random stream | at most 5% | none (8.51 to 8.65 walks per 100 cycles off, 8.56 to 8.85 on) | make test (pref_random_rate) |
+| Cycles added by the walker to each read | at most 6 | 6 | make test (ptw_latency) |
 | L2 hit latency at one lookup a cycle | 4 cycles | 4 | make test (hit_latency) |
-| Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | met, worst slack +101 ps (855,000 cells) | make synth |
-| Demand walks per 100 cycles per slice | 8 | 1.60, at 10.66 reads per walk (walk caches not built) | make test (walk_throughput) |
-| Prefetch cut of demand walks, page-stride stream | 50% | 0% (prefetcher not built) | make test (pref_stride) |
-| Prefetch cost in demand walk throughput, random stream | at most 5% | not measured (prefetcher not built) | make test (pref_random_rate) |
-| Full sleep queue replay, RUN to first lookup | 64 cycles | 24 in the unit testbench, with a modelled slice | make test (pwr_latency) |
+| Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | SYNTH_RESULT | make synth |
 
 ## Running
 
@@ -84,3 +87,4 @@ gcc-riscv64-unknown-elf and device-tree-compiler, and installs Spike from the Py
 | `make iss` | runs the reference model's walks and faults in the Spike instruction-set simulator with the H extension and compares loaded tags and trap records (in CI) |
 | `make model` | model-checks the hub, fence and sleep protocol (rumur, outside CI) |
 | `make synth` | synthesizes the full-size cluster at 320 MHz and reports timing (outside CI) |
+| `make synth-large` | the same for the largest parameter set: 8 cores, 64 DTLB entries, 8 walker contexts, queue depth 32 (outside CI) |
