@@ -190,9 +190,11 @@ def enabled_units(header):
 
 
 # Drawing
-def candidates():
+def candidates(units=None):
     control, anywhere = [], []
     for path in unit_files():
+        if units and unit_of(path) not in units:
+            continue
         relative = str(path.relative_to(REPO))
         depth = 0
         in_block = False
@@ -260,7 +262,11 @@ def default_test(unit):
 def draw(args):
     header, rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
-    control, anywhere = candidates()
+    units = [unit for unit in args.units.split(",") if unit]
+    unknown = [unit for unit in units if unit not in UNITS]
+    if unknown:
+        sys.exit(f"mutants: unknown unit {unknown[0]}")
+    control, anywhere = candidates(units)
     work = REPO / "build" / "mutants" / "draw"
     work.mkdir(parents=True, exist_ok=True)
 
@@ -279,8 +285,9 @@ def draw(args):
     rest = [item for item in fresh(anywhere) if item not in chosen]
     chosen += shuf_pick(rest, args.count - len(chosen),
                         random_source(f"{args.seed}:anywhere", work), work)
-    print(f"mutants: {len(control)} control lines and {len(anywhere)} lines in all; "
-          f"drawing {args.count} with seed {args.seed}")
+    print(f"mutants: {len(control)} control lines and {len(anywhere)} lines in all"
+          + (f" of {' '.join(units)}" if units else "")
+          + f"; drawing {args.count} with seed {args.seed}")
 
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     for item in chosen:
@@ -457,6 +464,8 @@ def main():
     draw_parser = commands.add_parser("draw", help="append rows drawn from the unit RTL")
     draw_parser.add_argument("count", type=int)
     draw_parser.add_argument("--seed", default="1")
+    draw_parser.add_argument("--units", default="",
+                             help="comma-separated units to draw from, for a unit's first share")
     run_parser = commands.add_parser("run", help="run the rows of the enabled units")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--ids", default="", help="comma-separated row ids, enabled or not")
