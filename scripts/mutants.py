@@ -24,7 +24,8 @@ HEADER = """\
 # applies it to a copy of rtl/ under build/mutants/ and runs the named test, which must fail.
 # The product RTL never carries these faults. Draws only append rows. A row leaves only when it
 # does not build or its line is gone. Status is drawn, killed or survived (the last recorded run),
-# or waived: followed by the reason (at most two rows).
+# equivalent: followed by the make target of the equivalence proof, or waived: followed by the
+# reason (at most two rows).
 # Only rows of the units listed on the enabled line run in make mutants.
 # enabled:
 """
@@ -406,9 +407,9 @@ def run(args):
         futures = [pool.submit(run_row, row, args.test_timeout, share) for row in ready]
         for future in concurrent.futures.as_completed(futures):
             row, outcome, reason = future.result()
-            waived = row["status"].startswith("waived")
+            waived = row["status"].startswith(("waived", "equivalent"))
             if outcome == "survived" and waived:
-                outcome = "survived (waived)"
+                outcome = f"survived ({row['status'].split(':')[0]})"
             counts[outcome] = counts.get(outcome, 0) + 1
             print(f"{row['id']} {outcome}: {row['file']}:{row['line']} {row['test']}"
                   + (f" ({reason})" if reason and outcome != "killed" else ""), flush=True)
@@ -418,7 +419,7 @@ def run(args):
         write_table(header, rows)
 
     bad = sum(count for outcome, count in counts.items()
-              if outcome not in ("killed", "survived (waived)"))
+              if outcome not in ("killed", "survived (waived)", "survived (equivalent)"))
     summary = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
     print(f"mutants: {summary or 'nothing run'}")
     if counts.get("nobuild") or counts.get("gone"):
@@ -458,6 +459,22 @@ def prune(args):
     return 0
 
 
+def copy(args):
+    _, rows = read_table()
+    found = [row for row in rows if row["id"] == args.id]
+    if not found:
+        sys.exit(f"mutants: no row {args.id} in {TABLE.relative_to(REPO)}")
+    target = Path(args.folder) / "rtl"
+    if target.exists():
+        shutil.rmtree(target)
+    shutil.copytree(REPO / "rtl", target)
+    line = apply(found[0], target)
+    if line is None:
+        sys.exit(f"mutants: the line of {args.id} is no longer in {found[0]['file']}")
+    print(f"mutants: {args.id} applied to {target}/{Path(found[0]['file']).name} line {line}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="Draw and run planted faults")
     commands = parser.add_subparsers(dest="command", required=True)
@@ -475,7 +492,12 @@ def main():
     prune_parser = commands.add_parser("prune",
                                        help="remove rows that do not build or whose line is gone")
     prune_parser.add_argument("--jobs", type=int, default=4)
+    copy_parser = commands.add_parser("copy", help="write a copy of rtl/ with one fault applied")
+    copy_parser.add_argument("id")
+    copy_parser.add_argument("folder", help="the copy goes to FOLDER/rtl")
     args = parser.parse_args()
+    if args.command == "copy":
+        return copy(args)
     if args.command == "draw":
         draw(args)
         return 0
