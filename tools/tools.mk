@@ -45,3 +45,14 @@ synth-%:
 	  syn/zt_cluster.sdc $(SYNTH_THREADS) $(ASAP7_LIBS) 2>&1 | tee $(BUILD)/synth-$*/synth.log
 	@! grep -q 'SDC-002' $(BUILD)/synth-$*/synth.log || \
 	  { echo "synth: a constraint was not applied (SDC-002), so the timing report is not valid"; exit 1; }
+
+# Prove a planted fault equal to the unchanged RTL (make equiv-mutant ID=M018). The faulty copy
+# of the row's module is synthesized and checked against the reference of the original. Only
+# exit 0 is a proof.
+.PHONY: equiv-mutant
+equiv-mutant:
+	@test -n "$(ID)" || { echo "equiv-mutant: name the row, as in ID=M018"; exit 1; }
+	@$(call need,gatesyn) && $(call need,eqcheck)
+	@test -d $(ASAP7) || { echo "ASAP7 platform not found at $(ASAP7)"; exit 1; }
+	tools/equiv_mutant.sh $(ID) $(BUILD) $(SYNTH_THREADS) \
+	  $(filter-out %fakeram_256x128.lib %fakeram7_64x256.lib,$(ASAP7_LIBS))
