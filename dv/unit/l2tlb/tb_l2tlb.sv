@@ -956,6 +956,39 @@ module tb_l2tlb
     end
   endtask
 
+  // Park prefetch walks in MSHRs 0 to 3 behind a closed prefetch port, while the round-robin
+  // pointer still holds its reset value of 0, so that the first pick must take MSHR 0 with
+  // the others waiting above it
+  task automatic test_walk_rr_zero();
+    int unsigned first;
+    $display("walk_rr_zero: four parked prefetch walks leave from MSHR 0 up");
+    if (walk_log.size() != 0) fail("walk_rr_zero: a walk was sent before the test");
+
+    // Park the walks
+    pref_gate = 1'b1;
+    first = walk_log.size();
+    for (int i = 0; i < 4; i++) prefetch(1, vpn_of(80 + i, 730));
+    wait_cycles(40);
+    if (pref_accepts != 4) begin
+      fail($sformatf("walk_rr_zero: %0d probes taken, 4 expected", pref_accepts));
+    end
+    if (walk_log.size() != first) fail("walk_rr_zero: a prefetch walk passed the closed port");
+
+    // Release them and check the order
+    pref_gate = 1'b0;
+    wait_quiet();
+    if (walk_log.size() - first != 4) begin
+      fail($sformatf("walk_rr_zero: %0d walks, 4 expected", walk_log.size() - first));
+    end
+    for (int i = first; i < walk_log.size(); i++) begin
+      $display("walk_rr_zero: walk %0d from MSHR %0d", i - first, walk_log[i].mshr);
+      if (int'(walk_log[i].mshr) != i - first) begin
+        fail($sformatf("walk_rr_zero: walk %0d from MSHR %0d, MSHR %0d expected", i - first,
+                       walk_log[i].mshr, i - first));
+      end
+    end
+  endtask
+
   task automatic test_start_nofill();
     $display("start_nofill: covered MSHRs answer nofill and fill nothing");
     walk_hold = 1'b1;
@@ -1012,6 +1045,34 @@ module tb_l2tlb
     wait_quiet();
     if (!last_rsp[0][4].nofill) fail("start_nofill: nofill request answered as a fill");
     expect_walk(0, vpn_of(243, 120));
+  endtask
+
+  // Sweep a fence start over the cycles from a miss's accept to its walk request, so that one
+  // start lands in the cycle the walk request is loaded. Every miss accepted before the start
+  // must answer nofill.
+  task automatic test_start_walk_load();
+    $display("start_walk_load: a start in any cycle of a miss's way to the walker");
+    for (int offset = 0; offset < 12; offset++) begin
+      zt_vpn_t vpn;
+      vpn = vpn_of(200 + offset, 121);
+      fork
+        send(0, 5, 0, vpn);
+        begin
+          wait_cycles(offset);
+          fence_op(L2F_START, sfence(0, '0, 1, ASID_W'(1)));
+        end
+      join
+      wait_quiet();
+      $display("start_walk_load: miss accepted at %0d, start at %0d, nofill %0d",
+               outstanding[0][5].accept, fence_done_cycle, last_rsp[0][5].nofill);
+      if (fence_done_cycle >= outstanding[0][5].accept && !last_rsp[0][5].nofill) begin
+        fail("start_walk_load: miss in flight at the start answered without nofill");
+      end
+      if (fence_done_cycle < outstanding[0][5].accept && last_rsp[0][5].nofill) begin
+        fail("start_walk_load: miss after the start answered nofill");
+      end
+      if (fence_done_cycle >= outstanding[0][5].accept) expect_walk(0, vpn);
+    end
   endtask
 
   task automatic test_random();
@@ -1413,7 +1474,9 @@ module tb_l2tlb
       "drain": test_drain();
       "drain_prompt": test_drain_prompt();
       "walk_order": test_walk_order();
+      "walk_rr_zero": test_walk_rr_zero();
       "start_nofill": test_start_nofill();
+      "start_walk_load": test_start_walk_load();
       "random": test_random();
       "reset": test_reset();
       "l2_hot_entry": test_hot_entry();

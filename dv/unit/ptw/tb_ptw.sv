@@ -2311,6 +2311,39 @@ module tb_ptw;
     if (reason_seen[RSN_NONE] != 300) fail("a walk after a moved pointer did not translate");
   endtask
 
+  // Kill a full set of walks at every cycle offset, so that some kill lands on a walk that
+  // waits for the step port. Such a walk must restart before it steps again, or it sends a
+  // second read on its ID while the first is still out.
+  task automatic test_restart_sweep();
+    for (int offset = 0; offset < 160; offset++) begin
+      zt_ppn_t root;
+      zt_ctx_t ctx;
+
+      // Start one walk per context in a fresh table
+      root = tables.new_table();
+      ctx = tables.make_ctx(MODE_SV39, root, new_asid(), 1'b1);
+      for (int count = 0; count < WALK_CTX; count++) begin
+        zt_vpn_t vpn;
+        vpn = tables.random_vpn(MODE_SV39);
+        void'(tables.map_page(root, MODE_SV39, vpn, count % 3,
+                              tables.make_pte(tables.random_ppn(count % 3), PTE_RWXAD, 2'd0)));
+        send(ctx, vpn, 1'b0, 1'b0, 1'b0);
+      end
+      while (pending.size() > 0) @(posedge clk);
+      step_cycles(offset);
+
+      // Kill them all
+      kill_fence = '0;
+      kill_fence.kind = FENCE_SFENCE_VMA;
+      kill_fence.has_asid = 1'b1;
+      kill_fence.asid = ctx.satp.asid;
+      kill_now = 1;
+      drain();
+    end
+    $display("[%0d] kills swept over 160 cycles of %0d walks each, %0d kill events", cycle,
+             WALK_CTX, event_kills);
+  endtask
+
   // Added cycles per read with eight Sv48 walks in flight
   task automatic test_latency();
     zt_ppn_t root;
@@ -2399,6 +2432,7 @@ module tb_ptw;
       "fence_cache": test_fence_cache();
       "kill_fill": test_kill_fill();
       "stale_retry": test_stale_retry();
+      "restart_sweep": test_restart_sweep();
       "nested_random": begin
         jitter = 24;
         arready_percent = 70;
