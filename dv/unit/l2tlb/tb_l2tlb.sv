@@ -331,6 +331,7 @@ module tb_l2tlb
   int walk_gate = -1;
   int unsigned walks_per_page[longint unsigned];
   zt_walk_req_t walk_log[$];
+  int unsigned walk_log_cycle[$];
 
   always @(negedge clk) begin
     bit stall;
@@ -357,6 +358,7 @@ module tb_l2tlb
         walk.killed = kill_prefetch && l2_ptw_req.prefetch;
         walks.push_back(walk);
         walk_log.push_back(l2_ptw_req);
+        walk_log_cycle.push_back(cycle);
         walk_count++;
         if (walk_gate > 0) walk_gate--;
         if (l2_ptw_req.prefetch) pref_walk_count++;
@@ -956,13 +958,14 @@ module tb_l2tlb
     end
   endtask
 
-  // Park prefetch walks in MSHRs 0 to 3 behind a closed prefetch port, while the round-robin
-  // pointer still holds its reset value of 0, so that the first pick must take MSHR 0 with
-  // the others waiting above it
-  task automatic test_walk_rr_zero();
+  // Check MSHR 0 both at the round-robin pointer and below it. First park prefetch walks in
+  // MSHRs 0 to 3 behind a closed prefetch port while the pointer holds its reset value of 0,
+  // so that the first pick must take MSHR 0 with the others waiting above it. Then run the
+  // walk_order case, where MSHR 0 lies below the pointer and must wait its turn.
+  task automatic test_walk_rr_mshr0();
     int unsigned first;
-    $display("walk_rr_zero: four parked prefetch walks leave from MSHR 0 up");
-    if (walk_log.size() != 0) fail("walk_rr_zero: a walk was sent before the test");
+    $display("walk_rr_mshr0: four parked prefetch walks leave from MSHR 0 up");
+    if (walk_log.size() != 0) fail("walk_rr_mshr0: a walk was sent before the test");
 
     // Park the walks
     pref_gate = 1'b1;
@@ -970,23 +973,26 @@ module tb_l2tlb
     for (int i = 0; i < 4; i++) prefetch(1, vpn_of(80 + i, 730));
     wait_cycles(40);
     if (pref_accepts != 4) begin
-      fail($sformatf("walk_rr_zero: %0d probes taken, 4 expected", pref_accepts));
+      fail($sformatf("walk_rr_mshr0: %0d probes taken, 4 expected", pref_accepts));
     end
-    if (walk_log.size() != first) fail("walk_rr_zero: a prefetch walk passed the closed port");
+    if (walk_log.size() != first) fail("walk_rr_mshr0: a prefetch walk passed the closed port");
 
     // Release them and check the order
     pref_gate = 1'b0;
     wait_quiet();
     if (walk_log.size() - first != 4) begin
-      fail($sformatf("walk_rr_zero: %0d walks, 4 expected", walk_log.size() - first));
+      fail($sformatf("walk_rr_mshr0: %0d walks, 4 expected", walk_log.size() - first));
     end
     for (int i = first; i < walk_log.size(); i++) begin
-      $display("walk_rr_zero: walk %0d from MSHR %0d", i - first, walk_log[i].mshr);
+      $display("walk_rr_mshr0: walk %0d from MSHR %0d", i - first, walk_log[i].mshr);
       if (int'(walk_log[i].mshr) != i - first) begin
-        fail($sformatf("walk_rr_zero: walk %0d from MSHR %0d, MSHR %0d expected", i - first,
+        fail($sformatf("walk_rr_mshr0: walk %0d from MSHR %0d, MSHR %0d expected", i - first,
                        walk_log[i].mshr, i - first));
       end
     end
+
+    // Then MSHR 0 below the pointer
+    test_walk_order();
   endtask
 
   task automatic test_start_nofill();
@@ -1049,12 +1055,15 @@ module tb_l2tlb
 
   // Sweep a fence start over the cycles from a miss's accept to its walk request, so that one
   // start lands in the cycle the walk request is loaded. Every miss accepted before the start
-  // must answer nofill.
+  // must answer nofill, and a walk request taken after the start must ask the walker for
+  // nofill too, so that the walk caches keep nothing from it.
   task automatic test_start_walk_load();
     $display("start_walk_load: a start in any cycle of a miss's way to the walker");
     for (int offset = 0; offset < 12; offset++) begin
       zt_vpn_t vpn;
+      int walk_index;
       vpn = vpn_of(200 + offset, 121);
+      walk_index = walk_log.size();
       fork
         send(0, 5, 0, vpn);
         begin
@@ -1070,6 +1079,15 @@ module tb_l2tlb
       end
       if (fence_done_cycle < outstanding[0][5].accept && last_rsp[0][5].nofill) begin
         fail("start_walk_load: miss after the start answered nofill");
+      end
+      if (walk_log.size() <= walk_index || walk_log[walk_index].vpn != vpn) begin
+        fail("start_walk_load: no walk request for the miss");
+      end else begin
+        $display("start_walk_load: walk request taken at %0d, nofill %0d",
+                 walk_log_cycle[walk_index], walk_log[walk_index].nofill);
+        if (fence_done_cycle < walk_log_cycle[walk_index] && !walk_log[walk_index].nofill) begin
+          fail("start_walk_load: walk request taken after the start without nofill");
+        end
       end
       if (fence_done_cycle >= outstanding[0][5].accept) expect_walk(0, vpn);
     end
@@ -1474,7 +1492,7 @@ module tb_l2tlb
       "drain": test_drain();
       "drain_prompt": test_drain_prompt();
       "walk_order": test_walk_order();
-      "walk_rr_zero": test_walk_rr_zero();
+      "walk_rr_mshr0": test_walk_rr_mshr0();
       "start_nofill": test_start_nofill();
       "start_walk_load": test_start_walk_load();
       "random": test_random();

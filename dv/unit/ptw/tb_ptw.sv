@@ -2311,9 +2311,9 @@ module tb_ptw;
     if (reason_seen[RSN_NONE] != 300) fail("a walk after a moved pointer did not translate");
   endtask
 
-  // Kill a full set of walks at every cycle offset, so that some kill lands on a walk that
-  // waits for the step port. Such a walk must restart before it steps again, or it sends a
-  // second read on its ID while the first is still out.
+  // Kill a full set of walks at every cycle offset, then kill them again while the restarted
+  // walks queue for the step port. A walk marked for restart while it waits there must restart
+  // before it steps again, or it sends a second read on its ID while the first is still out.
   task automatic test_restart_sweep();
     for (int offset = 0; offset < 160; offset++) begin
       zt_ppn_t root;
@@ -2332,11 +2332,13 @@ module tb_ptw;
       while (pending.size() > 0) @(posedge clk);
       step_cycles(offset);
 
-      // Kill them all
+      // Kill them all, then again among the restarts
       kill_fence = '0;
       kill_fence.kind = FENCE_SFENCE_VMA;
       kill_fence.has_asid = 1'b1;
       kill_fence.asid = ctx.satp.asid;
+      kill_now = 1;
+      step_cycles(2 + offset % 6);
       kill_now = 1;
       drain();
     end
