@@ -24,7 +24,8 @@ HEADER = """\
 # applies it to a copy of rtl/ under build/mutants/ and runs the named test, which must fail.
 # The product RTL never carries these faults. Draws only append rows. A row leaves only when it
 # does not build or its line is gone. Status is drawn, killed or survived (the last recorded run),
-# or waived: followed by the reason (at most two rows).
+# equivalent: followed by the make target of the equivalence proof, or waived: followed by the
+# reason (at most two rows).
 # Only rows of the units listed on the enabled line run in make mutants.
 # enabled:
 """
@@ -190,9 +191,11 @@ def enabled_units(header):
 
 
 # Drawing
-def candidates():
+def candidates(units=None):
     control, anywhere = [], []
     for path in unit_files():
+        if units and unit_of(path) not in units:
+            continue
         relative = str(path.relative_to(REPO))
         depth = 0
         in_block = False
@@ -260,7 +263,11 @@ def default_test(unit):
 def draw(args):
     header, rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
-    control, anywhere = candidates()
+    units = [unit for unit in args.units.split(",") if unit]
+    unknown = [unit for unit in units if unit not in UNITS]
+    if unknown:
+        sys.exit(f"mutants: unknown unit {unknown[0]}")
+    control, anywhere = candidates(units)
     work = REPO / "build" / "mutants" / "draw"
     work.mkdir(parents=True, exist_ok=True)
 
@@ -279,8 +286,9 @@ def draw(args):
     rest = [item for item in fresh(anywhere) if item not in chosen]
     chosen += shuf_pick(rest, args.count - len(chosen),
                         random_source(f"{args.seed}:anywhere", work), work)
-    print(f"mutants: {len(control)} control lines and {len(anywhere)} lines in all; "
-          f"drawing {args.count} with seed {args.seed}")
+    print(f"mutants: {len(control)} control lines and {len(anywhere)} lines in all"
+          + (f" of {' '.join(units)}" if units else "")
+          + f"; drawing {args.count} with seed {args.seed}")
 
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     for item in chosen:
@@ -399,9 +407,9 @@ def run(args):
         futures = [pool.submit(run_row, row, args.test_timeout, share) for row in ready]
         for future in concurrent.futures.as_completed(futures):
             row, outcome, reason = future.result()
-            waived = row["status"].startswith("waived")
+            waived = row["status"].startswith(("waived", "equivalent"))
             if outcome == "survived" and waived:
-                outcome = "survived (waived)"
+                outcome = f"survived ({row['status'].split(':')[0]})"
             counts[outcome] = counts.get(outcome, 0) + 1
             print(f"{row['id']} {outcome}: {row['file']}:{row['line']} {row['test']}"
                   + (f" ({reason})" if reason and outcome != "killed" else ""), flush=True)
@@ -411,7 +419,7 @@ def run(args):
         write_table(header, rows)
 
     bad = sum(count for outcome, count in counts.items()
-              if outcome not in ("killed", "survived (waived)"))
+              if outcome not in ("killed", "survived (waived)", "survived (equivalent)"))
     summary = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
     print(f"mutants: {summary or 'nothing run'}")
     if counts.get("nobuild") or counts.get("gone"):
@@ -451,12 +459,30 @@ def prune(args):
     return 0
 
 
+def copy(args):
+    _, rows = read_table()
+    found = [row for row in rows if row["id"] == args.id]
+    if not found:
+        sys.exit(f"mutants: no row {args.id} in {TABLE.relative_to(REPO)}")
+    target = Path(args.folder) / "rtl"
+    if target.exists():
+        shutil.rmtree(target)
+    shutil.copytree(REPO / "rtl", target)
+    line = apply(found[0], target)
+    if line is None:
+        sys.exit(f"mutants: the line of {args.id} is no longer in {found[0]['file']}")
+    print(f"mutants: {args.id} applied to {target}/{Path(found[0]['file']).name} line {line}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="Draw and run planted faults")
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw", help="append rows drawn from the unit RTL")
     draw_parser.add_argument("count", type=int)
     draw_parser.add_argument("--seed", default="1")
+    draw_parser.add_argument("--units", default="",
+                             help="comma-separated units to draw from, for a unit's first share")
     run_parser = commands.add_parser("run", help="run the rows of the enabled units")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--ids", default="", help="comma-separated row ids, enabled or not")
@@ -466,7 +492,12 @@ def main():
     prune_parser = commands.add_parser("prune",
                                        help="remove rows that do not build or whose line is gone")
     prune_parser.add_argument("--jobs", type=int, default=4)
+    copy_parser = commands.add_parser("copy", help="write a copy of rtl/ with one fault applied")
+    copy_parser.add_argument("id")
+    copy_parser.add_argument("folder", help="the copy goes to FOLDER/rtl")
     args = parser.parse_args()
+    if args.command == "copy":
+        return copy(args)
     if args.command == "draw":
         draw(args)
         return 0
