@@ -382,6 +382,30 @@ module tb_perf;
     // A read of an upper half with no lower read of that counter before it returns the live value
     read(8'h00);
     read(8'h0C);
+
+    // Read one upper half twice across its carry, with no lower read of it in between
+    preset_all({16'h0030, 32'hFFFF_FFF0});
+    read(8'h00);
+    read(8'(8 * 9 + 4));
+    event_rate = 100;
+    repeat (40) @(negedge clk);
+    event_rate = 0;
+    repeat (2) @(negedge clk);
+    read(8'(8 * 9 + 4));
+  endtask
+
+  // Load every counter with one value behind the checker's back
+  task automatic preset_all(input logic [PERF_W-1:0] value);
+    logic [COUNTERS-1:0][PERF_W-1:0] preset;
+    for (int n = 0; n < COUNTERS; n++) preset[n] = value;
+    @(negedge clk);
+    $assertoff(0, u_dut.u_perf_checker);
+    force u_dut.count_q = preset;
+    @(negedge clk);
+    release u_dut.count_q;
+    for (int n = 0; n < COUNTERS; n++) model_count[n] = value;
+    @(negedge clk);
+    $asserton(0, u_dut.u_perf_checker);
   endtask
 
   // Reset in mid-traffic, with an access in the first cycle after reset
@@ -404,6 +428,19 @@ module tb_perf;
       read_all();
     end
     event_rate = 0;
+
+    // Read an upper half first after a reset
+    @(negedge clk);
+    #1 rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    preset_all({16'h0005, 32'h0000_0000});
+    read(8'h04);
+
+    // Clear between the two halves of a read pair
+    read(8'h00);
+    write(REG_CTRL, 32'h0000_0103);
+    read(8'h04);
   endtask
 
   initial begin
