@@ -106,7 +106,23 @@ module zt_pref
   logic useful;
   logic useless;
 
-  // Training
+  // Training, stage 1
+  logic report_valid;
+  logic [STREAMS-1:0] report_match;
+  zt_vpn_t report_last;
+  logic report_same;
+  logic report_valid_q;
+  zt_pref_train_t report_q;
+  zt_vpn_t delta_stream_q;
+  zt_vpn_t delta_previous_q;
+  logic same_context_q;
+
+  // Training, stage 2
+  zt_vpn_t delta;
+  logic last_written;
+  logic last_written_q;
+  logic [STREAMS-1:0] advance;
+  logic allocate;
   logic train_valid;
   logic [STREAMS-1:0] train_match;
   logic train_hit;
@@ -125,18 +141,57 @@ module zt_pref
   logic issue_valid;
   logic request_killed;
   logic halt;
+  zt_ctx_t context_q;
+  logic [STREAMS-1:0] context_match;
+  logic [STREAMS-1:0] context_match_q;
 
   assign halt   = !pref_cfg.enable || pwr_pref_cancel;
   assign degree = level_degree(level_q);
 
-  // Match the training event and the fence against the streams
+  // Find the stream of the reported event and its distance from the last VPN
   always_comb begin
-    train_valid = l2_pref_train.valid && (l2_pref_train.demand_miss || l2_pref_train.pref_hit);
-    train_killed = fence_ptw_kill.valid && zt_fence_hits_ctx(
-        fence_ptw_kill.fence, l2_pref_train.virt, l2_pref_train.vmid, l2_pref_train.asid);
+    report_valid = l2_pref_train.valid && (l2_pref_train.demand_miss || l2_pref_train.pref_hit) &&
+        !halt && !(fence_ptw_kill.valid && zt_fence_hits_ctx(
+        fence_ptw_kill.fence, l2_pref_train.virt, l2_pref_train.vmid, l2_pref_train.asid));
+    report_last = '0;
     for (int i = 0; i < STREAMS; i++) begin
-      train_match[i] = stream_valid_q[i] && (streams_q[i].virt == l2_pref_train.virt) &&
+      report_match[i] = stream_valid_q[i] && (streams_q[i].virt == l2_pref_train.virt) &&
           (streams_q[i].vmid == l2_pref_train.vmid) && (streams_q[i].asid == l2_pref_train.asid);
+      if (report_match[i]) report_last |= streams_q[i].last;
+    end
+    report_same = report_valid_q && (report_q.virt == l2_pref_train.virt) &&
+        (report_q.vmid == l2_pref_train.vmid) && (report_q.asid == l2_pref_train.asid);
+  end
+
+  // Register the event for stage 2
+  // The event in stage 2 can still move the last VPN of this event's stream. Both distances are
+  // kept, and stage 2 takes the one from the previous event's VPN when that event wrote it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_valid_q <= 1'b0;
+      last_written_q <= 1'b0;
+    end else begin
+      report_valid_q <= report_valid;
+      last_written_q <= last_written;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    report_q <= l2_pref_train;
+    delta_stream_q <= l2_pref_train.vpn - report_last;
+    delta_previous_q <= l2_pref_train.vpn - report_q.vpn;
+    same_context_q <= report_same;
+  end
+
+  // Match the registered event and the fence against the streams
+  always_comb begin
+    train_killed = fence_ptw_kill.valid && zt_fence_hits_ctx(
+        fence_ptw_kill.fence, report_q.virt, report_q.vmid, report_q.asid);
+    train_valid = report_valid_q && !train_killed && !halt;
+    delta = (same_context_q && last_written_q) ? delta_previous_q : delta_stream_q;
+    for (int i = 0; i < STREAMS; i++) begin
+      train_match[i] = stream_valid_q[i] && (streams_q[i].virt == report_q.virt) &&
+          (streams_q[i].vmid == report_q.vmid) && (streams_q[i].asid == report_q.asid);
       kill_hit[i] = stream_valid_q[i] && fence_ptw_kill.valid && zt_fence_hits_ctx(
           fence_ptw_kill.fence, streams_q[i].virt, streams_q[i].vmid, streams_q[i].asid);
       train_free[i] = !stream_valid_q[i] || kill_hit[i];
@@ -153,8 +208,7 @@ module zt_pref
     for (int i = 0; i < STREAMS; i++) begin
       issue_ready[i] = stream_valid_q[i] && (streams_q[i].confidence != '0) &&
           (streams_q[i].ahead < degree) && !kill_hit[i] && !(train_valid && train_match[i]) &&
-          (zt_ctx_asid(core_pref_ctx, streams_q[i].virt) == streams_q[i].asid) &&
-          (zt_ctx_vmid(core_pref_ctx, streams_q[i].virt) == streams_q[i].vmid);
+          context_match_q[i];
       issue_upper[i] = issue_ready[i] && (STREAM_W'(i) >= issue_turn_q);
     end
     issue_pick  = (|issue_upper) ? issue_upper : issue_ready;
@@ -166,7 +220,9 @@ module zt_pref
   end
 
   // Cancel the held request when a fence covers its context
-  assign request_killed = fence_ptw_kill.valid && zt_fence_hits_ctx(
+  // Only a valid request is cancelled, because a stale one would also drop the request that is
+  // loaded in the same cycle.
+  assign request_killed = request_valid_q && fence_ptw_kill.valid && zt_fence_hits_ctx(
       fence_ptw_kill.fence, request_q.virt, request_q.vmid, request_q.asid
   );
 
@@ -179,20 +235,40 @@ module zt_pref
 
   assign issue_load = !request_valid_q || l2_pref_ready;
 
+  // Compare the core's context with the streams a cycle ahead of issue
+  // A slot that is opened in this cycle gets no match, because its context changes at the edge.
+  always_comb begin
+    allocate = train_valid && !train_hit && report_q.demand_miss;
+    for (int i = 0; i < STREAMS; i++) begin
+      context_match[i] = (zt_ctx_asid(core_pref_ctx, streams_q[i].virt) == streams_q[i].asid) &&
+          (zt_ctx_vmid(core_pref_ctx, streams_q[i].virt) == streams_q[i].vmid) &&
+          !(allocate && train_victim == STREAM_W'(i));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      context_match_q <= '0;
+    end else begin
+      context_match_q <= context_match;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    context_q <= core_pref_ctx;
+  end
+
   // Train each stream as if the event were its own
   // An event k strides past the last VPN, with k up to one more than the pages ahead, advances the
   // stream. The L2 reports no event for a demand miss that merges into a prefetch MSHR, so the
   // stream must accept the next event beyond such a gap instead of retraining on it.
   always_comb begin
     for (int i = 0; i < STREAMS; i++) begin
-      zt_vpn_t delta;
       logic fits;
       logic near;
       logic signed [STEP_W-1:0] multiple;
       logic [AHEAD_W-1:0] steps;
-      logic advance;
       trained[i] = streams_q[i];
-      delta = l2_pref_train.vpn - streams_q[i].last;
       fits = (&delta[VPN_W-1:STRIDE_W-1]) || !(|delta[VPN_W-1:STRIDE_W-1]);
       near = (&delta[VPN_W-1:STEP_W-1]) || !(|delta[VPN_W-1:STEP_W-1]);
       multiple = '0;
@@ -204,40 +280,43 @@ module zt_pref
           steps = AHEAD_W'(k);
         end
       end
-      advance = (streams_q[i].stride != '0) && (steps != '0) &&
-          (l2_pref_train.demand_miss || streams_q[i].confidence != '0);
-      if (advance) begin
+      advance[i] = (streams_q[i].stride != '0) && (steps != '0) &&
+          (report_q.demand_miss || streams_q[i].confidence != '0);
+      if (advance[i]) begin
         if (streams_q[i].confidence != CONFIDENCE_MAX) begin
           trained[i].confidence = streams_q[i].confidence + 2'd1;
         end
-        trained[i].last = l2_pref_train.vpn;
+        trained[i].last = report_q.vpn;
         if (streams_q[i].ahead >= steps) begin
           trained[i].ahead = streams_q[i].ahead - steps;
         end else begin
           trained[i].ahead = '0;
-          trained[i].next  = vpn_step(l2_pref_train.vpn, streams_q[i].stride);
+          trained[i].next  = vpn_step(report_q.vpn, streams_q[i].stride);
         end
-      end else if (l2_pref_train.demand_miss && delta != '0) begin
+      end else if (report_q.demand_miss && delta != '0) begin
         if (streams_q[i].confidence != '0) begin
           trained[i].confidence = streams_q[i].confidence - 2'd1;
         end else begin
           trained[i].stride = fits ? stride_t'(delta[STRIDE_W-1:0]) : '0;
         end
-        trained[i].last  = l2_pref_train.vpn;
+        trained[i].last  = report_q.vpn;
         trained[i].ahead = '0;
-        trained[i].next  = vpn_step(l2_pref_train.vpn, trained[i].stride);
+        trained[i].next  = vpn_step(report_q.vpn, trained[i].stride);
       end
     end
     fresh = '{
-        virt: l2_pref_train.virt,
-        vmid: l2_pref_train.vmid,
-        asid: l2_pref_train.asid,
-        last: l2_pref_train.vpn,
+        virt: report_q.virt,
+        vmid: report_q.vmid,
+        asid: report_q.asid,
+        last: report_q.vpn,
         stride: '0,
         confidence: '0,
-        next: l2_pref_train.vpn,
+        next: report_q.vpn,
         ahead: '0
     };
+
+    // Note whether the stream now holds this event's VPN as its last
+    last_written = train_valid && (report_q.demand_miss || (|(train_match & advance)));
   end
 
   // Update the streams and the held request
@@ -255,7 +334,7 @@ module zt_pref
           virt: streams_q[issue_index].virt,
           vmid: streams_q[issue_index].vmid,
           asid: streams_q[issue_index].asid,
-          ctx: core_pref_ctx
+          ctx: context_q
       };
       streams_d[issue_index].next =
           vpn_step(streams_q[issue_index].next, streams_q[issue_index].stride);
@@ -269,12 +348,12 @@ module zt_pref
     if (request_killed || halt) request_valid_d = 1'b0;
 
     // train the matching stream, or open one on a demand miss in a free or dropped slot
-    if (train_valid && !train_killed && !halt) begin
+    if (train_valid) begin
       if (train_hit) begin
         for (int i = 0; i < STREAMS; i++) begin
           if (train_match[i]) streams_d[i] = trained[i];
         end
-      end else if (l2_pref_train.demand_miss) begin
+      end else if (report_q.demand_miss) begin
         stream_valid_d[train_victim] = 1'b1;
         streams_d[train_victim] = fresh;
       end
@@ -291,8 +370,7 @@ module zt_pref
       stream_valid_q  <= stream_valid_d;
       request_valid_q <= request_valid_d;
       if (issue_load && issue_valid) issue_turn_q <= issue_index + STREAM_W'(1);
-      if (train_valid && !train_killed && !halt && !train_hit && l2_pref_train.demand_miss &&
-          !(|train_free)) begin
+      if (allocate && !(|train_free)) begin
         alloc_turn_q <= alloc_turn_q + STREAM_W'(1);
       end
     end

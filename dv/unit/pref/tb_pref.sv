@@ -93,6 +93,7 @@ module tb_pref #(
   logic previous_ready;
   logic [1:0] previous_level;
   bit evicted_valid;
+  zt_pref_train_t pending;
   bit evicted_virt;
   zt_vmid_t evicted_vmid;
   zt_asid_t evicted_asid;
@@ -153,6 +154,7 @@ module tb_pref #(
     foreach (model[i]) model[i].valid = 1'b0;
     model_alloc_turn = 0;
     previous_valid = 1'b0;
+    pending = '0;
     previous_ready = 1'b0;
     previous_level = '0;
     evicted_valid = 1'b0;
@@ -202,7 +204,7 @@ module tb_pref #(
     if (prefetched.size() > 64) void'(prefetched.pop_front());
   endfunction
 
-  function automatic void model_train();
+  function automatic void model_train(input zt_pref_train_t report);
     int index;
     int free_index;
     vpn_t delta;
@@ -210,18 +212,17 @@ module tb_pref #(
     bit same;
     int steps;
     evicted_valid = 1'b0;
-    if (!(l2_pref_train.valid && (l2_pref_train.demand_miss || l2_pref_train.pref_hit))) return;
-    if (halted() || fence_covers(l2_pref_train.virt, l2_pref_train.vmid, l2_pref_train.asid)) return;
+    if (!report.valid || halted() || fence_covers(report.virt, report.vmid, report.asid)) return;
     trained++;
     index = -1;
     free_index = -1;
     foreach (model[i]) begin
-      if (model[i].valid && model[i].virt == l2_pref_train.virt &&
-          model[i].vmid == l2_pref_train.vmid && model[i].asid == l2_pref_train.asid) index = i;
+      if (model[i].valid && model[i].virt == report.virt &&
+          model[i].vmid == report.vmid && model[i].asid == report.asid) index = i;
       if (!model[i].valid && free_index < 0) free_index = i;
     end
     if (index < 0) begin
-      if (!l2_pref_train.demand_miss) return;
+      if (!report.demand_miss) return;
       if (free_index < 0) begin
         free_index = model_alloc_turn;
         model_alloc_turn = (model_alloc_turn + 1) % STREAMS;
@@ -232,18 +233,18 @@ module tb_pref #(
       end
       model[free_index] = '{
           valid: 1'b1,
-          virt: l2_pref_train.virt,
-          vmid: l2_pref_train.vmid,
-          asid: l2_pref_train.asid,
-          last: l2_pref_train.vpn,
+          virt: report.virt,
+          vmid: report.vmid,
+          asid: report.asid,
+          last: report.vpn,
           stride: 0,
           confidence: 0,
-          next: l2_pref_train.vpn,
+          next: report.vpn,
           ahead: 0
       };
       return;
     end
-    delta = l2_pref_train.vpn - model[index].last;
+    delta = report.vpn - model[index].last;
     fits = ($signed(delta) >= -32768) && ($signed(delta) <= 32767);
     steps = 0;
     if (model[index].stride != 0) begin
@@ -252,21 +253,21 @@ module tb_pref #(
       end
     end
     same = steps != 0;
-    if (same && (l2_pref_train.demand_miss || model[index].confidence > 0)) begin
+    if (same && (report.demand_miss || model[index].confidence > 0)) begin
       if (model[index].confidence < 3) model[index].confidence++;
-      model[index].last = l2_pref_train.vpn;
+      model[index].last = report.vpn;
       if (model[index].ahead >= steps) begin
         model[index].ahead -= steps;
       end else begin
         model[index].ahead = 0;
-        model[index].next = l2_pref_train.vpn + vpn_t'(model[index].stride);
+        model[index].next = report.vpn + vpn_t'(model[index].stride);
       end
-    end else if (l2_pref_train.demand_miss && delta != 0) begin
+    end else if (report.demand_miss && delta != 0) begin
       if (model[index].confidence > 0) model[index].confidence--;
       else model[index].stride = fits ? int'($signed(delta)) : 0;
-      model[index].last = l2_pref_train.vpn;
+      model[index].last = report.vpn;
       model[index].ahead = 0;
-      model[index].next = l2_pref_train.vpn + vpn_t'(model[index].stride);
+      model[index].next = report.vpn + vpn_t'(model[index].stride);
     end
   endfunction
 
@@ -371,7 +372,11 @@ module tb_pref #(
         end
       end
 
-      model_train();
+      // train one cycle after the report, dropping it on a fence or halt in either cycle
+      model_train(pending);
+      pending = l2_pref_train;
+      pending.valid = l2_pref_train.valid && (l2_pref_train.demand_miss || l2_pref_train.pref_hit) &&
+          !halted() && !fence_covers(l2_pref_train.virt, l2_pref_train.vmid, l2_pref_train.asid);
       if (halted()) begin
         foreach (model[i]) model[i].valid = 1'b0;
       end
