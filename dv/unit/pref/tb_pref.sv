@@ -82,6 +82,7 @@ module tb_pref #(
   int trained;
   int fences;
   int covered_held;
+  int back_to_back;
   int reads;
   vpn_t prefetched[$];
   context_t contexts[CONTEXTS];
@@ -373,6 +374,8 @@ module tb_pref #(
       end
 
       // train one cycle after the report, dropping it on a fence or halt in either cycle
+      if (pending.valid && l2_pref_train.valid && pending.virt == l2_pref_train.virt &&
+          pending.vmid == l2_pref_train.vmid && pending.asid == l2_pref_train.asid) back_to_back++;
       model_train(pending);
       pending = l2_pref_train;
       pending.valid = l2_pref_train.valid && (l2_pref_train.demand_miss || l2_pref_train.pref_hit) &&
@@ -494,6 +497,27 @@ module tb_pref #(
     train(found < 0, context_index, vpn, found >= 0, evict);
   endtask
 
+  // Drive one demand step of a context in the next cycle, and leave it there for the next one
+  task automatic burst_step(input int context_index);
+    vpn_t vpn;
+    int found;
+    contexts[context_index].vpn = contexts[context_index].vpn + vpn_t'(contexts[context_index].stride);
+    vpn = contexts[context_index].vpn;
+    found = -1;
+    foreach (prefetched[i]) if (prefetched[i] == vpn) found = i;
+    if (found >= 0) prefetched.delete(found);
+    @(negedge clk);
+    l2_pref_train = '0;
+    l2_pref_train.valid = 1'b1;
+    l2_pref_train.demand_miss = found < 0;
+    l2_pref_train.pref_hit = found >= 0;
+    l2_pref_train.useful = found >= 0;
+    l2_pref_train.vpn = vpn;
+    l2_pref_train.virt = contexts[context_index].virt;
+    l2_pref_train.vmid = contexts[context_index].vmid;
+    l2_pref_train.asid = contexts[context_index].asid;
+  endtask
+
   // Hold the level where it is: accuracy between the thresholds in every interval
   task automatic hold_level_settings();
     @(negedge clk);
@@ -602,6 +626,37 @@ module tb_pref #(
     check_ahead("fence");
     $display("fence: %0d fence starts, %0d with a request held", fences, covered_held);
     if (covered_held == 0) fail("no fence started while a request was held");
+  endtask
+
+  // Reports of one or two contexts in consecutive cycles
+  task automatic test_burst();
+    reach_level(3);
+    for (int round = 0; round < 300; round++) begin
+      int c;
+      int other;
+      c = $urandom_range(CONTEXTS - 1);
+      other = $urandom_range(CONTEXTS - 1);
+      select_context(c);
+      repeat ($urandom_range(2, 8)) begin
+        if ($urandom_range(4) == 0) begin
+          contexts[c].vpn = contexts[c].vpn + vpn_t'($urandom_range(1, 40));
+        end
+        if ($urandom_range(3) == 0) burst_step(other);
+        else burst_step(c);
+      end
+      if ($urandom_range(5) == 0) begin
+        fork
+          fence_start(random_fence());
+          burst_step(c);
+        join
+      end
+      @(negedge clk);
+      l2_pref_train = '0;
+      repeat ($urandom_range(0, 4)) @(negedge clk);
+    end
+    check_ahead("burst");
+    $display("burst: %0d reports right after one of the same context", back_to_back);
+    if (back_to_back == 0) fail("no two reports of one context in consecutive cycles");
   endtask
 
   // Levels from accuracy and walker occupancy
@@ -728,6 +783,7 @@ module tb_pref #(
     else if (test_name == "throttle") test_throttle();
     else if (test_name == "enable") test_enable();
     else if (test_name == "random") test_random();
+    else if (test_name == "burst") test_burst();
     else $fatal(1, "unknown test %s", test_name);
 
     repeat (20) @(negedge clk);
