@@ -1243,13 +1243,19 @@ last VPN. For an event at VPN v, with d = v - last:
 The L2 reports no event for a demand miss that merges into a prefetch MSHR, so a stream accepts an
 event a few strides past its last VPN rather than retraining on the gap.
 
+Training takes two cycles. In the cycle the L2 reports an event, the prefetcher finds the stream of
+its context and computes d. In the next cycle it applies the rules above and updates the stream.
+Events are applied in the order they are reported, also when two events of one stream are reported
+in consecutive cycles.
+
 A stream prefetches while its confidence is above 0 and fewer pages than the degree of the current
 level are ahead. Each prefetch is for the next VPN, which then moves on by the stride. One prefetch
 is prepared a cycle, round-robin over the streams, and it waits in a register until the L2 takes
-it. The first prefetch of an event is offered two cycles after the L2 reports the event. Only
-streams of the core's current context are served (the ASID of ``satp`` for V=0, the ASID of
-``vsatp`` and the VMID of ``hgatp`` for V=1), and the prefetch carries the current translation
-context. A page stream therefore needs three demand misses before its first prefetch, and it then
+it. The first prefetch of an event is offered three cycles after the L2 reports the event. Only
+streams of the context that the core presented in the previous cycle are served (the ASID of
+``satp`` for V=0, the ASID of ``vsatp`` and the VMID of ``hgatp`` for V=1), and the prefetch carries
+that translation context. After a context switch, the streams of the old context can therefore
+prepare one more prefetch. A page stream therefore needs three demand misses before its first prefetch, and it then
 stays the degree ahead of the demand stream because every first hit on a prefetched page advances
 it.
 
@@ -1299,8 +1305,8 @@ Cancellation
 
 A fence start (step 1 of `Fences`_) drops every stream whose context the fence covers, by the same
 rule that kills walks. In the start cycle the waiting prefetch is not offered to the L2 if the fence
-covers its context, and it is discarded. A training event of a covered context in that cycle is
-ignored. A flush-all fence drops every stream, and a slice reset empties them. While the power
+covers its context, and it is discarded. A training event of a covered context is ignored if the
+fence starts in the cycle the L2 reports the event or in the next cycle. A flush-all fence drops every stream, and a slice reset empties them. While the power
 agent drains the slice, and while ``PREF_ENABLE`` is 0, no prefetch is offered and every stream is
 dropped. Prefetches already taken by the L2 are cancelled there by the fence rules of the L2 and
 the walker.
