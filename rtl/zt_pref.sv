@@ -119,6 +119,8 @@ module zt_pref
 
   // Training, stage 2
   zt_vpn_t delta;
+  logic delta_fits;
+  zt_vpn_t retrain_next;
   logic last_written;
   logic last_written_q;
   logic [STREAMS-1:0] advance;
@@ -189,6 +191,8 @@ module zt_pref
         fence_ptw_kill.fence, report_q.virt, report_q.vmid, report_q.asid);
     train_valid = report_valid_q && !train_killed && !halt;
     delta = (same_context_q && last_written_q) ? delta_previous_q : delta_stream_q;
+    delta_fits = (&delta[VPN_W-1:STRIDE_W-1]) || !(|delta[VPN_W-1:STRIDE_W-1]);
+    retrain_next = delta_fits ? report_q.vpn + delta : report_q.vpn;
     for (int i = 0; i < STREAMS; i++) begin
       train_match[i] = stream_valid_q[i] && (streams_q[i].virt == report_q.virt) &&
           (streams_q[i].vmid == report_q.vmid) && (streams_q[i].asid == report_q.asid);
@@ -262,19 +266,20 @@ module zt_pref
   // An event k strides past the last VPN, with k up to one more than the pages ahead, advances the
   // stream. The L2 reports no event for a demand miss that merges into a prefetch MSHR, so the
   // stream must accept the next event beyond such a gap instead of retraining on it.
+  // Each multiple of the stride and each candidate next VPN is formed in parallel with the decision,
+  // because a chain of adders through it misses the clock.
   always_comb begin
     for (int i = 0; i < STREAMS; i++) begin
-      logic fits;
       logic near;
       logic signed [STEP_W-1:0] multiple;
       logic [AHEAD_W-1:0] steps;
+      zt_vpn_t step_next;
       trained[i] = streams_q[i];
-      fits = (&delta[VPN_W-1:STRIDE_W-1]) || !(|delta[VPN_W-1:STRIDE_W-1]);
       near = (&delta[VPN_W-1:STEP_W-1]) || !(|delta[VPN_W-1:STEP_W-1]);
-      multiple = '0;
+      step_next = vpn_step(report_q.vpn, streams_q[i].stride);
       steps = '0;
       for (int k = 1; k <= STEPS_MAX; k++) begin
-        multiple = multiple + STEP_W'(streams_q[i].stride);
+        multiple = STEP_W'(streams_q[i].stride) * STEP_W'(k);
         if (near && (delta[STEP_W-1:0] == multiple) && (k <= 32'(streams_q[i].ahead) + 1) &&
             (steps == '0)) begin
           steps = AHEAD_W'(k);
@@ -291,17 +296,18 @@ module zt_pref
           trained[i].ahead = streams_q[i].ahead - steps;
         end else begin
           trained[i].ahead = '0;
-          trained[i].next  = vpn_step(report_q.vpn, streams_q[i].stride);
+          trained[i].next  = step_next;
         end
       end else if (report_q.demand_miss && delta != '0) begin
         if (streams_q[i].confidence != '0) begin
           trained[i].confidence = streams_q[i].confidence - 2'd1;
+          trained[i].next = step_next;
         end else begin
-          trained[i].stride = fits ? stride_t'(delta[STRIDE_W-1:0]) : '0;
+          trained[i].stride = delta_fits ? stride_t'(delta[STRIDE_W-1:0]) : '0;
+          trained[i].next = retrain_next;
         end
         trained[i].last  = report_q.vpn;
         trained[i].ahead = '0;
-        trained[i].next  = vpn_step(report_q.vpn, trained[i].stride);
       end
     end
     fresh = '{
