@@ -109,7 +109,7 @@ module zt_pref
   // Training, stage 1
   logic report_valid;
   logic [STREAMS-1:0] report_match;
-  zt_vpn_t report_last;
+  zt_vpn_t report_delta;
   logic report_same;
   logic report_valid_q;
   zt_pref_train_t report_q;
@@ -118,8 +118,11 @@ module zt_pref
   logic same_context_q;
 
   // Training, stage 2
+  logic bypass;
   zt_vpn_t delta;
   logic delta_fits;
+  zt_vpn_t retrain_stream;
+  zt_vpn_t retrain_previous;
   zt_vpn_t retrain_next;
   logic last_written;
   logic last_written_q;
@@ -151,15 +154,17 @@ module zt_pref
   assign degree = level_degree(level_q);
 
   // Find the stream of the reported event and its distance from the last VPN
+  // Every stream's distance is subtracted before the match selects one, to keep the compare out of
+  // the subtractor's path.
   always_comb begin
     report_valid = l2_pref_train.valid && (l2_pref_train.demand_miss || l2_pref_train.pref_hit) &&
         !halt && !(fence_ptw_kill.valid && zt_fence_hits_ctx(
         fence_ptw_kill.fence, l2_pref_train.virt, l2_pref_train.vmid, l2_pref_train.asid));
-    report_last = '0;
+    report_delta = '0;
     for (int i = 0; i < STREAMS; i++) begin
       report_match[i] = stream_valid_q[i] && (streams_q[i].virt == l2_pref_train.virt) &&
           (streams_q[i].vmid == l2_pref_train.vmid) && (streams_q[i].asid == l2_pref_train.asid);
-      if (report_match[i]) report_last |= streams_q[i].last;
+      if (report_match[i]) report_delta |= l2_pref_train.vpn - streams_q[i].last;
     end
     report_same = report_valid_q && (report_q.virt == l2_pref_train.virt) &&
         (report_q.vmid == l2_pref_train.vmid) && (report_q.asid == l2_pref_train.asid);
@@ -180,7 +185,7 @@ module zt_pref
 
   always_ff @(posedge clk) begin
     report_q <= l2_pref_train;
-    delta_stream_q <= l2_pref_train.vpn - report_last;
+    delta_stream_q <= report_delta;
     delta_previous_q <= l2_pref_train.vpn - report_q.vpn;
     same_context_q <= report_same;
   end
@@ -190,9 +195,14 @@ module zt_pref
     train_killed = fence_ptw_kill.valid && zt_fence_hits_ctx(
         fence_ptw_kill.fence, report_q.virt, report_q.vmid, report_q.asid);
     train_valid = report_valid_q && !train_killed && !halt;
-    delta = (same_context_q && last_written_q) ? delta_previous_q : delta_stream_q;
+    bypass = same_context_q && last_written_q;
+    delta = bypass ? delta_previous_q : delta_stream_q;
     delta_fits = (&delta[VPN_W-1:STRIDE_W-1]) || !(|delta[VPN_W-1:STRIDE_W-1]);
-    retrain_next = delta_fits ? report_q.vpn + delta : report_q.vpn;
+
+    // add both distances before the bypass selects one
+    retrain_stream = report_q.vpn + delta_stream_q;
+    retrain_previous = report_q.vpn + delta_previous_q;
+    retrain_next = !delta_fits ? report_q.vpn : bypass ? retrain_previous : retrain_stream;
     for (int i = 0; i < STREAMS; i++) begin
       train_match[i] = stream_valid_q[i] && (streams_q[i].virt == report_q.virt) &&
           (streams_q[i].vmid == report_q.vmid) && (streams_q[i].asid == report_q.asid);
