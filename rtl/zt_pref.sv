@@ -115,6 +115,7 @@ module zt_pref
   zt_pref_train_t report_q;
   zt_vpn_t delta_stream_q;
   zt_vpn_t delta_previous_q;
+  zt_vpn_t retrain_previous_q;
   logic same_context_q;
 
   // Training, stage 2
@@ -122,7 +123,6 @@ module zt_pref
   zt_vpn_t delta;
   logic delta_fits;
   zt_vpn_t retrain_stream;
-  zt_vpn_t retrain_previous;
   zt_vpn_t retrain_next;
   logic last_written;
   logic last_written_q;
@@ -187,6 +187,7 @@ module zt_pref
     report_q <= l2_pref_train;
     delta_stream_q <= report_delta;
     delta_previous_q <= l2_pref_train.vpn - report_q.vpn;
+    retrain_previous_q <= {l2_pref_train.vpn[VPN_W-2:0], 1'b0} - report_q.vpn;
     same_context_q <= report_same;
   end
 
@@ -199,10 +200,10 @@ module zt_pref
     delta = bypass ? delta_previous_q : delta_stream_q;
     delta_fits = (&delta[VPN_W-1:STRIDE_W-1]) || !(|delta[VPN_W-1:STRIDE_W-1]);
 
-    // add both distances before the bypass selects one
+    // Take the bypassed next VPN (v + v - previous v) from a register of stage 1, to keep the
+    // bypass select out of the adder.
     retrain_stream = report_q.vpn + delta_stream_q;
-    retrain_previous = report_q.vpn + delta_previous_q;
-    retrain_next = !delta_fits ? report_q.vpn : bypass ? retrain_previous : retrain_stream;
+    retrain_next = !delta_fits ? report_q.vpn : bypass ? retrain_previous_q : retrain_stream;
     for (int i = 0; i < STREAMS; i++) begin
       train_match[i] = stream_valid_q[i] && (streams_q[i].virt == report_q.virt) &&
           (streams_q[i].vmid == report_q.vmid) && (streams_q[i].asid == report_q.asid);
