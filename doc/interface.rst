@@ -1254,8 +1254,8 @@ is prepared a cycle, round-robin over the streams, and it waits in a register un
 it. The first prefetch of an event is offered three cycles after the L2 reports the event. Only
 streams of the context that the core presented in the previous cycle are served (the ASID of
 ``satp`` for V=0, the ASID of ``vsatp`` and the VMID of ``hgatp`` for V=1), and the prefetch carries
-that translation context. After a context switch, the streams of the old context can therefore
-prepare one more prefetch. A page stream therefore needs three demand misses before its first prefetch, and it then
+that translation context, so after a context switch the streams of the old context can prepare
+one more prefetch. A page stream needs three demand misses before its first prefetch, and it then
 stays the degree ahead of the demand stream because every first hit on a prefetched page advances
 it.
 
@@ -1306,9 +1306,10 @@ Cancellation
 A fence start (step 1 of `Fences`_) drops every stream whose context the fence covers, by the same
 rule that kills walks. In the start cycle the waiting prefetch is not offered to the L2 if the fence
 covers its context, and it is discarded. A training event of a covered context is ignored if the
-fence starts in the cycle the L2 reports the event or in the next cycle. A flush-all fence drops every stream, and a slice reset empties them. While the power
-agent drains the slice, and while ``PREF_ENABLE`` is 0, no prefetch is offered and every stream is
-dropped. Prefetches already taken by the L2 are cancelled there by the fence rules of the L2 and
+fence starts in the cycle the L2 reports the event or in the next cycle. A flush-all fence drops
+every stream, and a slice reset empties them. While the power agent drains the slice, and while
+``PREF_ENABLE`` is 0, no prefetch is offered and every stream is dropped. A training event is also
+ignored if either of its two cycles falls in such a time. Prefetches already taken by the L2 are cancelled there by the fence rules of the L2 and
 the walker.
 
 Shootdown protocol
