@@ -82,6 +82,7 @@ module tb_pref #(
   int trained;
   int fences;
   int covered_held;
+  int back_to_back;
   int reads;
   vpn_t prefetched[$];
   context_t contexts[CONTEXTS];
@@ -93,6 +94,7 @@ module tb_pref #(
   logic previous_ready;
   logic [1:0] previous_level;
   bit evicted_valid;
+  zt_pref_train_t pending;
   bit evicted_virt;
   zt_vmid_t evicted_vmid;
   zt_asid_t evicted_asid;
@@ -153,6 +155,7 @@ module tb_pref #(
     foreach (model[i]) model[i].valid = 1'b0;
     model_alloc_turn = 0;
     previous_valid = 1'b0;
+    pending = '0;
     previous_ready = 1'b0;
     previous_level = '0;
     evicted_valid = 1'b0;
@@ -202,7 +205,7 @@ module tb_pref #(
     if (prefetched.size() > 64) void'(prefetched.pop_front());
   endfunction
 
-  function automatic void model_train();
+  function automatic void model_train(input zt_pref_train_t report);
     int index;
     int free_index;
     vpn_t delta;
@@ -210,18 +213,17 @@ module tb_pref #(
     bit same;
     int steps;
     evicted_valid = 1'b0;
-    if (!(l2_pref_train.valid && (l2_pref_train.demand_miss || l2_pref_train.pref_hit))) return;
-    if (halted() || fence_covers(l2_pref_train.virt, l2_pref_train.vmid, l2_pref_train.asid)) return;
+    if (!report.valid || halted() || fence_covers(report.virt, report.vmid, report.asid)) return;
     trained++;
     index = -1;
     free_index = -1;
     foreach (model[i]) begin
-      if (model[i].valid && model[i].virt == l2_pref_train.virt &&
-          model[i].vmid == l2_pref_train.vmid && model[i].asid == l2_pref_train.asid) index = i;
+      if (model[i].valid && model[i].virt == report.virt &&
+          model[i].vmid == report.vmid && model[i].asid == report.asid) index = i;
       if (!model[i].valid && free_index < 0) free_index = i;
     end
     if (index < 0) begin
-      if (!l2_pref_train.demand_miss) return;
+      if (!report.demand_miss) return;
       if (free_index < 0) begin
         free_index = model_alloc_turn;
         model_alloc_turn = (model_alloc_turn + 1) % STREAMS;
@@ -232,18 +234,18 @@ module tb_pref #(
       end
       model[free_index] = '{
           valid: 1'b1,
-          virt: l2_pref_train.virt,
-          vmid: l2_pref_train.vmid,
-          asid: l2_pref_train.asid,
-          last: l2_pref_train.vpn,
+          virt: report.virt,
+          vmid: report.vmid,
+          asid: report.asid,
+          last: report.vpn,
           stride: 0,
           confidence: 0,
-          next: l2_pref_train.vpn,
+          next: report.vpn,
           ahead: 0
       };
       return;
     end
-    delta = l2_pref_train.vpn - model[index].last;
+    delta = report.vpn - model[index].last;
     fits = ($signed(delta) >= -32768) && ($signed(delta) <= 32767);
     steps = 0;
     if (model[index].stride != 0) begin
@@ -252,21 +254,21 @@ module tb_pref #(
       end
     end
     same = steps != 0;
-    if (same && (l2_pref_train.demand_miss || model[index].confidence > 0)) begin
+    if (same && (report.demand_miss || model[index].confidence > 0)) begin
       if (model[index].confidence < 3) model[index].confidence++;
-      model[index].last = l2_pref_train.vpn;
+      model[index].last = report.vpn;
       if (model[index].ahead >= steps) begin
         model[index].ahead -= steps;
       end else begin
         model[index].ahead = 0;
-        model[index].next = l2_pref_train.vpn + vpn_t'(model[index].stride);
+        model[index].next = report.vpn + vpn_t'(model[index].stride);
       end
-    end else if (l2_pref_train.demand_miss && delta != 0) begin
+    end else if (report.demand_miss && delta != 0) begin
       if (model[index].confidence > 0) model[index].confidence--;
       else model[index].stride = fits ? int'($signed(delta)) : 0;
-      model[index].last = l2_pref_train.vpn;
+      model[index].last = report.vpn;
       model[index].ahead = 0;
-      model[index].next = l2_pref_train.vpn + vpn_t'(model[index].stride);
+      model[index].next = report.vpn + vpn_t'(model[index].stride);
     end
   endfunction
 
@@ -371,7 +373,13 @@ module tb_pref #(
         end
       end
 
-      model_train();
+      // train one cycle after the report, dropping it on a fence or halt in either cycle
+      if (pending.valid && l2_pref_train.valid && pending.virt == l2_pref_train.virt &&
+          pending.vmid == l2_pref_train.vmid && pending.asid == l2_pref_train.asid) back_to_back++;
+      model_train(pending);
+      pending = l2_pref_train;
+      pending.valid = l2_pref_train.valid && (l2_pref_train.demand_miss || l2_pref_train.pref_hit) &&
+          !halted() && !fence_covers(l2_pref_train.virt, l2_pref_train.vmid, l2_pref_train.asid);
       if (halted()) begin
         foreach (model[i]) model[i].valid = 1'b0;
       end
@@ -489,6 +497,27 @@ module tb_pref #(
     train(found < 0, context_index, vpn, found >= 0, evict);
   endtask
 
+  // Drive one demand step of a context in the next cycle, and leave it there for the next one
+  task automatic burst_step(input int context_index);
+    vpn_t vpn;
+    int found;
+    contexts[context_index].vpn = contexts[context_index].vpn + vpn_t'(contexts[context_index].stride);
+    vpn = contexts[context_index].vpn;
+    found = -1;
+    foreach (prefetched[i]) if (prefetched[i] == vpn) found = i;
+    if (found >= 0) prefetched.delete(found);
+    @(negedge clk);
+    l2_pref_train = '0;
+    l2_pref_train.valid = 1'b1;
+    l2_pref_train.demand_miss = found < 0;
+    l2_pref_train.pref_hit = found >= 0;
+    l2_pref_train.useful = found >= 0;
+    l2_pref_train.vpn = vpn;
+    l2_pref_train.virt = contexts[context_index].virt;
+    l2_pref_train.vmid = contexts[context_index].vmid;
+    l2_pref_train.asid = contexts[context_index].asid;
+  endtask
+
   // Hold the level where it is: accuracy between the thresholds in every interval
   task automatic hold_level_settings();
     @(negedge clk);
@@ -597,6 +626,37 @@ module tb_pref #(
     check_ahead("fence");
     $display("fence: %0d fence starts, %0d with a request held", fences, covered_held);
     if (covered_held == 0) fail("no fence started while a request was held");
+  endtask
+
+  // Reports of one or two contexts in consecutive cycles
+  task automatic test_burst();
+    reach_level(3);
+    for (int round = 0; round < 300; round++) begin
+      int c;
+      int other;
+      c = $urandom_range(CONTEXTS - 1);
+      other = $urandom_range(CONTEXTS - 1);
+      select_context(c);
+      repeat ($urandom_range(2, 8)) begin
+        if ($urandom_range(4) == 0) begin
+          contexts[c].vpn = contexts[c].vpn + vpn_t'($urandom_range(1, 40));
+        end
+        if ($urandom_range(3) == 0) burst_step(other);
+        else burst_step(c);
+      end
+      if ($urandom_range(5) == 0) begin
+        fork
+          fence_start(random_fence());
+          burst_step(c);
+        join
+      end
+      @(negedge clk);
+      l2_pref_train = '0;
+      repeat ($urandom_range(0, 4)) @(negedge clk);
+    end
+    check_ahead("burst");
+    $display("burst: %0d reports right after one of the same context", back_to_back);
+    if (back_to_back == 0) fail("no two reports of one context in consecutive cycles");
   endtask
 
   // Levels from accuracy and walker occupancy
@@ -723,6 +783,7 @@ module tb_pref #(
     else if (test_name == "throttle") test_throttle();
     else if (test_name == "enable") test_enable();
     else if (test_name == "random") test_random();
+    else if (test_name == "burst") test_burst();
     else $fatal(1, "unknown test %s", test_name);
 
     repeat (20) @(negedge clk);
