@@ -1208,7 +1208,8 @@ prefetch walk is dropped, and it never fills an L1.
      - Prefetches hold at most 6 of the 16 MSHRs, so every L1 miss finds one.
    * - Walker context
      - A prefetch walk starts only while at least three contexts are free, so two stay free for
-       demand walks. With ``WALK_CTX`` = 2 the prefetcher trains and probes but never walks.
+       demand walks. With ``WALK_CTX`` = 2 the prefetcher trains but sends no probe, because a probe
+       that missed would hold its MSHR with no walk to answer it.
    * - AXI read port
      - Demand walks are served before prefetch walks.
 

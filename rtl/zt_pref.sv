@@ -37,6 +37,10 @@ module zt_pref
   localparam int unsigned STEPS_MAX = 5;
   localparam int unsigned STEP_W = STRIDE_W + 3;
   localparam int unsigned READS_W = $clog2(WALK_CTX + 1);
+
+  // Send no probe when the walker can never start a prefetch walk, because a probe that missed
+  // would hold its MSHR with no walk to answer it and the slice would never report idle
+  localparam bit PROBE_ENABLE = (WALK_CTX > 2);
   localparam int unsigned SCORE_W = 26;
   localparam logic [1:0] CONFIDENCE_MAX = 2'd3;
 
@@ -231,7 +235,7 @@ module zt_pref
     for (int i = STREAMS - 1; i >= 0; i--) begin
       if (issue_pick[i]) issue_index = STREAM_W'(i);
     end
-    issue_valid = (|issue_ready) && !halt;
+    issue_valid = (|issue_ready) && !halt && PROBE_ENABLE;
   end
 
   // Cancel the held request when a fence covers its context
