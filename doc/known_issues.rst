@@ -15,7 +15,17 @@ Rules and figures not met
    * - Item
      - Reason
    * - Clock of the full-size design
-     - SYNTH_KNOWN_ISSUE
+     - ``make synth`` misses 320 MHz at the slow corner with a worst slack of -155.5 ps (1,545,956
+       cells; the synthesis tool's own layout estimate gives +1 ps). The worst path starts at the
+       PMP/PMA answer input (``pmp_ptw_rsp``, with 30% of the period as input delay) and ends in
+       the walker's context registers through about 32 gates of step logic. Two attempts were made
+       at the clock: the first synthesis of the merged design failed by -259 ps in the prefetcher's
+       training, which was then pipelined, and that left the walker path above. Registering the
+       PMP/PMA answer in the walker would cost one cycle per read, which the walker's budget of 6
+       added cycles does not allow, so the fix needs a shorter path from that register instead.
+       ``make synth-large`` (8 cores, 64 DTLB entries, 8 contexts, depth 32) was run before the
+       prefetcher change and missed by -247.9 ps in the prefetcher (3,281,305 cells). It has not
+       been run since.
    * - Layout flow not run
      - ``make pnr`` has not been run, so there are no placed and routed results, no timing after
        routing, no equivalence proof of a routed netlist and no GDS.
