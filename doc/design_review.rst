@@ -5,7 +5,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it. They worked concrete
 cases through it and reported only faults they could show. Every finding below was fixed in the
 plan, and the fix is part of the interface specification. The test column names the test or run
-that covers the case, and "not built yet" where the fix belongs to a unit that does not exist yet.
+that covers the case.
 
 Architecture review
 -------------------
