@@ -160,7 +160,11 @@ Checks not run
    * - Writes with PSTRB bits clear, PPROT, a transfer across the end of the hub reset
      - The testbench's APB driver drives PSTRB all ones on writes, PPROT 0, and starts no transfer
        during a reset, so ``regs_hub`` and ``regs_bank`` do not reach these cases.
-   * - Planted faults M035
+   * - Planted fault M035
      - Waived. The dropped term only matters for a miss-queue entry that is not valid, which the
        L2 never names in an answer. The equivalence check without that input constraint finds a
        difference, and no constrained proof was run.
+   * - Planted fault M050
+     - Waived. The prefetcher's feedback flag, set instead of cleared at the end of an interval,
+       changes no throttle decision by the reasoning in the table, but ``make equiv-mutant
+       ID=M050`` did not finish within 600 s, so it is not proved.

@@ -19,3 +19,7 @@ lint_off -rule SYNCASYNCNET -file "*rtl/lib/zt_rst_sync.sv"
 lint_off -rule SYNCASYNCNET -file "*rtl/zt_slice_rst.sv"
 lint_off -rule SYNCASYNCNET -file "*rtl/zt_cluster.sv"
 
+
+// The prefetcher registers the whole training report for its second stage, which reads the page,
+// context and miss fields. Its valid, hit and accuracy bits are handled in the first stage.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_pref.sv" -match "*'report_q'*"
