@@ -30,7 +30,13 @@ Rules and figures not met
      - ``make pnr`` has not been run, so there are no placed and routed results, no timing after
        routing, no equivalence proof of a routed netlist and no GDS.
    * - CI run time over the ten-minute aim
-     - CI_KNOWN_ISSUE
+     - ``.ci/run`` (``make ci``: lint, every test, elaboration, the planted-fault table and the
+       instruction-set simulator cross-check) took 963 s on a clean clone on 8 cores, against the
+       ten-minute aim. The four cluster testbench builds take most of it, because the design is
+       flattened into each build and its generated C++ grows with the core count. The builds of
+       1, 2, 4 and 8 cores are all needed to run each parameter at its minimum, default and
+       maximum, so the eight-core build takes the smallest slices (dv/README.rst, Parameter
+       sets).
    * - Replay-ordering and walk-kill proofs not written
      - The SymbiYosys proofs of replay ordering and of the walk-kill rule at two cores and queue
        depth 4 do not exist yet. The sleep-queue checker compares every replayed fence with a copy
