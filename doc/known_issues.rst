@@ -31,7 +31,7 @@ Rules and figures not met
        routing, no equivalence proof of a routed netlist and no GDS.
    * - CI run time over the ten-minute aim
      - ``.ci/run`` (``make ci``: lint, every test, elaboration, the planted-fault table and the
-       instruction-set simulator cross-check) took 963 s on a clean clone on 8 cores, against the
+       instruction-set simulator cross-check) took 873 s on a clean clone on 8 cores, against the
        ten-minute aim. The four cluster testbench builds take most of it, because the design is
        flattened into each build and its generated C++ grows with the core count. The builds of
        1, 2, 4 and 8 cores are all needed to run each parameter at its minimum, default and
