@@ -988,11 +988,11 @@ The walk caches are invalidated by the fence unit's start signal, in the cycle o
 An ASID filter never covers a global entry. The address of SFENCE.VMA and HFENCE.VVMA is not
 compared, so an address fence invalidates every non-leaf entry that its other filters cover. The
 privileged architecture lets an address fence keep non-leaf entries, and invalidating them is
-allowed. The walker does so because the filter is then the same context filter that kills walks,
-so one cycle of compares without an address covers every entry. HFENCE.GVMA leaves the first-stage
-cache alone, because its entries hold guest-physical pointers that no G-stage change alters. A
-fill written in the cycle of the fence start is kept, because a fence that covers its key also
-kills its walk and so cancels the fill.
+allowed. The walker does so to keep the invalidation a context compare of one cycle. HFENCE.GVMA
+leaves the first-stage cache alone, because its entries hold guest-physical pointers that no
+G-stage change alters. A fill written in the cycle of the fence start is kept. A fence that covers
+the fill's walk kills it and so cancels the fill, and an address fence that leaves the walk running
+orders only leaf PTEs, which the walk caches never hold.
 
 After a wake from RET or OFF, the fence unit sends a FLUSH_ALL start, which empties all three
 caches in one cycle. A slice reset also empties them.
@@ -1054,11 +1054,11 @@ fence requires.
 
 A fence is executed in five steps.
 
-1. Start. Every walk whose context the fence covers is killed. A killed walk restarts from its root
-   and answers only the misses already waiting on it. Covered misses in the L1 miss queues, the L2
-   pipeline and the MSHRs take no more merges and write no TLB or walk cache when they complete.
-   Covered fills waiting to be written are dropped, and the walk caches are invalidated as in
-   `Invalidation`_.
+1. Start. Every walk that the fence covers is killed (see `Walk kills`_). A killed walk restarts
+   from its root and answers only the misses already waiting on it. Covered misses in the L1 miss
+   queues, the L2 pipeline and the MSHRs take no more merges and write no TLB or walk cache when they
+   complete. Covered fills waiting to be written are dropped, and the walk caches are invalidated as
+   in `Invalidation`_.
 2. L2. An address fence probes the 4 KiB set and the superpage sets of the address. A fence with
    an ASID or VMID filter and no address sweeps the 256 sets, one set per L2 slot, alternating with
    demand lookups. An unfiltered fence clears every valid bit in one cycle.
@@ -1075,6 +1075,55 @@ slice does. A miss that was waiting when the
 fence started is answered normally, with a translation that may come from the page tables before or
 after the fence, and that translation is not kept. A sweep takes up to about 512 cycles under full
 demand load. Measured fence times are given in `Measured figures`_.
+
+Walk kills
+~~~~~~~~~~
+
+A fence kills a walk when it covers the walk's context (V, VMID and ASID, with the kinds of the
+table above) and, for an SFENCE.VMA or HFENCE.VVMA with an address, when the walk's VA lies in the
+fenced page at the largest page size that the walk can still produce. That size follows the level
+that the walk's first stage, or its only stage, has reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Walk
+     - Largest page size it can still produce
+   * - Accepted, restarted, or reading a PTE of the first stage (or of its only stage) at level L
+     - the page size of level L (4 KiB at level 0, 2 MiB, 1 GiB, 512 GiB at level 3)
+   * - Nested, translating a VS PTE address through the G stage
+     - the page size of the VS level being read
+   * - Nested, translating the final GPA
+     - the size of the VS leaf
+
+A walk-cache hit lowers the level at which the walk starts, and a restart raises it to the root
+again. An HFENCE.GVMA kills every V=1 walk of the VMIDs it covers, with or without an address,
+because combined entries and nested walks are not indexed by guest-physical address. An ASID
+filter compares the walk's ASID even when its path turns out global.
+
+Covered MSHRs, L2 lookups in flight and open L1 miss-queue entries follow the same rule. None of
+them knows how far its walk has gone, so each compares the address at the page size of the root
+level of its mode: 1 GiB for Sv39 and Sv39x4, 512 GiB for Sv48 and Sv48x4 (the G stage's mode when
+vsatp is Bare). A walk's page always lies inside that region, so a fence that kills a walk also
+covers the MSHR and miss-queue entries that wait on it.
+
+Forward progress
+~~~~~~~~~~~~~~~~
+
+A demand walk that fences have killed twice is protected. A fence that would kill a protected walk
+waits before its start step until that walk has answered every miss waiting on it. A protected
+walk, like every restarted walk, answers only those misses and writes no walk cache, L2 or L1
+entry. A fence that waits kills nothing in the meantime, so no walk becomes protected while it
+waits.
+
+Each covering fence marks the MSHR and the miss-queue entries no-merge, so a miss that was waiting
+when its walk was first killed waits at most three walks (the first, and two restarts) plus the
+fences between them, however often fences arrive. A miss made later gets a walk of its own. A
+fence is delayed by at most the rest of one walk, which is up to 24 reads for a nested Sv48 over
+Sv48x4 walk. Prefetch walks are never protected, because a fence drops them. Replayed fences never
+wait, because a waking slice has no walk. An HFENCE.GVMA to a VMID whose guests walk can wait for
+their protected walks, since it kills every walk of the VMID whatever its address.
 
 A fence applies to a walk accepted in the same cycle as its start. A walk whose last read beat
 arrives in the cycle of the fence start keeps its result for the misses waiting on it, but the
@@ -1362,8 +1411,8 @@ The hub and the fence unit add the following delays.
      - Cycles
    * - A broadcast reaching the idle hub to the delivery at each slice
      - 2
-   * - The delivery registered in the slice to its fence start
-     - 1
+   * - The delivery registered in the slice to its fence start, with no protected walk covered
+     - 2
    * - The drain accepted to the L1 invalidate
      - 2 or more
    * - The L1 invalidate to the done pulse or the acknowledgment
