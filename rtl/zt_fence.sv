@@ -19,6 +19,8 @@ module zt_fence
     output zt_l2_fence_req_t fence_l2_req,
     input  logic             l2_fence_ready,
     output zt_fence_req_t    fence_ptw_kill,
+    output zt_fence_req_t    fence_ptw_probe,
+    input  logic             ptw_fence_hold,
     output logic             fence_idle,
     output logic             fence_bcast_pending,
     output logic             fence_event_done
@@ -32,7 +34,8 @@ module zt_fence
     ENG_L2 = 3'd2,
     ENG_DRAIN = 3'd3,
     ENG_SETTLE = 3'd4,
-    ENG_INVAL = 3'd5
+    ENG_INVAL = 3'd5,
+    ENG_CHECK = 3'd6
   } eng_state_e;
 
   // Pick the L2 operation of a fence
@@ -91,6 +94,7 @@ module zt_fence
   logic grant_hub;
   logic grant_core;
   logic eng_done;
+  logic eng_probe;
 
   // registered outputs
   zt_l1_fence_t l1_req_d;
@@ -142,6 +146,11 @@ module zt_fence
 
   assign hub_first_d = grant_hub ? 1'b0 : grant_core ? 1'b1 : hub_first_q;
 
+  // Show the walker the fence from its grant until its start, so that the walker can hold it
+  // while it covers a protected walk
+  assign eng_probe = grant_hub || grant_core || (eng_state_q == ENG_CHECK);
+  assign fence_ptw_probe = '{valid: eng_probe, fence: eng_fence_d};
+
   // Step the engine
   always_comb begin
     eng_state_d = eng_state_q;
@@ -160,12 +169,20 @@ module zt_fence
         end else if (grant_hub || grant_core) begin
           eng_fence_d = grant_hub ? hub_pend_fence_q : core_pend_fence_q;
           eng_from_hub_d = grant_hub;
-          l1_req_d = '{start: 1'b1, inval: 1'b0, fence: eng_fence_d};
-          ptw_kill_d = '{valid: 1'b1, fence: eng_fence_d};
-          l2_req_d = '{valid: 1'b1, op: L2F_START, index: '0, fence: eng_fence_d};
-          eng_state_d = ENG_START;
+          l2_req_d.valid = 1'b0;
+          eng_state_d = ENG_CHECK;
         end else begin
           l2_req_d.valid = 1'b0;
+        end
+      end
+
+      // Start once no protected walk is covered and no replayed fence takes the L1 port
+      ENG_CHECK: begin
+        if (!ptw_fence_hold && l1_free) begin
+          l1_req_d = '{start: 1'b1, inval: 1'b0, fence: eng_fence_q};
+          ptw_kill_d = '{valid: 1'b1, fence: eng_fence_q};
+          l2_req_d = '{valid: 1'b1, op: L2F_START, index: '0, fence: eng_fence_q};
+          eng_state_d = ENG_START;
         end
       end
 

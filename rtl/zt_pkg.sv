@@ -723,7 +723,7 @@ package zt_pkg;
     endcase
   endfunction
 
-  // Fence coverage of a walk or miss by its context; addresses are not compared
+  // Fence coverage by context alone; addresses are not compared
   function automatic logic zt_fence_hits_ctx(input zt_fence_t fence, input logic virt,
                                              input zt_vmid_t vmid, input zt_asid_t asid);
     logic asid_ok;
@@ -734,6 +734,55 @@ package zt_pkg;
       FENCE_HFENCE_GVMA: return virt && (!fence.has_vmid || (vmid == fence.vmid));
       default: return 1'b1;
     endcase
+  endfunction
+
+  // Page size of the root level of a mode
+  function automatic zt_size_e zt_root_size(input logic [3:0] mode);
+    return (mode == MODE_SV48) ? SIZE_512G : SIZE_1G;
+  endfunction
+
+  // Root page size of a request: its first stage, or the G stage when vsatp is Bare
+  function automatic zt_size_e zt_ctx_root_size(input zt_ctx_t ctx, input logic virt);
+    if (!virt) return zt_root_size(ctx.satp.mode);
+    if (ctx.vsatp.mode == MODE_BARE) return zt_root_size(ctx.hgatp.mode);
+    return zt_root_size(ctx.vsatp.mode);
+  endfunction
+
+  // Only SFENCE.VMA and HFENCE.VVMA filter walks and misses by address
+  function automatic logic zt_fence_va_filter(input zt_fence_t fence);
+    return fence.has_addr && ((fence.kind == FENCE_SFENCE_VMA) || (fence.kind == FENCE_HFENCE_VVMA));
+  endfunction
+
+  // Per level, whether two VPNs agree in the index bits of that level (level 3 takes every bit
+  // above level 2)
+  function automatic logic [3:0] zt_vpn_levels_equal(input zt_vpn_t first, input zt_vpn_t second);
+    logic [3:0] equal;
+    equal[0] = (first[8:0] == second[8:0]);
+    equal[1] = (first[17:9] == second[17:9]);
+    equal[2] = (first[26:18] == second[26:18]);
+    equal[3] = (first[VPN_W-1:27] == second[VPN_W-1:27]);
+    return equal;
+  endfunction
+
+  // Whether a page of the given size holds both VPNs, from their per-level compare
+  function automatic logic zt_levels_same_page(input logic [3:0] equal, input zt_size_e size);
+    unique case (size)
+      SIZE_4K: return &equal;
+      SIZE_2M: return &equal[3:1];
+      SIZE_1G: return &equal[3:2];
+      default: return equal[3];
+    endcase
+  endfunction
+
+  // Fence coverage of a walk or miss: its context, and for an address fence its VA inside the
+  // fenced page at the largest page size the walk can still produce
+  function automatic logic zt_fence_hits_walk(input zt_fence_t fence, input logic virt,
+                                              input zt_vmid_t vmid, input zt_asid_t asid,
+                                              input zt_vpn_t vpn, input zt_size_e reach);
+    logic [3:0] equal;
+    equal = zt_vpn_levels_equal(vpn, zt_va_vpn(fence.addr));
+    return zt_fence_hits_ctx(fence, virt, vmid, asid) &&
+        (!zt_fence_va_filter(fence) || zt_levels_same_page(equal, reach));
   endfunction
 
   // Context identifiers of a request

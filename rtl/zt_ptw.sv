@@ -17,6 +17,8 @@ module zt_ptw
     input  zt_walk_promote_t l2_ptw_promote,
     output zt_walk_rsp_t     ptw_l2_rsp,
     input  zt_fence_req_t    fence_ptw_kill,
+    input  zt_fence_req_t    fence_ptw_probe,
+    output logic             ptw_fence_hold,
 
     // PMP/PMA check
     output zt_pmp_req_t ptw_pmp_req,
@@ -43,6 +45,7 @@ module zt_ptw
 );
   localparam int unsigned PREF_FREE_MIN = 3;
   localparam int unsigned COUNT_W = $clog2(WALK_CTX + 1);
+  localparam logic [1:0] KILLS_PROTECT = 2'd2;
 
   walk_ctx_t [WALK_CTX-1:0] ctx_q;
   walk_ctx_t [WALK_CTX-1:0] ctx_d;
@@ -54,6 +57,18 @@ module zt_ptw
   logic [WALK_CTX-1:0] ctx_cancel;
   logic [WALK_CTX-1:0][PA_W-1:0] ctx_addr;
   logic [WALK_CTX-1:0] kill_hit;
+  logic kill_all;
+
+  // fence compares, registered one cycle ahead of the kill
+  logic probe_valid_q;
+  logic probe_filter_q;
+  logic [WALK_CTX-1:0] probe_ctx_d;
+  logic [WALK_CTX-1:0] probe_ctx_q;
+  logic [WALK_CTX-1:0][3:0] probe_levels_d;
+  logic [WALK_CTX-1:0][3:0] probe_levels_q;
+  logic [WALK_CTX-1:0] fence_hit;
+  logic [WALK_CTX-1:0][1:0] kills_q;
+  logic [WALK_CTX-1:0] protect;
   logic [WALK_CTX-1:0] promote_hit;
 
   logic ready_q;
@@ -132,17 +147,90 @@ module zt_ptw
       ctx_cancel[i] = ctx_q[i].restart || ctx_q[i].drop;
       ctx_waiting[i] = (ctx_q[i].state == CTX_ARQ);
       ctx_addr[i] = ctx_q[i].addr;
-      kill_hit[i] = fence_ptw_kill.valid && !ctx_idle[i] && zt_fence_hits_ctx(
-        fence_ptw_kill.fence,
-        ctx_q[i].virt,
-        zt_ctx_vmid(
-          ctx_q[i].ctx, ctx_q[i].virt
-        ),
-        zt_ctx_asid(
-          ctx_q[i].ctx, ctx_q[i].virt)
-      );
       promote_hit[i] = l2_ptw_promote.valid && !ctx_idle[i] &&
           (ctx_q[i].mshr == l2_ptw_promote.mshr);
+    end
+  end
+
+  // Compare the fence about to start with every walk, and with a walk accepted now, one cycle
+  // ahead, so that the kill only adds the level each walk has reached
+  always_comb begin
+    for (int i = 0; i < WALK_CTX; i++) begin
+      if (req_accept && (alloc_index == CTX_W'(i))) begin
+        probe_ctx_d[i] = zt_fence_hits_ctx(
+            fence_ptw_probe.fence,
+            l2_ptw_req.virt,
+            zt_ctx_vmid(
+                l2_ptw_req.ctx, l2_ptw_req.virt
+            ),
+            zt_ctx_asid(
+                l2_ptw_req.ctx, l2_ptw_req.virt)
+        );
+        probe_levels_d[i] = zt_vpn_levels_equal(l2_ptw_req.vpn, zt_va_vpn(fence_ptw_probe.fence.addr));
+      end else begin
+        probe_ctx_d[i] = zt_fence_hits_ctx(
+            fence_ptw_probe.fence,
+            ctx_q[i].virt,
+            zt_ctx_vmid(
+                ctx_q[i].ctx, ctx_q[i].virt
+            ),
+            zt_ctx_asid(
+                ctx_q[i].ctx, ctx_q[i].virt)
+        );
+        probe_levels_d[i] = zt_vpn_levels_equal(ctx_q[i].vpn, zt_va_vpn(fence_ptw_probe.fence.addr));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) probe_valid_q <= 1'b0;
+    else probe_valid_q <= fence_ptw_probe.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (fence_ptw_probe.valid) begin
+      probe_filter_q <= zt_fence_va_filter(fence_ptw_probe.fence);
+      probe_ctx_q <= probe_ctx_d;
+      probe_levels_q <= probe_levels_d;
+    end
+  end
+
+  // Find the walks the fence covers, and the protected ones among them
+  always_comb begin
+    for (int i = 0; i < WALK_CTX; i++) begin
+      fence_hit[i] = probe_ctx_q[i] &&
+          (!probe_filter_q || zt_levels_same_page(probe_levels_q[i], walk_reach(ctx_q[i])));
+      protect[i] = !ctx_idle[i] && !ctx_q[i].prefetch && (kills_q[i] == KILLS_PROTECT);
+    end
+  end
+
+  assign ptw_fence_hold = probe_valid_q && (|(fence_hit & protect));
+
+  // Kill the covered walks. The flush of a wake comes without a probe and kills every walk.
+  // A protected walk that restarted from its root since the fence unit last saw the hold can
+  // match here. It is left running, because it reads its tables after the start and fills
+  // nothing.
+  assign kill_all = (fence_ptw_kill.fence.kind == FENCE_FLUSH_ALL);
+
+  always_comb begin
+    for (int i = 0; i < WALK_CTX; i++) begin
+      kill_hit[i] = fence_ptw_kill.valid && !ctx_idle[i] && (kill_all || fence_hit[i]) &&
+          !(probe_valid_q && protect[i]);
+    end
+  end
+
+  // Count the kills of each demand walk up to protection
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kills_q <= '0;
+    end else begin
+      for (int i = 0; i < WALK_CTX; i++) begin
+        if (req_accept && (alloc_index == CTX_W'(i))) begin
+          kills_q[i] <= {1'b0, req_killed && !req_prefetch};
+        end else if (kill_hit[i] && !ctx_q[i].prefetch && (kills_q[i] != KILLS_PROTECT)) begin
+          kills_q[i] <= kills_q[i] + 2'd1;
+        end
+      end
     end
   end
 
@@ -150,13 +238,16 @@ module zt_ptw
   assign req_accept = l2_ptw_req.valid && (l2_ptw_req.prefetch ? pref_ready_q : ready_q);
   assign req_prefetch = l2_ptw_req.prefetch &&
       !(l2_ptw_promote.valid && (l2_ptw_promote.mshr == l2_ptw_req.mshr));
-  assign req_killed = fence_ptw_kill.valid && zt_fence_hits_ctx(
+  assign req_killed = fence_ptw_kill.valid && zt_fence_hits_walk(
       fence_ptw_kill.fence,
       l2_ptw_req.virt,
       zt_ctx_vmid(
           l2_ptw_req.ctx, l2_ptw_req.virt
       ),
       zt_ctx_asid(
+          l2_ptw_req.ctx, l2_ptw_req.virt),
+      l2_ptw_req.vpn,
+      zt_ctx_root_size(
           l2_ptw_req.ctx, l2_ptw_req.virt)
   );
 

@@ -414,4 +414,15 @@ package zt_ptw_pkg;
     return next;
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Largest page size the walk can still produce, from the level that its first stage, or its
+  // only stage, has reached
+  function automatic zt_size_e walk_reach(input walk_ctx_t walk);
+    if (walk.nested && (walk.stage == STAGE_G)) begin
+      return walk.g_final ? walk.vs_size : zt_size_e'(walk.vs_level);
+    end
+    return zt_size_e'(walk.level);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage

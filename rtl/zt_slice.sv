@@ -78,6 +78,8 @@ module zt_slice
   zt_l2_fence_req_t fence_l2_req;
   logic l2_fence_ready;
   zt_fence_req_t fence_ptw_kill;
+  zt_fence_req_t fence_ptw_probe;
+  logic ptw_fence_hold;
 
   // idle and events
   logic dtlb_idle;
@@ -186,6 +188,8 @@ module zt_slice
       .l2_ptw_promote         (l2_ptw_promote),
       .ptw_l2_rsp             (ptw_l2_rsp),
       .fence_ptw_kill         (fence_ptw_kill),
+      .fence_ptw_probe        (fence_ptw_probe),
+      .ptw_fence_hold         (ptw_fence_hold),
       .ptw_pmp_req            (ptw_pmp_req),
       .pmp_ptw_rsp            (pmp_ptw_rsp),
       .ptw_mem_arvalid        (ptw_mem_arvalid),
@@ -219,6 +223,8 @@ module zt_slice
       .fence_l2_req       (fence_l2_req),
       .l2_fence_ready     (l2_fence_ready),
       .fence_ptw_kill     (fence_ptw_kill),
+      .fence_ptw_probe    (fence_ptw_probe),
+      .ptw_fence_hold     (ptw_fence_hold),
       .fence_idle         (fence_idle),
       .fence_bcast_pending(fence_bcast_pending),
       .fence_event_done   (fence_event_done)

@@ -312,8 +312,9 @@ module zt_wcache
     if (gleaf_fill_q && !fill_cancel) gleaf_write[gleaf_fill_index] = 1'b1;
   end
 
-  // Update valid bits; a fill wins over a fence in the same cycle, because a fence that
-  // covers the fill's key also kills its walk and so cancels the fill
+  // Update valid bits; a fill wins over a fence in the same cycle. A fence that covers the
+  // fill's walk kills it and so cancels the fill, and an address fence that leaves the walk
+  // running orders only leaf PTEs, which these caches never hold.
   always_comb begin
     for (int e = 0; e < VS_ENTRIES; e++) begin
       vs_valid_d[e] = vs_valid_q[e] && !(fence.valid && vs_fenced(fence.fence, vs_entry_q[e])) &&

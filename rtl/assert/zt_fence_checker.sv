@@ -19,6 +19,8 @@ module zt_fence_checker
     input zt_l2_fence_req_t fence_l2_req,
     input logic             l2_fence_ready,
     input zt_fence_req_t    fence_ptw_kill,
+    input zt_fence_req_t    fence_ptw_probe,
+    input logic             ptw_fence_hold,
     input logic             fence_idle,
     input logic             fence_bcast_pending,
     input logic             fence_event_done
@@ -137,6 +139,22 @@ module zt_fence_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fence_l1_req.start |-> !active_q);
   a_start_not_inval :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(fence_l1_req.start && fence_l1_req.inval));
+
+  // The walker sees the fence from its grant to its start and can hold it there
+  a_start_after_check :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      fence_l1_req.start |-> $past(fence_ptw_probe.valid && !ptw_fence_hold) &&
+      $past(fence_ptw_probe.fence) == fence_ptw_kill.fence);
+
+  a_hold_keeps_probe :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      fence_ptw_probe.valid && ptw_fence_hold |=> fence_ptw_probe.valid && $stable(
+      fence_ptw_probe.fence
+  ) && !fence_l1_req.start);
+
+  a_probe_not_replay :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      fence_ptw_probe.valid |-> !fence_ptw_probe.fence.replay);
 
   // The L2 must take L2F_START in its first cycle, or the walker kill runs ahead of the
   // MSHR marking

@@ -21,7 +21,21 @@ module zt_ptw_checker
     input zt_axi_r_t    mem_ptw_r,
     input logic         ptw_idle,
     input logic         ptw_event_demand_walk,
-    input logic         ptw_event_prefetch_walk
+    input logic         ptw_event_prefetch_walk,
+
+    // fence kills and protection
+    input zt_fence_req_t       fence_ptw_kill,
+    input zt_fence_req_t       fence_ptw_probe,
+    input logic                ptw_fence_hold,
+    input logic [WALK_CTX-1:0] kill_hit,
+    input logic [WALK_CTX-1:0] protect,
+    input logic [WALK_CTX-1:0] ctx_idle,
+    input logic                rsp_grant_valid,
+    input logic [WALK_CTX-1:0] rsp_onehot,
+    input logic                rsp_nofill,
+    input logic                beat_valid,
+    input logic [WALK_CTX-1:0] beat_onehot,
+    input logic                wcache_fill
 );
 
   localparam int unsigned IDS = 2 ** AXI_ID_W;
@@ -38,6 +52,9 @@ module zt_ptw_checker
   localparam int unsigned MSHRS = 2 ** MSHR_W;
 
   logic [IDS-1:0] read_open_q;
+  logic [WALK_CTX-1:0] hold_waits_q;
+  logic probe_q;
+  zt_fence_t probe_fence_q;
   logic [MSHRS-1:0] walk_open_q;
   logic ar_handshake;
   logic req_accept;
@@ -57,6 +74,51 @@ module zt_ptw_checker
       if (ptw_l2_rsp.valid) walk_open_q[ptw_l2_rsp.mshr] <= 1'b0;
     end
   end
+
+  // Track the protected walks that a held fence waits on, and the probe before each kill
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_waits_q <= '0;
+      probe_q <= 1'b0;
+      probe_fence_q <= '0;
+    end else begin
+      if (ptw_fence_hold && (hold_waits_q == '0)) hold_waits_q <= protect & ~ctx_idle;
+      else if (!ptw_fence_hold) hold_waits_q <= '0;
+      else hold_waits_q <= hold_waits_q & ~ctx_idle;
+      probe_q <= fence_ptw_probe.valid;
+      probe_fence_q <= fence_ptw_probe.fence;
+    end
+  end
+
+  // A kill other than the flush of a wake follows a probe of the same fence
+  a_kill_after_probe :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      fence_ptw_kill.valid && fence_ptw_kill.fence.kind != FENCE_FLUSH_ALL |->
+      probe_q && probe_fence_q == fence_ptw_kill.fence);
+
+  // A fence never kills a protected walk, except the flush of a wake, which finds no walk
+  a_no_protected_kill :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      fence_ptw_kill.valid && probe_q |-> (kill_hit & protect) == '0);
+
+  // A protected walk answers without a fill and writes no walk cache
+  a_protected_nofill :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      rsp_grant_valid && |(rsp_onehot & protect) |-> rsp_nofill);
+
+  a_protected_no_wcache_fill :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      beat_valid && |(beat_onehot & protect) |-> !wcache_fill);
+
+  // No walk becomes protected while a fence is held, and a held fence is released by the time
+  // every protected walk seen at the start of the hold has answered, so it waits one walk
+  a_hold_no_new_protect :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ptw_fence_hold && $past(ptw_fence_hold) |-> (protect & ~$past(protect)) == '0);
+
+  a_hold_within_one_walk :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ptw_fence_hold && $past(ptw_fence_hold) |-> (hold_waits_q & ~ctx_idle) != '0);
 
   // AR handshake
   a_ar_stable :
@@ -137,5 +199,17 @@ bind zt_ptw zt_ptw_checker #(
     .mem_ptw_r              (mem_ptw_r),
     .ptw_idle               (ptw_idle),
     .ptw_event_demand_walk  (ptw_event_demand_walk),
-    .ptw_event_prefetch_walk(ptw_event_prefetch_walk)
+    .ptw_event_prefetch_walk(ptw_event_prefetch_walk),
+    .fence_ptw_kill         (fence_ptw_kill),
+    .fence_ptw_probe        (fence_ptw_probe),
+    .ptw_fence_hold         (ptw_fence_hold),
+    .kill_hit               (kill_hit),
+    .protect                (protect),
+    .ctx_idle               (ctx_idle),
+    .rsp_grant_valid        (rsp_grant_valid),
+    .rsp_onehot             (WALK_CTX'(1) << rsp_index),
+    .rsp_nofill             (rsp_d.nofill),
+    .beat_valid             (beat_valid),
+    .beat_onehot            (WALK_CTX'(1) << beat_index),
+    .wcache_fill            (vs_fill_valid || gnode_fill_valid || gleaf_fill_valid)
 );
