@@ -1358,8 +1358,8 @@ set.
 Cancellation
 ~~~~~~~~~~~~
 
-A fence start (step 1 of `Fences`_) drops every stream whose context the fence covers, by the same
-rule that kills walks. In the start cycle the waiting prefetch is not offered to the L2 if the fence
+A fence start (step 1 of `Fences`_) drops every stream whose context the fence covers, by the
+context rule of walk kills and whatever the fence's address. In the start cycle the waiting prefetch is not offered to the L2 if the fence
 covers its context, and it is discarded. A training event of a covered context is ignored if the
 fence starts in the cycle the L2 reports the event or in the next cycle. A flush-all fence drops
 every stream, and a slice reset empties them. While the power agent drains the slice, and while

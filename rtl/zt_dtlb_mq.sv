@@ -117,13 +117,16 @@ module zt_dtlb_mq
 
   always_comb begin
     for (int unsigned e = 0; e < DEPTH; e++) begin
-      fence_covered[e] = fence_start && valid_q[e] && zt_fence_hits_ctx(
+      fence_covered[e] = fence_start && valid_q[e] && zt_fence_hits_walk(
         fence,
         entry_key[e].virt,
         zt_ctx_vmid(
           ctx_q[e], entry_key[e].virt
         ),
         zt_ctx_asid(
+          ctx_q[e], entry_key[e].virt),
+        entry_key[e].vpn,
+        zt_ctx_root_size(
           ctx_q[e], entry_key[e].virt)
       );
     end

@@ -105,13 +105,16 @@ module zt_itlb_mq
 
   always_comb begin
     for (int unsigned e = 0; e < DEPTH; e++) begin
-      fence_covered[e] = fence_start && valid_q[e] && zt_fence_hits_ctx(
+      fence_covered[e] = fence_start && valid_q[e] && zt_fence_hits_walk(
         fence,
         key_q[e].virt,
         zt_ctx_vmid(
           ctx_q[e], key_q[e].virt
         ),
         zt_ctx_asid(
+          ctx_q[e], key_q[e].virt),
+        key_q[e].vpn,
+        zt_ctx_root_size(
           ctx_q[e], key_q[e].virt)
       );
     end

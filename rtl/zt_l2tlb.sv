@@ -149,7 +149,8 @@ module zt_l2tlb
   /* verilator lint_off UNUSEDSIGNAL */
   // These helpers take whole structs and read a few fields of them
   function automatic logic op_covered(input zt_fence_t fence, input zt_l2_op_t op);
-    return zt_fence_hits_ctx(fence, op.virt, op.vmid, op.asid);
+    return zt_fence_hits_walk(fence, op.virt, op.vmid, op.asid, op.vpn,
+                              zt_ctx_root_size(op.ctx, op.virt));
   endfunction
 
   function automatic logic op_allocates(input zt_l2_op_t op);

@@ -230,11 +230,22 @@ module zt_l2tlb_mshr
 
   // Find the entries a fence start covers
   // A covered prefetch that has not gone to the walker is cancelled at once. No demand merges
-  // into it in this cycle, because the lookup at L3 has the same context and is covered too.
+  // into it in this cycle, because the lookup at L3 has the same context and page and is covered
+  // too.
   always_comb begin
     for (int i = 0; i < L2_MSHRS; i++) begin
-      covered[i] = fence_start && zt_fence_hits_ctx(
-          fence, virt_q[i], zt_ctx_vmid(ctx_q[i], virt_q[i]), zt_ctx_asid(ctx_q[i], virt_q[i]));
+      covered[i] = fence_start && zt_fence_hits_walk(
+          fence,
+          virt_q[i],
+          zt_ctx_vmid(
+              ctx_q[i], virt_q[i]
+          ),
+          zt_ctx_asid(
+              ctx_q[i], virt_q[i]),
+          vpn_q[i],
+          zt_ctx_root_size(
+              ctx_q[i], virt_q[i])
+      );
       cancel[i] = covered[i] && valid_q[i] && pref_q[i] && !sent_q[i] && !result_q[i] &&
           !retiring_q[i] && !(walk_load && (walk_id == zt_mshr_id_t'(i)));
     end
@@ -371,13 +382,16 @@ module zt_l2tlb_mshr
       end else if (l2_ptw_req.valid) begin
         // update a waiting request
         if (promote_now[l2_ptw_req.mshr]) l2_ptw_req.prefetch <= 1'b0;
-        if (fence_start && zt_fence_hits_ctx(
+        if (fence_start && zt_fence_hits_walk(
                 fence,
                 l2_ptw_req.virt,
                 zt_ctx_vmid(
                     l2_ptw_req.ctx, l2_ptw_req.virt
                 ),
                 zt_ctx_asid(
+                    l2_ptw_req.ctx, l2_ptw_req.virt),
+                l2_ptw_req.vpn,
+                zt_ctx_root_size(
                     l2_ptw_req.ctx, l2_ptw_req.virt)
             )) begin
           l2_ptw_req.nofill <= 1'b1;
