@@ -45,6 +45,8 @@ module tb_fence;
   zt_l2_fence_req_t fence_l2_req;
   logic l2_fence_ready = 1'b0;
   zt_fence_req_t fence_ptw_kill;
+  zt_fence_req_t fence_ptw_probe;
+  logic ptw_fence_hold = 1'b0;
   logic fence_idle;
   logic fence_bcast_pending;
   logic fence_event_done;
@@ -66,6 +68,8 @@ module tb_fence;
       .fence_l2_req       (fence_l2_req),
       .l2_fence_ready     (l2_fence_ready),
       .fence_ptw_kill     (fence_ptw_kill),
+      .fence_ptw_probe    (fence_ptw_probe),
+      .ptw_fence_hold     (ptw_fence_hold),
       .fence_idle         (fence_idle),
       .fence_bcast_pending(fence_bcast_pending),
       .fence_event_done   (fence_event_done)
@@ -83,6 +87,8 @@ module tb_fence;
   int drain_max;
   int replay_rate;
   int wake_rate;
+  int hold_rate;
+  int holds_seen;
 
   // state followed by the monitor
   int cycle;
@@ -562,6 +568,21 @@ module tb_fence;
     end
   endtask
 
+  // Hold fences at their start now and then, as the walker does while a fence covers a
+  // protected walk; a hold lasts a few cycles and falls for at least one
+  task automatic hold_driver();
+    if (hold_rate == 0) return;
+    forever begin
+      @(negedge clk);
+      if (ptw_fence_hold) begin
+        ptw_fence_hold <= ($urandom_range(99) < 80);
+      end else if (fence_ptw_probe.valid && $urandom_range(99) < hold_rate) begin
+        ptw_fence_hold <= 1'b1;
+        holds_seen++;
+      end
+    end
+  endtask
+
   // Pulse one wake at the next falling edge
   task automatic pulse_wake(input logic off);
     @(negedge clk);
@@ -740,6 +761,8 @@ module tb_fence;
     drain_max = 8;
     replay_rate = 0;
     wake_rate = 0;
+    hold_rate = 0;
+    holds_seen = 0;
     replays_sent = 0;
     replay_acks = 0;
     wake_flushes = 0;
@@ -769,6 +792,7 @@ module tb_fence;
         replay_rate = 20;
         wake_rate = 5;
       end
+      "hold": hold_rate = 60;
       default: ;
     endcase
     $display("tb_fence: test %s, %0d fences", test_name, fence_target);
@@ -786,6 +810,7 @@ module tb_fence;
       core_driver();
       hub_driver();
       wake_driver();
+      hold_driver();
     join_none
 
     if (test_name == "replay") run_replay(replay_count);
@@ -856,6 +881,10 @@ module tb_fence;
              completed, cycle);
     $display("tb_fence: %0d replayed fences acknowledged, %0d wake flushes, %0d merged",
              replay_acks, wake_flushes, wake_merges);
+    if (hold_rate != 0) begin
+      $display("tb_fence: %0d fences held at their start by the walker", holds_seen);
+      if (holds_seen == 0) fail("no fence was held at its start");
+    end
     if (test_name == "wake" && wake_merges != 4) begin
       fail($sformatf("%0d wake flushes met a replayed fence, expected 4", wake_merges));
     end

@@ -58,6 +58,8 @@ module tb_shootdown #(
         .fence_l2_req    (fence_l2_req[core]),
         .l2_fence_ready  (l2_fence_ready[core]),
         .fence_ptw_kill  (fence_ptw_kill[core]),
+        .fence_ptw_probe (),
+        .ptw_fence_hold  (1'b0),
         .fence_idle      (fence_idle[core]),
         .fence_bcast_pending(),
         .fence_event_done(fence_event_done[core])

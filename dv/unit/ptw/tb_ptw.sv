@@ -81,6 +81,8 @@ module tb_ptw;
   zt_walk_promote_t l2_ptw_promote;
   zt_walk_rsp_t ptw_l2_rsp;
   zt_fence_req_t fence_ptw_kill;
+  zt_fence_req_t fence_ptw_probe;
+  logic ptw_fence_hold;
   zt_pmp_req_t ptw_pmp_req;
   zt_pmp_rsp_t pmp_ptw_rsp;
   logic ptw_guard_arvalid;
@@ -114,6 +116,8 @@ module tb_ptw;
       .l2_ptw_promote         (l2_ptw_promote),
       .ptw_l2_rsp             (ptw_l2_rsp),
       .fence_ptw_kill         (fence_ptw_kill),
+      .fence_ptw_probe        (fence_ptw_probe),
+      .ptw_fence_hold         (ptw_fence_hold),
       .ptw_pmp_req            (ptw_pmp_req),
       .pmp_ptw_rsp            (pmp_ptw_rsp),
       .ptw_mem_arvalid        (ptw_guard_arvalid),
@@ -891,27 +895,64 @@ module tb_ptw;
     end
   endfunction
 
-  // Kill every active walk the fence covers
+  // Kill every active walk the fence covers. How far a walk has gone decides an address
+  // kill, so the walker's own choice is taken when it lies between the 4 KiB page and the root
+  // page, and a walk accepted in the kill cycle is compared at its root page size.
   function automatic void apply_kill(input zt_fence_t fence);
+    bit ctx_hit;
+    bit must;
+    bit may;
+    bit dut_kill;
+    zt_vpn_t fence_vpn;
+    zt_vpn_t mask_4k;
+    zt_vpn_t mask_root;
+    fence_vpn = zt_va_vpn(fence.addr);
     for (int m = 0; m < MSHR_COUNT; m++) begin
-      if (track[m].active && zt_fence_hits_ctx(
-              fence,
-              track[m].req.virt,
-              zt_ctx_vmid(
-                  track[m].req.ctx, track[m].req.virt
-              ),
-              zt_ctx_asid(
-                  track[m].req.ctx, track[m].req.virt)
-          )) begin
+      if (!track[m].active) continue;
+      ctx_hit = zt_fence_hits_ctx(fence, track[m].req.virt,
+                                  zt_ctx_vmid(track[m].req.ctx, track[m].req.virt),
+                                  zt_ctx_asid(track[m].req.ctx, track[m].req.virt));
+      mask_4k = zt_size_mask(SIZE_4K);
+      mask_root = zt_size_mask(zt_ctx_root_size(track[m].req.ctx, track[m].req.virt));
+      must = ctx_hit && (!zt_fence_va_filter(fence) ||
+                         ((track[m].req.vpn & mask_4k) == (fence_vpn & mask_4k)));
+      may = ctx_hit && (!zt_fence_va_filter(fence) ||
+                        ((track[m].req.vpn & mask_root) == (fence_vpn & mask_root)));
+      if (track[m].accept_cycle == cycle) dut_kill = may;
+      else dut_kill = dut_killed[m];
+      if (must && !dut_kill && !dut_protected[m]) begin
+        fail($sformatf("fence covering MSHR %0d did not kill its walk", m));
+      end
+      if (!may && dut_kill) fail($sformatf("fence killed the walk of MSHR %0d outside its page", m));
+      if (dut_kill) begin
         if (!track[m].killed && track[m].prefetch) track[m].killed_prefetch = 1;
         track[m].killed = 1;
+        kills_seen++;
       end
+      if (dut_protected[m] && dut_killed[m]) fail($sformatf("protected walk of MSHR %0d killed", m));
     end
   endfunction
+
+  // Record the walker's kills by MSHR before the edge that applies them
+  always @(negedge clk) begin
+    dut_killed = '{default: 0};
+    dut_protected = '{default: 0};
+    for (int i = 0; i < WALK_CTX; i++) begin
+      if (!u_dut.ctx_idle[i]) begin
+        dut_killed[u_dut.ctx_q[i].mshr] = u_dut.kill_hit[i];
+        dut_protected[u_dut.ctx_q[i].mshr] = u_dut.protect[i];
+      end
+    end
+  end
 
   // Memory, PMP and L2 models, one edge at a time
   zt_fence_t kill_fence;
   bit kill_now;
+  int unsigned kill_stage;
+  int unsigned hold_cycles;
+  int unsigned kills_seen;
+  bit dut_killed[MSHR_COUNT];
+  bit dut_protected[MSHR_COUNT];
   int promote_mshr;
 
   always @(posedge clk) begin
@@ -956,11 +997,23 @@ module tb_ptw;
       // present the next request, never while the slice is clamped
       if (pending.size() > 0 && !slice_clamp) l2_ptw_req <= pending[0];
       else l2_ptw_req <= '0;
+      // show the fence to the walker for two cycles, as the fence unit does, and kill once
+      // no protected walk holds it
       fence_ptw_kill <= '0;
-      if (kill_now) begin
+      if (kill_stage == 2 && !ptw_fence_hold) begin
         fence_ptw_kill.valid <= 1'b1;
-        fence_ptw_kill.fence <= kill_fence;
+        fence_ptw_kill.fence <= fence_ptw_probe.fence;
+        fence_ptw_probe <= '0;
+        kill_stage = 0;
+      end else if (kill_stage == 2) begin
+        hold_cycles++;
+      end else if (kill_stage == 1) begin
+        kill_stage = 2;
+      end else if (kill_now) begin
+        fence_ptw_probe.valid <= 1'b1;
+        fence_ptw_probe.fence <= kill_fence;
         kill_now = 0;
+        kill_stage = 1;
       end
       l2_ptw_promote <= '0;
       if (promote_mshr >= 0) begin
@@ -2395,6 +2448,10 @@ module tb_ptw;
     tables.next_guest = 44'h100;
     l2_ptw_req = '0;
     fence_ptw_kill = '0;
+    fence_ptw_probe = '0;
+    kill_stage = 0;
+    hold_cycles = 0;
+    kills_seen = 0;
     l2_ptw_promote = '0;
     pmp_ptw_rsp = '0;
     mem_guard_arready = 1'b0;
