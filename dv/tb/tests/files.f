@@ -7,6 +7,7 @@ dv/tb/tests/zt_dir_base.sv
 dv/tb/tests/zt_walk_base.sv
 dv/tb/tests/zt_dir_walk.sv
 dv/tb/tests/zt_dir_fence.sv
+dv/tb/tests/zt_dir_kill.sv
 dv/tb/tests/zt_dir_reset.sv
 dv/tb/tests/zt_dir_mode.sv
 dv/tb/tests/zt_dir_wcache.sv
