@@ -226,3 +226,53 @@ specification.
 The protocol models of the hub found three more cases (a reset during replay, a request starting
 in its core's reset cycle, and a stale drain report after a deny). They are listed with their rules
 and tests in the interface specification, section "Protocol model results".
+
+Review of the closure changes
+-----------------------------
+
+A later review read the changes made after the first complete design, among them the forward
+progress of walks that fences kill.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-16
+     - A process that unmaps pages with single-address broadcasts killed every walk of its ASID on
+       the other cores, so the second broadcast protected a walk and the third waited for that
+       whole walk, far over the shootdown target, while every other broadcast waited in the hub.
+     - high
+     - An SFENCE.VMA or HFENCE.VVMA with an address kills only walks whose VA lies in the fenced
+       page at the largest page size the walk can still produce. MSHRs, L2 lookups and open
+       miss-queue entries compare at the root page size of their mode.
+     - dir_kill_other_page (dv/tb/tests) fences a page of the walk's ASID in another 1 GiB page
+       at six points of a cold walk and requires no kill, one read per level and a filled result,
+       and fences the walk's own page and requires the kill. ptw_random_kill,
+       ptw_nested_random and ptw_kill_sweep (dv/unit/ptw) require every kill of a walk whose
+       4 KiB page holds the fenced address and no kill outside the root page. dtlb_fence
+       (dv/unit/dtlb) keeps a miss open across an address fence to another 1 GiB page.
+       fence_storm and bcast_walks_latency (dv/tb/tests) measure single-address broadcasts with
+       walks of the same ASID in flight on the other cores.
+   * - DR-17
+     - A walk killed by an ASID fence after a satp write that kept the ASID was protected, and its
+       fill from the old root landed after the fence, as in DR-1.
+     - high
+     - A protected walk, like every restarted walk, answers only the misses waiting on it and
+       fills nothing. A fence that would kill it waits before its start until it has answered.
+     - dir_asid_reuse_protected (dv/tb/tests) repeats dir_asid_reuse with the walk killed twice
+       before the satp write, checks that the third fence kills nothing, and requires both pages
+       from the new root. ptw_protect and ptw_ctx2_protect (dv/unit/ptw) hold a covering fence
+       until the protected walk answers and let a fence to another page pass. fence_hold
+       (dv/unit/fence) holds fences at their start at random. The walker checker asserts that a
+       protected walk neither fills nor is killed, that no walk becomes protected while a fence
+       is held, and that a held fence is released once the walks it waited on have answered
+       (rtl/assert/zt_ptw_checker.sv).
+
+An HFENCE.GVMA still kills every V=1 walk of its VMIDs, because combined entries and nested walks
+are not indexed by guest-physical address, so it can wait for a protected guest walk. The
+specification gives that bound.

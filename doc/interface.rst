@@ -1115,7 +1115,9 @@ A demand walk that fences have killed twice is protected. A fence that would kil
 waits before its start step until that walk has answered every miss waiting on it. A protected
 walk, like every restarted walk, answers only those misses and writes no walk cache, L2 or L1
 entry. A fence that waits kills nothing in the meantime, so no walk becomes protected while it
-waits.
+waits. The walker decides the wait one cycle before the start, so a protected walk that restarts
+from its root in that cycle can come to match at the start. It is left running without a kill,
+because it reads its tables after the start and fills nothing.
 
 Each covering fence marks the MSHR and the miss-queue entries no-merge, so a miss that was waiting
 when its walk was first killed waits at most three walks (the first, and two restarts) plus the

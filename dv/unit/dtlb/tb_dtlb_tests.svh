@@ -377,6 +377,28 @@
     drain(200);
     $display("fence: covered miss took no merge and filled nothing");
 
+    // an address fence of the same ASID outside the miss's 1 GiB page leaves the miss open
+    l2_auto = 1'b0;
+    va_open = find_page(zt_vpn_t'(38'h9321), 1'b0);
+    set_req(0, va_open, ACC_LOAD, 1'b0, PRIV_S);
+    tick();
+    tag = last_rsp[0].tag;
+    wait_l2(tag);
+    fence.start = 1'b1;
+    fence.fence = '0;
+    fence.fence.kind = FENCE_SFENCE_VMA;
+    fence.fence.has_addr = 1'b1;
+    fence.fence.addr = va_open ^ (VA_W'(1) << 30);
+    tick();
+    set_req(1, va_open, ACC_LOAD, 1'b0, PRIV_S);
+    tick();
+    if (!(last_rsp[1].kind == RSP_MISS && last_rsp[1].tag == tag)) begin
+      fail("an address fence to another 1 GiB page closed the miss");
+    end
+    l2_auto = 1'b1;
+    drain(200);
+    $display("fence: an address fence to another 1 GiB page left the miss open");
+
     // HFENCE.GVMA of one VMID clears only that VMID's combined entries
     ctx = make_ctx(0);
     for (int unsigned n = 0; n < 200; n++) begin

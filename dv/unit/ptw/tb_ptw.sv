@@ -1607,10 +1607,68 @@ module tb_ptw;
     kill_now = 1;
     kills_before = event_kills;
     $display("[%0d] leaf rewritten and fence sent while the last read is out", cycle);
-    step_cycles(3);
+    step_cycles(5);
     if (!track[0].killed || track[1].killed) fail("fence covered the wrong walks");
     drain();
     if (event_kills != kills_before + 1) fail("no kill event");
+  endtask
+
+  // A demand walk killed twice is protected: a third covering fence waits until the walk has
+  // answered, a fence to a page the walk can no longer produce starts at once, and the walk
+  // answers without a fill
+  task automatic test_protect();
+    zt_ppn_t root;
+    zt_vpn_t vpn;
+    zt_vpn_t other_vpn;
+    logic [PA_W-1:0] leaf_addr;
+    int kills_before;
+    int unsigned answered_at;
+    int unsigned started_at;
+    root = tables.new_table();
+    vpn = tables.random_vpn(MODE_SV39);
+    other_vpn = vpn ^ zt_vpn_t'(1);
+    leaf_addr =
+        tables.map_page(root, MODE_SV39, vpn, 0, tables.make_pte(44'h44444, PTE_RWXAD, 2'd0));
+    void'(tables.map_page(root, MODE_SV39, other_vpn, 0,
+                          tables.make_pte(44'h55555, PTE_RWXAD, 2'd0)));
+    send(tables.make_ctx(MODE_SV39, root, 16'h41, 1'b1), vpn, 1'b0, 1'b0, 1'b0);
+    kills_before = event_kills;
+
+    // two ASID fences while the walk runs
+    for (int k = 0; k < 2; k++) begin
+      step_cycles(15);
+      fence_filter(FENCE_SFENCE_VMA, 1'b1, 16'h41, 1'b0, '0, 1'b0, '0);
+      step_cycles(4);
+    end
+    if (!track[0].active || event_kills != kills_before + 2) fail("walk not killed twice");
+
+    // wait until the restarted walk reads its leaf
+    while (!(guard_mem_arvalid && mem_guard_arready && guard_mem_ar.addr == leaf_addr)) begin
+      @(posedge clk);
+    end
+
+    // a fence to the neighbouring 4 KiB page cannot hit the walk at level 0, so it starts at once
+    hold_cycles = 0;
+    fence_filter(FENCE_SFENCE_VMA, 1'b1, 16'h41, 1'b0, '0, 1'b1, {14'd0, other_vpn, 12'd0});
+    while (kill_stage != 0) @(posedge clk);
+    if (hold_cycles != 0) fail("a fence to another page was held");
+    if (event_kills != kills_before + 2) fail("a fence to another page killed the walk");
+
+    // a fence to the walk's page waits for its answer
+    hold_cycles = 0;
+    started_at = cycle;
+    fence_filter(FENCE_SFENCE_VMA, 1'b1, 16'h41, 1'b0, '0, 1'b1, {14'd0, vpn, 12'd0});
+    while (track[0].active) begin
+      if (kill_stage == 0) fail("the held fence started before the walk answered");
+      @(posedge clk);
+    end
+    answered_at = cycle;
+    while (kill_stage != 0) @(posedge clk);
+    $display("[%0d] covering fence held %0d cycles, walk answered %0d cycles after the fence",
+             cycle, hold_cycles, answered_at - started_at);
+    if (hold_cycles == 0) fail("the fence to a protected walk was not held");
+    drain();
+    if (event_kills != kills_before + 2) fail("the protected walk was killed");
   endtask
 
   // Killed prefetches are dropped; uncovered ones finish
@@ -2485,6 +2543,7 @@ module tb_ptw;
       "promote": test_promote();
       "kill_last": test_kill_last();
       "kill_prefetch": test_kill_prefetch();
+      "protect": test_protect();
       "nofill": test_nofill();
       "kill_sweep": test_kill_sweep();
       "slice_reset": test_slice_reset();
