@@ -1815,7 +1815,7 @@ table. A target is the specification's limit for that figure.
      - 24
      - ptw_cold_worst (dv/unit/ptw)
    * - Single-address broadcast, four cores awake
-     - 20 cycles
+     - 21 cycles
      - 40 cycles
      - bcast_latency (dv/tb)
    * - Single-address broadcast in the hub unit test, 4-cycle L2 drain
@@ -1836,7 +1836,7 @@ table. A target is the specification's limit for that figure.
      - none set
      - dir_fence_under_hits (dv/tb/tests)
    * - Single-address HFENCE.GVMA
-     - 17 cycles
+     - 18 cycles
      - none set
      - dir_gvma_latency (dv/tb/tests)
    * - Walks completed during a burst of broadcasts, and without one

@@ -66,12 +66,14 @@ Weaknesses
      - The slice checker asserts that a wake pulse comes after the retention freeze and that a
        replayed fence reaches a slice no earlier than its wake pulse. No assertion checks that the
        core's lookup ports stay closed until the wake invalidation has taken effect.
-   * - Covering fences can starve demand walks
-     - Every covering fence restarts the walks it covers, and the specification sets no bound on
-       how often that may happen. With fences about 100 cycles apart and nested walks of about
-       700 cycles, a miss went unanswered for 20,000 cycles in an early run of
-       ``pref_invariants``. The random walk-cache and prefetch tests now leave at least 1,500
-       cycles between their page-table edits.
+   * - Address fences cover every miss of their root page
+     - MSHRs, L2 lookups in flight and open miss-queue entries do not know how far their walk has
+       gone, so an SFENCE.VMA or HFENCE.VVMA with an address covers every miss of its context in
+       the same 1 GiB page (512 GiB for Sv48). Those misses take no more merges and fill nothing,
+       so under a stream of address fences the next access to such a page walks again.
+   * - Address fences drop every prefetch stream of their context
+     - The prefetcher compares contexts only, so an address fence drops the streams of its ASID
+       whatever their pages.
    * - Address fences empty the non-leaf walk caches of their context
      - An SFENCE.VMA or HFENCE.VVMA with an address invalidates every first-stage non-leaf entry
        of the contexts it covers, so fence-heavy code walks cold more often.

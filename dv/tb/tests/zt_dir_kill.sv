@@ -10,9 +10,10 @@ package zt_dir_kill;
   // Reads of a cold Sv39 walk
   localparam int unsigned SV39_READS = 3;
 
-  // DR-17: DR-1 with the walk protected. Two ASID fences kill the walk under the old root, then
+  // DR-17: DR-1 with the walk protected. Two fences kill the walk under the old root, then
   // software writes satp with a new root and the same ASID and fences again. The third fence
-  // waits for the protected walk, which answers its load and fills nothing.
+  // waits for the protected walk, which answers its load and fills nothing. The two kills use
+  // address fences, because an ASID fence sweeps the L2 for longer than a walk takes.
   class zt_dir_asid_reuse_protected extends zt_walk_test;
     virtual function string name();
       return "dir_asid_reuse_protected";
@@ -27,13 +28,12 @@ package zt_dir_kill;
     virtual task run();
       zt_space old_space;
       zt_space new_space_;
-      zt_fence_t kill_fence;
       zt_fence_t fence;
       logic [63:0] va;
       longint unsigned killed_before;
       longint unsigned killed_after;
       longint unsigned started;
-      int unsigned delays[6] = '{10, 16, 24, 35, 50, 70};
+      int unsigned delays[6] = '{14, 20, 28, 40, 55, 75};
       set_prefetch(1'b0);
       old_space = new_space(MODE_SV39, 16'h0005);
       new_space_ = new_space(MODE_SV39, 16'h0005);
@@ -44,7 +44,6 @@ package zt_dir_kill;
         void'(map_page(new_space_, va, PPN_W'(32'h37_0000 + i)));
         void'(map_page(new_space_, va + 64'h1000, PPN_W'(32'h37_1000 + i)));
       end
-      kill_fence = make_fence(FENCE_SFENCE_VMA, 1'b0, 1'b0, 0, 1'b1, 16'h0005);
 
       foreach (delays[i]) begin
         va = 64'h10_0000_0000 + 64'(i) * 64'h4000_0000;
@@ -55,21 +54,23 @@ package zt_dir_kill;
         // kill the walk of one load twice under the old root
         lookup(0, 0, va + 64'h80, ACC_LOAD);
         wait_cycles(delays[i]);
-        fence_wait(0, kill_fence);
+        fence_wait(0, make_fence(FENCE_SFENCE_VMA, 1'b0, 1'b1, va, 1'b1, 16'h0005));
         wait_cycles(delays[i] / 2);
-        fence_wait(0, kill_fence);
+        fence_wait(0, make_fence(FENCE_SFENCE_VMA, 1'b0, 1'b1, va, 1'b1, 16'h0005));
 
         // switch to the new root with the same ASID, then fence
         use_ctx(0, plain_ctx(new_space_));
         unique case (i % 3)
           0: fence = make_fence(FENCE_SFENCE_VMA, 1'b0);
-          1: fence = kill_fence;
+          1: fence = make_fence(FENCE_SFENCE_VMA, 1'b0, 1'b0, 0, 1'b1, 16'h0005);
           default: fence = make_fence(FENCE_SFENCE_VMA, 1'b0, 1'b1, va, 1'b1, 16'h0005);
         endcase
         started = zt_cycle;
         fence_wait(0, fence);
         zt_info($sformatf("walk killed twice after %0d cycles, then %s took %0d cycles",
                           delays[i], fence_text(fence), zt_cycle - started));
+        require(zt_cycle - started > cfg.mem_latency,
+                "the fence after the satp write did not wait for the protected walk");
         settle();
 
         // two kills counted, and none by the third fence, which found the walk protected
