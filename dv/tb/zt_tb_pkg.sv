@@ -317,6 +317,7 @@ package zt_tb_pkg;
 
     // open miss tags, per core and L1 (0 DTLB, 1 ITLB)
     bit tag_open[CORES_MAX][2][DTLB_MQ_DEPTH];
+    int unsigned fences_in_flight[CORES_MAX];
     longint unsigned tag_since[CORES_MAX][2][DTLB_MQ_DEPTH];
     zt_lookup tag_waiters[CORES_MAX][2][DTLB_MQ_DEPTH][$];
 
@@ -328,6 +329,15 @@ package zt_tb_pkg;
     longint unsigned miss_rsps;
     longint unsigned stale_accepted;
     longint unsigned fences_done;
+
+    // answer bound a test may set: base cycles, plus per_fence for each of the first
+    // max_fences fences that reach the slice while the miss waits; base 0 leaves it off
+    longint unsigned bound_base;
+    longint unsigned bound_per_fence;
+    int unsigned bound_max_fences;
+    int unsigned tag_fences[CORES_MAX][2][DTLB_MQ_DEPTH];
+    longint unsigned longest_wait;
+    int unsigned longest_wait_fences;
 
     function new(zt_world world, int unsigned cores);
       this.world = world;
@@ -460,6 +470,7 @@ package zt_tb_pkg;
             if (!tag_open[lookup.core][l1][rsp.tag]) begin
               tag_open[lookup.core][l1][rsp.tag] = 1'b1;
               tag_since[lookup.core][l1][rsp.tag] = zt_cycle;
+              tag_fences[lookup.core][l1][rsp.tag] = fences_in_flight[lookup.core];
             end
             tag_waiters[lookup.core][l1][rsp.tag].push_back(lookup);
           end
@@ -485,6 +496,10 @@ package zt_tb_pkg;
       seen.pbmt = rsp.pbmt;
       foreach (tag_waiters[core][l1][rsp.tag][i])
         check(tag_waiters[core][l1][rsp.tag][i], seen, 1'b1, "miss response");
+      if (zt_cycle - tag_since[core][l1][rsp.tag] > longest_wait) begin
+        longest_wait = zt_cycle - tag_since[core][l1][rsp.tag];
+        longest_wait_fences = tag_fences[core][l1][rsp.tag];
+      end
       tag_open[core][l1][rsp.tag] = 1'b0;
       tag_waiters[core][l1][rsp.tag].delete();
     endfunction
@@ -507,6 +522,39 @@ package zt_tb_pkg;
               zt_error($sformatf("core %0d %s miss tag %0d got no response in %0d cycles, first %s",
                                  c, l1 ? "ITLB" : "DTLB", t, limit,
                                  tag_waiters[c][l1][t][0].text()));
+    endfunction
+
+    // Count a fence against every miss of the slices it reaches
+    function void fence_started(zt_fence_t fence, int unsigned core);
+      for (int c = 0; c < cores; c++) begin
+        if (!fence.broadcast && c != core) continue;
+        fences_in_flight[c]++;
+        for (int l1 = 0; l1 < 2; l1++)
+          for (int t = 0; t < DTLB_MQ_DEPTH; t++)
+            if (tag_open[c][l1][t]) tag_fences[c][l1][t]++;
+      end
+    endfunction
+
+    function void fence_ended(zt_fence_t fence, int unsigned core);
+      for (int c = 0; c < cores; c++)
+        if ((fence.broadcast || c == core) && fences_in_flight[c] != 0) fences_in_flight[c]--;
+    endfunction
+
+    // Fail a miss that has waited past the test's bound
+    function void check_bound();
+      longint unsigned limit;
+      if (bound_base == 0) return;
+      for (int c = 0; c < cores; c++)
+        for (int l1 = 0; l1 < 2; l1++)
+          for (int t = 0; t < DTLB_MQ_DEPTH; t++) begin
+            if (!tag_open[c][l1][t]) continue;
+            limit = bound_base + bound_per_fence *
+                ((tag_fences[c][l1][t] < bound_max_fences) ? tag_fences[c][l1][t] : bound_max_fences);
+            if (zt_cycle - tag_since[c][l1][t] == limit + 1)
+              zt_error($sformatf("core %0d %s miss tag %0d not answered within its bound of %0d cycles (%0d fences reached the slice meanwhile), first %s",
+                                 c, l1 ? "ITLB" : "DTLB", t, limit, tag_fences[c][l1][t],
+                                 tag_waiters[c][l1][t][0].text()));
+          end
     endfunction
 
     // A reset of the core drops what its LSU and IFU were waiting for
@@ -553,6 +601,14 @@ package zt_tb_pkg;
       return seq;
     endfunction
 
+    // An address fence other than HFENCE.GVMA kills only the walks whose VA shares its page at
+    // the largest size the walk can still produce. A faulting walk may have gone below the top
+    // level, so only a fence in the item's own 4 KiB page is sure to have killed it.
+    function bit fence_misses_walk(zt_fence_t fence, zt_stale item);
+      if (!fence.has_addr || fence.kind == FENCE_HFENCE_GVMA) return 1'b0;
+      return item.span != 64'h1000 || ((64'(fence.addr) ^ item.va) >> 12) != 0;
+    endfunction
+
     // A fence done removes what it covers from the given cores
     function void fence_done(zt_fence_t fence, longint unsigned fence_seq, bit all_cores,
                              int unsigned core);
@@ -566,7 +622,8 @@ package zt_tb_pkg;
           if (item.result.entry_valid)
             covered = zt_fence_hits_entry(fence, item.result.entry.tag,
                                           item.result.entry.leaf.vs_size);
-          else covered = zt_fence_hits_ctx(fence, item.virt, item.vmid, item.asid);
+          else covered = zt_fence_hits_ctx(fence, item.virt, item.vmid, item.asid) &&
+              !fence_misses_walk(fence, item);
           if (covered) item.removed_at = longint'(zt_cycle);
         end
       end
@@ -857,11 +914,13 @@ package zt_tb_pkg;
           last_latency = zt_cycle - started;
           if (last_latency > max_latency) max_latency = last_latency;
           sb.fence_done(active, active_seq, active.broadcast, core);
+          sb.fence_ended(active, core);
         end
       end
       if (driving && vif.core_fence_req[core].valid && vif.fence_core_ready[core]) begin
         active = queue.pop_front();
         active_seq = sb.next_seq();
+        sb.fence_started(active, core);
         busy = 1'b1;
         driving = 1'b0;
         started = zt_cycle;
@@ -883,6 +942,7 @@ package zt_tb_pkg;
     endfunction
 
     function void core_reset();
+      if (busy) sb.fence_ended(active, core);
       busy = 1'b0;
     endfunction
 
@@ -1202,6 +1262,7 @@ package zt_tb_pkg;
       end
       apb.sample();
       sb.check_ages(cfg.watchdog);
+      sb.check_bound();
       sb.purge();
       watchdog();
     endfunction

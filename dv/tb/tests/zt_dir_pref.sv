@@ -259,6 +259,8 @@ package zt_dir_pref;
     virtual task run();
       void'($value$plusargs("gap=%d", gap));
       void'($value$plusargs("edit_gap=%d", edit_gap));
+      zt_info($sformatf("at least %0d cycles between page edits", edit_gap));
+      if ($test$plusargs("bound_misses")) bound_misses(busy_rounds());
       set_prefetch(1'b1);
       saturate(warm_cycles / 2);
       drop_lookups();
@@ -277,6 +279,7 @@ package zt_dir_pref;
         stream_first_lookups(round);
       end
       zt_info($sformatf("%0d pages moved or invalidated ahead of the streams", edits));
+      report_wait("pref_invariants");
       require(edits != 0, "no page was edited ahead of a stream");
     endtask
 

@@ -614,7 +614,9 @@ package zt_dir_wcache;
     endfunction
 
     virtual task run();
-      zt_info($sformatf("%s, %0d pages, %0d cycles", setup_text(), vas.size(), cycles));
+      zt_info($sformatf("%s, %0d pages, %0d cycles, at least %0d cycles between edits",
+                        setup_text(), vas.size(), cycles, edit_gap));
+      if ($test$plusargs("bound_misses")) bound_misses(busy_rounds());
       for (int unsigned cycle = 1; cycle <= cycles; cycle++) begin
         traffic_step();
         // leave walks time to finish, because every covering fence restarts them
@@ -629,6 +631,7 @@ package zt_dir_wcache;
       end
       drop_lookups();
       wait_idle();
+      report_wait("wcache_random");
       require(vs_swaps + g_swaps != 0, "no table was swapped");
     endtask
 

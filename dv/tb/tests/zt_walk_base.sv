@@ -53,6 +53,20 @@ package zt_walk_base;
     return BANK_COUNTERS + 8'(8 * int'(counter));
   endfunction
 
+  // Reads of the worst walk, a cold nested Sv48 over Sv48x4 walk
+  localparam int unsigned WALK_READS = 24;
+
+  // Cycles the walker may add to each read, and from the last answer to the L1 fill
+  localparam int unsigned WALKER_READ_CYCLES = 6;
+  localparam int unsigned MISS_PATH_CYCLES = 12;
+
+  // Longest own duration of one fence: an ASID sweep of 256 sets alternating with demand,
+  // plus the fixed steps of a broadcast
+  localparam int unsigned FENCE_OWN_CYCLES = 2 * 256 + 40;
+
+  // Fences that can separate the three walks a miss may wait for
+  localparam int unsigned FENCES_BETWEEN_WALKS = 2;
+
   // A stale item with this sequence number is never removed by a fence done
   localparam longint unsigned SEQ_HELD = 64'hFFFF_FFFF_FFFF_FFFF;
 
@@ -246,6 +260,39 @@ package zt_walk_base;
     // Walks completed, for the walker figures: miss responses seen at this edge
     function bit miss_rsp_now(int unsigned core);
       return env.vif.dtlb_lsu_miss_rsp[core].valid;
+    endfunction
+
+    // Worst time of one walk. Each of the 24 reads takes the memory's latency and jitter and
+    // the walker's own 6 cycles, and can wait once behind every other context at each of the
+    // step pipeline, the AR arbiter and the R channel, because a context has at most one read
+    // in flight. The answer then takes up to 12 cycles to reach the L1.
+    function longint unsigned worst_walk_cycles();
+      return WALK_READS * (cfg.mem_latency + cfg.mem_jitter + WALKER_READ_CYCLES +
+                           3 * (cfg.walk_ctx - 1)) + MISS_PATH_CYCLES;
+    endfunction
+
+    // Bound every miss at three walks for each round it may wait for a walker context, plus
+    // the fences between the walks. A covering fence kills a walk at most twice, and the
+    // third waits for the protected walk, so the two kills are the fences counted.
+    function void bound_misses(int unsigned rounds);
+      env.sb.bound_base = rounds * 3 * worst_walk_cycles();
+      env.sb.bound_per_fence = FENCE_OWN_CYCLES;
+      env.sb.bound_max_fences = FENCES_BETWEEN_WALKS;
+      zt_info($sformatf("every miss bounded at %0d rounds of three walks of %0d cycles, %0d cycles, plus %0d for each of up to %0d fences",
+                        rounds, worst_walk_cycles(), env.sb.bound_base, FENCE_OWN_CYCLES,
+                        FENCES_BETWEEN_WALKS));
+    endfunction
+
+    // Rounds for lookups on every port: the misses of both L1s share the contexts, and a
+    // prefetch walk may hold one more round of them
+    function int unsigned busy_rounds();
+      return (DTLB_MQ_DEPTH + ITLB_MQ_DEPTH + cfg.walk_ctx - 1) / cfg.walk_ctx + 1;
+    endfunction
+
+    function void report_wait(string figure);
+      $display("FIGURE %s longest miss wait %0d cycles with %0d fences, bound %0d plus %0d a fence",
+               figure, env.sb.longest_wait, env.sb.longest_wait_fences, env.sb.bound_base,
+               env.sb.bound_per_fence);
     endfunction
 
     function string hundredths(longint unsigned value);
