@@ -407,7 +407,8 @@ package zt_dir_storm;
       sent = 0;
       done = 1'b0;
       while (!done) begin
-        if (burst)
+        // stop the burst after two walks, so that a restarted walk still ends
+        if (burst && zt_cycle - start < 2 * worst_walk_cycles())
           for (int c = 0; c < cfg.cores; c++)
             if (c != walker && env.fence[c].idle()) begin
               send_fence(c, single_fence(virt ? FENCE_HFENCE_VVMA : FENCE_SFENCE_VMA));
