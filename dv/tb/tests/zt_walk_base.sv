@@ -290,9 +290,13 @@ package zt_walk_base;
     endfunction
 
     function void report_wait(string figure);
-      $display("FIGURE %s longest miss wait %0d cycles with %0d fences, bound %0d plus %0d a fence",
-               figure, env.sb.longest_wait, env.sb.longest_wait_fences, env.sb.bound_base,
-               env.sb.bound_per_fence);
+      if (env.sb.bound_base == 0)
+        zt_info($sformatf("longest miss wait %0d cycles with %0d fences, no bound set",
+                          env.sb.longest_wait, env.sb.longest_wait_fences));
+      else
+        $display("FIGURE %s longest miss wait %0d cycles with %0d fences, bound %0d plus %0d a fence",
+                 figure, env.sb.longest_wait, env.sb.longest_wait_fences, env.sb.bound_base,
+                 env.sb.bound_per_fence);
     endfunction
 
     function string hundredths(longint unsigned value);
