@@ -70,8 +70,9 @@ Weaknesses
      - Every covering fence restarts the walks it covers, and the specification sets no bound on
        how often that may happen. With fences about 100 cycles apart and nested walks of about
        700 cycles, a miss went unanswered for 20,000 cycles in an early run of
-       ``pref_invariants``. The random walk-cache and prefetch tests now leave at least 1,500
-       cycles between their page-table edits.
+       ``pref_invariants``. The random walk-cache and prefetch tests leave at least 1,500 cycles
+       between their page-table edits, and the entries whose names end in ``_nogap`` run them
+       without that spacing, with every miss bounded (see Failing tests).
    * - Address fences empty the non-leaf walk caches of their context
      - An SFENCE.VMA or HFENCE.VVMA with an address invalidates every first-stage non-leaf entry
        of the contexts it covers, so fence-heavy code walks cold more often.
@@ -149,6 +150,25 @@ Failing tests
        handshake, takes the following reset for one without a handshake, and then expects a deny
        for the test's RUN request, which the cluster accepts. The test is to be moved onto the
        controller model. ``regs_keep`` checks the same counters across slice resets and passes.
+   * - ``fence_storm_1`` to ``fence_storm_3``
+     - Every covering fence restarts the walks it covers, and no walk is protected, so under fences
+       20 to 100 cycles apart from every core the cold nested walks do not finish. In each seed
+       the first misses passed their bound of 5,964 cycles (three walks of 1,620 cycles and two
+       fences of 552) at about cycle 6,020, with 48 to 67 fences reaching the slice meanwhile, and
+       only 29 misses of 46 were answered in the 20,000 cycles of the first seed. No answer broke
+       the rule that a translation covered by a done fence is not returned.
+   * - ``bcast_walks_latency``
+     - An address fence kills every walk of its ASID or VMID, whatever the page. A cold walk on
+       one core under a burst of single-address broadcasts to pages in other 512 GiB regions was
+       killed by 204 fence starts and answered after 3,466 cycles (202 cycles alone) with V=0,
+       and after 4,388 cycles (710 alone) nested. The broadcast latencies with walks in flight
+       meet the target (see Measured figures in the specification).
+   * - ``wcache_random_*_nogap``, ``pref_invariants_nogap``
+     - The same restarts without the 1,500 quiet cycles between page-table edits. In
+       ``wcache_random_48x4_nogap`` misses of two slices were not answered within their bound of
+       15,684 cycles (three rounds of three walks and two fences) at cycle 15,715, with 62 fences
+       reaching the slice meanwhile, and ``pref_invariants_nogap`` failed the same way at cycle
+       18,503.
 
 Checks not run
 --------------
