@@ -161,8 +161,10 @@ Failing tests
      - An address fence kills every walk of its ASID or VMID, whatever the page. A cold walk on
        one core under a burst of single-address broadcasts to pages in other 512 GiB regions was
        killed by 204 fence starts and answered after 3,466 cycles (202 cycles alone) with V=0,
-       and after 4,388 cycles (710 alone) nested. The broadcast latencies with walks in flight
-       meet the target (see Measured figures in the specification).
+       and after 4,388 cycles (710 alone) nested. With walks of the same ASID in flight on every
+       core, the worst single-address broadcast took 21 cycles for SFENCE.VMA and 20 for
+       HFENCE.VVMA against the 40-cycle target, and 17 for HFENCE.GVMA, because no fence waits for
+       a walk yet (``make test TESTS=bcast_walks_latency``).
    * - ``wcache_random_*_nogap``, ``pref_invariants_nogap``
      - The same restarts without the 1,500 quiet cycles between page-table edits. In
        ``wcache_random_48x4_nogap`` misses of two slices were not answered within their bound of
