@@ -73,6 +73,17 @@ Weaknesses
        ``pref_invariants``. The random walk-cache and prefetch tests leave at least 1,500 cycles
        between their page-table edits, and the entries whose names end in ``_nogap`` run them
        without that spacing, with every miss bounded (see Failing tests).
+   * - Miss bound of the testbench
+     - The bound that ``fence_storm`` and the ``_nogap`` tests check is derived in the testbench
+       (dv/README.rst, Miss answer bound). It counts at most two fences a miss, each at the length
+       of an ASID sweep, and adds rounds of three walks for misses that wait for a walker context,
+       so it is looser than the rule of three walks and the fences between them.
+       ``fence_storm`` keeps at most four misses open per core with the prefetcher off, so the
+       bound is not checked there with full miss queues.
+   * - Broadcast latency measured with walks in other regions
+     - ``bcast_walks_latency`` keeps its walks in other 512 GiB regions than the fenced pages, so
+       no walk in flight is covered. A walk still at the root of the same region can be killed by
+       the rule, and a broadcast that then waits for a protected walk is not measured there.
    * - Address fences empty the non-leaf walk caches of their context
      - An SFENCE.VMA or HFENCE.VVMA with an address invalidates every first-stage non-leaf entry
        of the contexts it covers, so fence-heavy code walks cold more often.
