@@ -330,8 +330,7 @@ package zt_tb_pkg;
     longint unsigned stale_accepted;
     longint unsigned fences_done;
 
-    // answer bound a test may set: base cycles, plus per_fence for each of the first
-    // max_fences fences that reach the slice while the miss waits; base 0 leaves it off
+    // miss answer bound of the test, off while bound_base is 0
     longint unsigned bound_base;
     longint unsigned bound_per_fence;
     int unsigned bound_max_fences;
@@ -540,7 +539,8 @@ package zt_tb_pkg;
         if ((fence.broadcast || c == core) && fences_in_flight[c] != 0) fences_in_flight[c]--;
     endfunction
 
-    // Fail a miss that has waited past the test's bound
+    // Fail a miss that has waited past the test's bound. The bound grows by bound_per_fence for
+    // each fence that reached the slice while the miss waited, up to bound_max_fences of them.
     function void check_bound();
       longint unsigned limit;
       if (bound_base == 0) return;
