@@ -12,8 +12,9 @@ package zt_dir_storm;
 
   // A guest Sv48 over Sv48x4 and a host Sv48 space. Each has 16 areas of 128 pages, and every
   // area has its own 512 GiB region, 1 GiB region and 2 MiB region, so no two areas share a
-  // table below the root. The G stage maps every guest-physical page with a 4 KiB page,
-  // the guest's page tables included, so a walk with nothing cached makes 24 reads.
+  // table below the root. The G stage maps every guest-physical page with a 4 KiB page, the
+  // guest's page tables included, so a guest walk with nothing cached reads four G-stage levels
+  // for its first table and its final page.
   virtual class zt_storm_test extends zt_walk_test;
     localparam int unsigned AREAS = 16;
     localparam int unsigned AREA_PAGES = 128;
@@ -30,7 +31,6 @@ package zt_dir_storm;
 
     // per V (0 host, 1 guest) and page: looked up yet, and which of two frames it maps
     bit used[2][PAGES];
-    int unsigned used_count[2];
     bit moved[2][PAGES];
 
     function logic [63:0] page_va(int unsigned page);
@@ -85,7 +85,6 @@ package zt_dir_storm;
       page = first + $urandom_range(count - 1);
       for (int unsigned n = 0; n < count && used[virt][page]; n++)
         page = first + (page - first + ((n < 16) ? $urandom_range(count - 1) : 1)) % count;
-      if (!used[virt][page]) used_count[virt]++;
       used[virt][page] = 1'b1;
       return page;
     endfunction
