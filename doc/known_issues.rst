@@ -176,12 +176,17 @@ Failing tests
        core, the worst single-address broadcast took 21 cycles for SFENCE.VMA and 20 for
        HFENCE.VVMA against the 40-cycle target, and 17 for HFENCE.GVMA, because no fence waits for
        a walk yet (``make test TESTS=bcast_walks_latency``).
-   * - ``wcache_random_*_nogap``, ``pref_invariants_nogap``
-     - The same restarts without the 1,500 quiet cycles between page-table edits. In
-       ``wcache_random_48x4_nogap`` misses of two slices were not answered within their bound of
-       15,684 cycles (three rounds of three walks and two fences) at cycle 15,715, with 62 fences
-       reaching the slice meanwhile, and ``pref_invariants_nogap`` failed the same way at cycle
-       18,503.
+   * - ``wcache_random_39x4_nogap``, ``wcache_random_48x4_nogap``,
+       ``wcache_random_39_48x4_nogap``, ``wcache_random_48_39x4_nogap``,
+       ``wcache_random_small_nogap``, ``pref_invariants_nogap``
+     - The same restarts without the 1,500 quiet cycles between page-table edits. In the four
+       nested cases of the default build, misses opened at the start of the run were still not
+       answered at their bound of 15,684 cycles (three rounds of three walks and two fences), with
+       55 to 64 fences reaching the slice meanwhile, and ``pref_invariants_nogap`` failed the same
+       way at cycle 18,503. In the one-core build the 20,000-cycle limit on every miss tag, which
+       is below that build's bound of 22,488 cycles, stopped ``wcache_random_small_nogap``. The
+       cases with V=0 and with the G stage alone pass, because their walks are short enough to end
+       between fences.
 
 Checks not run
 --------------
