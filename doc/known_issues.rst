@@ -180,10 +180,9 @@ Failing tests
        ``wcache_random_39_48x4_nogap``, ``wcache_random_48_39x4_nogap``,
        ``wcache_random_small_nogap``, ``pref_invariants_nogap``
      - The same restarts without the 1,500 quiet cycles between page-table edits. In the four
-       nested cases of the default build, misses were still not
-       answered at their bound of 15,684 cycles (three rounds of three walks and two fences), with
-       55 to 64 fences reaching the slice meanwhile, and ``pref_invariants_nogap`` failed the same
-       way at cycle 18,503. In the one-core build the 20,000-cycle limit on every miss tag, which
+       nested cases of the default build, misses were still not answered at their bound of 15,684
+       cycles (three rounds of three walks and two fences), with 55 to 64 fences reaching the
+       slice meanwhile, and ``pref_invariants_nogap`` failed the same way at cycle 18,503. In the one-core build the 20,000-cycle limit on every miss tag, which
        is below that build's bound of 22,488 cycles, stopped ``wcache_random_small_nogap``. The
        cases with V=0 and with the G stage alone pass, because their walks are short enough to end
        between fences.
