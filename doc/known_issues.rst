@@ -162,31 +162,6 @@ Failing tests
        handshake, takes the following reset for one without a handshake, and then expects a deny
        for the test's RUN request, which the cluster accepts. The test is to be moved onto the
        controller model. ``regs_keep`` checks the same counters across slice resets and passes.
-   * - ``fence_storm_1`` to ``fence_storm_3``
-     - Every covering fence restarts the walks it covers, and no walk is protected, so under fences
-       20 to 100 cycles apart from every core the cold nested walks do not finish. In each seed
-       the first misses passed their bound of 5,964 cycles (three walks of 1,620 cycles and two
-       fences of 552) at about cycle 6,020, with 48 to 67 fences reaching the slice meanwhile, and
-       only 29 misses of 46 were answered in the 20,000 cycles of the first seed. No answer broke
-       the rule that a translation covered by a done fence is not returned.
-   * - ``bcast_walks_latency``
-     - An address fence kills every walk of its ASID or VMID, whatever the page. A cold walk on
-       one core under a burst of single-address broadcasts to pages in other 512 GiB regions was
-       killed by 204 fence starts and answered after 3,466 cycles (202 cycles alone) with V=0,
-       and after 4,388 cycles (710 alone) nested. With walks of the same ASID in flight on every
-       core, the worst single-address broadcast took 21 cycles for SFENCE.VMA and 20 for
-       HFENCE.VVMA against the 40-cycle target, and 17 for HFENCE.GVMA, because no fence waits for
-       a walk yet (``make test TESTS=bcast_walks_latency``).
-   * - ``wcache_random_39x4_nogap``, ``wcache_random_48x4_nogap``,
-       ``wcache_random_39_48x4_nogap``, ``wcache_random_48_39x4_nogap``,
-       ``wcache_random_small_nogap``, ``pref_invariants_nogap``
-     - The same restarts without the 1,500 quiet cycles between page-table edits. In the four
-       nested cases of the default build, misses were still not answered at their bound of 15,684
-       cycles (three rounds of three walks and two fences), with 55 to 64 fences reaching the
-       slice meanwhile, and ``pref_invariants_nogap`` failed the same way at cycle 18,503. In the one-core build the 20,000-cycle limit on every miss tag, which
-       is below that build's bound of 22,488 cycles, stopped ``wcache_random_small_nogap``. The
-       cases with V=0 and with the G stage alone pass, because their walks are short enough to end
-       between fences.
 
 Checks not run
 --------------
