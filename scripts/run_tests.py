@@ -29,6 +29,9 @@ VERILATOR_FLAGS = [
     "-CFLAGS", "-O1",
 ]
 
+# Line and branch points of every block and the testbench's covergroups, for make coverage
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+
 SHARED_PACKAGES = [
     ("zt_ref_pkg", "dv/model/zt_ref_pkg.sv"),
     ("zt_tb_pkg", "dv/tb/zt_tb_pkg.sv"),
@@ -76,6 +79,7 @@ class Build:
         self.reason = ""
         self.seconds = 0.0
         self.tests = []
+        self.coverage = False
 
     @property
     def key(self):
@@ -219,6 +223,8 @@ def test_sources(dir, top):
 def build_command(build, rtl, obj_dir, jobs):
     rtl_rel = os.path.relpath(rtl, REPO)
     command = ["verilator"] + VERILATOR_FLAGS + ["-j", str(jobs)]
+    if build.coverage:
+        command += COVERAGE_FLAGS
     command += ["--top-module", build.top, "-Mdir", str(obj_dir), "-o", "sim"]
     command += [f"-G{item}" for item in build.params]
     for include in (build.dir, "dv/model", "dv/tb"):
@@ -271,6 +277,11 @@ def run_test(test, build, out, limit):
         return test
     command = [str(out / "obj" / build.key / "sim"), "+verilator+rand+reset+2",
                f"+verilator+seed+{test.seed}"] + test.plusargs
+    # Remove the points of an earlier run, so that a run that writes none leaves none
+    coverage = run_dir / "coverage.dat"
+    coverage.unlink(missing_ok=True)
+    if build.coverage:
+        command.append(f"+verilator+coverage+file+{os.path.relpath(coverage, REPO)}")
     start = time.monotonic()
     try:
         with open(test.log, "w") as handle:
@@ -322,6 +333,9 @@ def main():
     parser.add_argument("--out", default=str(REPO / "build" / "tests"), help="output folder")
     parser.add_argument("--search", action="append", help="folder searched for tests.list")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and covergroup points and keep each "
+                             "run's coverage.dat")
     parser.add_argument("--test-timeout", type=int,
                         default=int(os.environ.get("TEST_TIMEOUT", "300")))
     parser.add_argument("--build-timeout", type=int,
@@ -352,6 +366,7 @@ def main():
         key = (test.dir, test.top, tuple(test.params))
         if key not in builds:
             builds[key] = Build(test.dir, test.top, list(test.params))
+            builds[key].coverage = args.coverage
         builds[key].tests.append(test)
     say(f"{len(tests)} tests in {len(builds)} builds, {args.jobs} jobs")
 
@@ -386,6 +401,11 @@ def main():
         for test in tests:
             handle.write("\t".join([test.name, test.status, test.result or "none",
                                     f"{test.seconds:.1f}", test.reason]) + "\n")
+    with open(out / "builds.tsv", "w") as handle:
+        for build in builds.values():
+            handle.write("\t".join([build.key, "ok" if build.ok else "fail",
+                                    "coverage" if build.coverage else "plain",
+                                    f"{build.seconds:.0f}"]) + "\n")
 
     required = [test for test in tests if test.status == "pass"]
     known = [test for test in tests if test.status == "known"]
