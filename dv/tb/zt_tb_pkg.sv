@@ -285,6 +285,8 @@ package zt_tb_pkg;
     endfunction
   endclass
 
+`include "zt_tb_cov.svh"
+
   // An answer the design may still give from a translation made before a page-table edit
   class zt_stale;
     zt_ref_result_t result;
@@ -1091,6 +1093,7 @@ package zt_tb_pkg;
       end
       apb = new(vif, cfg);
       cluster_hold = 10;
+      zt_coverage = new(cfg);
     endfunction
 
     static function void idle_inputs(zt_vif_t vif);
@@ -1129,6 +1132,7 @@ package zt_tb_pkg;
           if (rsp.kind == RSP_MISS && miss_rsp_now[c][(p == ITLB_PORT) ? 1 : 0][rsp.tag])
             zt_error($sformatf("MISS with tag %0d in the cycle of that tag's miss response, %s",
                                rsp.tag, pending[c][p].text()));
+          zt_coverage.lookup_rsp(world, pending[c][p], rsp);
           sb.lookup_rsp(pending[c][p], rsp);
           answered[c][p] = rsp;
           answers[c][p]++;
@@ -1200,6 +1204,7 @@ package zt_tb_pkg;
         pwr[c].sample();
         if (vif.fence_core_done[c]) last_progress = zt_cycle;
       end
+      zt_coverage.sample(vif, world);
       apb.sample();
       sb.check_ages(cfg.watchdog);
       sb.purge();

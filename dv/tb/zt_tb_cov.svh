@@ -1,0 +1,673 @@
+// Zaragoza-TLB cover points of the cluster testbench
+
+// Every bin is listed explicitly, because the simulator gives an enum coverpoint 64 automatic bins.
+// The bins are read from the coverage database by make coverage, not with get_coverage().
+class zt_cov;
+  zt_tb_cfg cfg;
+
+  // sampled values
+  int unsigned kind;
+  int unsigned filter;
+  int unsigned route;
+  int unsigned port;
+  int unsigned exc;
+  int unsigned where;
+  int unsigned reason_class;
+  int unsigned size;
+  int unsigned event_id;
+  int unsigned level;
+  int unsigned reset_kind;
+  int unsigned core_state;
+
+  // fence kinds with each filter, local, broadcast and replayed
+  covergroup cg_fence;
+    cp_kind: coverpoint kind {
+      bins sfence_vma = {FENCE_SFENCE_VMA};
+      bins hfence_vvma = {FENCE_HFENCE_VVMA};
+      bins hfence_gvma = {FENCE_HFENCE_GVMA};
+    }
+    cp_filter: coverpoint filter {
+      bins all = {0};
+      bins addr = {1};
+      bins id = {2};
+      bins addr_id = {3};
+    }
+    cp_route: coverpoint route {
+      bins local_fence = {0};
+      bins broadcast = {1};
+      bins replayed = {2};
+    }
+    x_fence: cross cp_kind, cp_filter, cp_route;
+  endgroup
+
+  // faults answered by a walk, per class and port
+  covergroup cg_fault_walk;
+    cp_exc: coverpoint exc {
+      bins page = {EXC_PAGE};
+      bins guest_page = {EXC_GUEST_PAGE};
+      bins access = {EXC_ACCESS};
+    }
+    cp_port: coverpoint port {
+      bins dtlb0 = {0};
+      bins dtlb1 = {1};
+      bins dtlb2 = {2};
+      bins itlb = {3};
+    }
+    x_walk: cross cp_exc, cp_port;
+  endgroup
+
+  // faults answered at once by the lookup, which has no access faults
+  covergroup cg_fault_lookup;
+    cp_exc: coverpoint exc {
+      bins page = {EXC_PAGE};
+      bins guest_page = {EXC_GUEST_PAGE};
+    }
+    cp_port: coverpoint port {
+      bins dtlb0 = {0};
+      bins dtlb1 = {1};
+      bins dtlb2 = {2};
+      bins itlb = {3};
+    }
+    x_lookup: cross cp_exc, cp_port;
+  endgroup
+
+  // reason of each fault in the first stage, the G stage and the bus, as exc * 16 + reason
+  covergroup cg_fault_reason;
+    cp_reason: coverpoint reason_class {
+      bins s1_invalid = {16 + RSN_INVALID};
+      bins s1_reserved_enc = {16 + RSN_RESERVED_ENC};
+      bins s1_reserved_bits = {16 + RSN_RESERVED_BITS};
+      bins s1_nonleaf_last = {16 + RSN_NONLEAF_LAST};
+      bins s1_permission = {16 + RSN_PERMISSION};
+      bins s1_a_clear = {16 + RSN_A_CLEAR};
+      bins s1_d_clear = {16 + RSN_D_CLEAR};
+      bins s1_misaligned = {16 + RSN_MISALIGNED};
+      bins s1_pbmt = {16 + RSN_PBMT};
+      bins s1_noncanonical = {16 + RSN_NONCANONICAL};
+      bins g_invalid = {32 + RSN_INVALID};
+      bins g_reserved_enc = {32 + RSN_RESERVED_ENC};
+      bins g_reserved_bits = {32 + RSN_RESERVED_BITS};
+      bins g_nonleaf_last = {32 + RSN_NONLEAF_LAST};
+      bins g_permission = {32 + RSN_PERMISSION};
+      bins g_a_clear = {32 + RSN_A_CLEAR};
+      bins g_d_clear = {32 + RSN_D_CLEAR};
+      bins g_misaligned = {32 + RSN_MISALIGNED};
+      bins g_pbmt = {32 + RSN_PBMT};
+      bins g_gpa_range = {32 + RSN_GPA_RANGE};
+      bins g_implicit = {64};
+      bins access_pmp = {48 + RSN_PMP};
+      bins access_bus_error = {48 + RSN_BUS_ERROR};
+    }
+  endgroup
+
+  // page size of each hit, per DTLB port and the ITLB
+  covergroup cg_page;
+    cp_size: coverpoint size {
+      bins size_4k = {SIZE_4K};
+      bins size_2m = {SIZE_2M};
+      bins size_1g = {SIZE_1G};
+      bins size_512g = {SIZE_512G};
+    }
+    cp_port: coverpoint port {
+      bins dtlb0 = {0};
+      bins dtlb1 = {1};
+      bins dtlb2 = {2};
+      bins itlb = {3};
+    }
+    x_page: cross cp_size, cp_port;
+  endgroup
+
+  // miss path events seen at the miss response ports
+  covergroup cg_miss;
+    cp_event: coverpoint event_id {
+      bins l2_hit_under_miss = {0};
+      bins l1_merge = {1};
+      bins l2_merge = {2};
+      bins promotion = {3};
+      bins out_of_order = {4};
+      bins protected_walk = {5};
+    }
+  endgroup
+
+  // deepest walk-cache hit of a walk, by stage and level
+  covergroup cg_wcache;
+    cp_level: coverpoint level {
+      bins s1_level1 = {1};
+      bins s1_level2 = {2};
+      bins s1_level3 = {3};
+      bins g_level1 = {17};
+      bins g_level2 = {18};
+      bins g_level3 = {19};
+      bins g_leaf = {16};
+    }
+  endgroup
+
+  // power handshakes by the state they leave
+  covergroup cg_power;
+    cp_transition: coverpoint event_id {
+      bins run_to_ret = {0};
+      bins run_to_off = {1};
+      bins ret_to_run = {2};
+      bins off_to_run = {3};
+      bins deny_sleep = {4};
+      bins deny_run_awake = {5};
+      bins deny_state_3 = {6};
+      bins wake_done_ret = {7};
+      bins wake_done_off = {8};
+    }
+  endgroup
+
+  // every reset in every core state
+  covergroup cg_reset;
+    cp_kind: coverpoint reset_kind {
+      bins slice = {0};
+      bins slice_ret = {1};
+      bins cluster = {2};
+    }
+    cp_state: coverpoint core_state {
+      bins awake = {CS_AWAKE};
+      bins draining = {CS_DRAINING};
+      bins asleep_ret = {CS_ASLEEP_RET};
+      bins asleep_off = {CS_ASLEEP_OFF};
+      bins replay = {CS_REPLAY};
+    }
+    x_reset: cross cp_kind, cp_state;
+  endgroup
+
+  // sleep queue
+  covergroup cg_queue;
+    cp_queue: coverpoint event_id {
+      bins exactly_full = {0};
+      bins overflow = {1};
+      bins overflow_in_replay = {2};
+    }
+  endgroup
+
+  // prefetch throttle level
+  covergroup cg_throttle;
+    cp_level: coverpoint level {
+      bins level0 = {0};
+      bins level1 = {1};
+      bins level2 = {2};
+      bins level3 = {3};
+    }
+  endgroup
+
+  // walker read errors and register port answers
+  covergroup cg_bus;
+    cp_event: coverpoint event_id {
+      bins axi_slverr = {0};
+      bins axi_decerr = {1};
+      bins apb_pslverr_read = {2};
+      bins apb_pslverr_write = {3};
+      bins apb_no_wait = {4};
+      bins apb_one_wait = {5};
+      bins apb_two_waits = {6};
+      bins apb_partial_pstrb = {7};
+      bins apb_zero_pstrb = {8};
+    }
+  endgroup
+
+  // Miss-queue entries as the ports show them
+  bit tag_open[CORES_MAX][2][DTLB_MQ_DEPTH];
+  longint unsigned tag_opened[CORES_MAX][2][DTLB_MQ_DEPTH];
+  bit [LOOKUP_PORTS-1:0] tag_ports[CORES_MAX][2][DTLB_MQ_DEPTH];
+  int unsigned tag_lookups[CORES_MAX][2][DTLB_MQ_DEPTH];
+  zt_lookup tag_first[CORES_MAX][2][DTLB_MQ_DEPTH];
+  bit tag_alone[CORES_MAX][2][DTLB_MQ_DEPTH];
+  bit tag_shared[CORES_MAX][2][DTLB_MQ_DEPTH];
+  int unsigned tag_reads[CORES_MAX][2][DTLB_MQ_DEPTH];
+  int tag_id[CORES_MAX][2][DTLB_MQ_DEPTH];
+  int unsigned tag_fences[CORES_MAX][2][DTLB_MQ_DEPTH];
+  zt_lookup misses_now[$];
+  zt_mq_tag_t miss_tags_now[$];
+
+  // pages answered on each core since its last fence or reset
+  bit answered[CORES_MAX][logic [52:0]];
+
+  // fence in flight on each core
+  bit fence_busy[CORES_MAX];
+  zt_fence_t fence_held[CORES_MAX];
+
+  // power state as the handshake shows it
+  zt_core_state_e state[CORES_MAX];
+  bit req_seen[CORES_MAX];
+  zt_pwr_state_e req_state[CORES_MAX];
+  bit answer_seen[CORES_MAX];
+  bit waking[CORES_MAX];
+  bit wake_from_off[CORES_MAX];
+  bit in_reset[CORES_MAX];
+  bit cluster_in_reset;
+  int unsigned queued[CORES_MAX];
+  int unsigned queued_at_wake[CORES_MAX];
+
+  // register port
+  int unsigned apb_waits;
+  logic [7:0] overflows_read[CORES_MAX];
+
+  // hits seen per port, to thin out the model calls for page sizes
+  longint unsigned hit_count[LOOKUP_PORTS];
+  bit size_seen[LOOKUP_PORTS][4];
+
+  function new(zt_tb_cfg cfg);
+    this.cfg = cfg;
+    cg_fence = new;
+    cg_fault_walk = new;
+    cg_fault_lookup = new;
+    cg_fault_reason = new;
+    cg_page = new;
+    cg_miss = new;
+    cg_wcache = new;
+    cg_power = new;
+    cg_reset = new;
+    cg_queue = new;
+    cg_throttle = new;
+    cg_bus = new;
+    for (int c = 0; c < CORES_MAX; c++) state[c] = CS_AWAKE;
+  endfunction
+
+  // Sample one lookup answer; the monitor calls this before the scoreboard checks it
+  function void lookup_rsp(zt_world world, zt_lookup lookup, zt_lookup_rsp_t rsp);
+    zt_ref_result_t result;
+    int unsigned p;
+    p = lookup.port;
+    port = p;
+    unique case (rsp.kind)
+      RSP_HIT: begin
+        hit_count[p]++;
+        answered[lookup.core][{lookup.req.virt, lookup.req.va[63:12]}] = 1'b1;
+
+        // ask the model for the page size on every 8th hit until each size was seen
+        if (!(size_seen[p][0] && size_seen[p][1] && size_seen[p][2] && size_seen[p][3]) &&
+            hit_count[p] % 8 == 1) begin
+          result = world.model.translate(lookup.ctx, lookup.req.virt, lookup.req.priv,
+                                         lookup.req.access, lookup.req.va);
+          if (!result.bare && result.entry_valid && result.fault.exc == EXC_NONE) begin
+            size = result.entry.tag.size;
+            size_seen[p][size] = 1'b1;
+            cg_page.sample();
+          end
+        end
+      end
+      RSP_FAULT: begin
+        exc = rsp.fault.exc;
+        cg_fault_lookup.sample();
+        sample_reason(rsp.fault);
+      end
+      RSP_MISS: begin
+        misses_now.push_back(lookup);
+        miss_tags_now.push_back(rsp.tag);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void sample_reason(zt_fault_t fault);
+    if (fault.exc == EXC_NONE) return;
+    reason_class = 16 * int'(fault.exc) + int'(fault.reason);
+    cg_fault_reason.sample();
+    if (fault.implicit && fault.exc == EXC_GUEST_PAGE) begin
+      reason_class = 64;
+      cg_fault_reason.sample();
+    end
+  endfunction
+
+  function void miss_event(int unsigned id);
+    event_id = id;
+    cg_miss.sample();
+  endfunction
+
+  function void bus_event(int unsigned id);
+    event_id = id;
+    cg_bus.sample();
+  endfunction
+
+  function void power_event(int unsigned id);
+    event_id = id;
+    cg_power.sample();
+  endfunction
+
+  function void queue_event(int unsigned id);
+    event_id = id;
+    cg_queue.sample();
+  endfunction
+
+  function bit older_open(int unsigned c, int unsigned l1, int unsigned t, bit any_l1);
+    for (int k = 0; k < 2; k++) begin
+      if (!any_l1 && k != l1) continue;
+      for (int u = 0; u < DTLB_MQ_DEPTH; u++)
+        if (tag_open[c][k][u] && !(k == l1 && u == t) &&
+            tag_opened[c][k][u] < tag_opened[c][l1][t])
+          return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function int unsigned open_count(int unsigned c);
+    int unsigned count;
+    count = 0;
+    for (int k = 0; k < 2; k++)
+      for (int u = 0; u < DTLB_MQ_DEPTH; u++) count += tag_open[c][k][u];
+    return count;
+  endfunction
+
+  // Open or join miss-queue entries for the misses answered this cycle
+  function void open_misses();
+    int unsigned c;
+    int unsigned l1;
+    int unsigned t;
+    foreach (misses_now[i]) begin
+      zt_lookup lookup = misses_now[i];
+      c = lookup.core;
+      l1 = (lookup.port == ITLB_PORT) ? 1 : 0;
+      t = miss_tags_now[i];
+      if (!tag_open[c][l1][t]) begin
+        // a new entry shares the walker with every entry already open
+        for (int k = 0; k < 2; k++)
+          for (int u = 0; u < DTLB_MQ_DEPTH; u++)
+            if (tag_open[c][k][u]) begin
+              tag_alone[c][k][u] = 1'b0;
+              if (tag_first[c][k][u].req.va[63:12] == lookup.req.va[63:12] && k != l1)
+                tag_shared[c][k][u] = 1'b1;
+            end
+        tag_open[c][l1][t] = 1'b1;
+        tag_opened[c][l1][t] = zt_cycle;
+        tag_ports[c][l1][t] = '0;
+        tag_lookups[c][l1][t] = 0;
+        tag_first[c][l1][t] = lookup;
+        tag_alone[c][l1][t] = (open_count(c) == 1);
+        tag_shared[c][l1][t] = 1'b0;
+        tag_reads[c][l1][t] = 0;
+        tag_id[c][l1][t] = -1;
+        tag_fences[c][l1][t] = 0;
+        for (int u = 0; u < DTLB_MQ_DEPTH; u++)
+          if (tag_open[c][1-l1][u] &&
+              tag_first[c][1-l1][u].req.va[63:12] == lookup.req.va[63:12])
+            tag_shared[c][l1][t] = 1'b1;
+      end
+      tag_ports[c][l1][t][lookup.port] = 1'b1;
+      tag_lookups[c][l1][t]++;
+    end
+    misses_now.delete();
+    miss_tags_now.delete();
+  endfunction
+
+  // Deepest walk-cache hit of a walk that ran alone on one walker context
+  function void sample_wcache(zt_world world, int unsigned c, int unsigned l1, int unsigned t);
+    zt_lookup lookup;
+    zt_ref_result_t result;
+    zt_regime_t regime;
+    int unsigned leaf_level;
+    lookup = tag_first[c][l1][t];
+    regime = zt_regime(lookup.ctx, lookup.req.virt, lookup.req.priv);
+    if (regime.s1_bare == regime.g_bare) return;
+    result = world.model.translate(lookup.ctx, lookup.req.virt, lookup.req.priv,
+                                   lookup.req.access, lookup.req.va);
+    if (!result.entry_valid || result.bare || tag_reads[c][l1][t] >= result.reads) return;
+    leaf_level = int'(result.entry.tag.size);
+    if (tag_reads[c][l1][t] == 0) begin
+      // no read: a G-stage leaf hit, unless the L2 held the page from an earlier answer
+      if (!regime.s1_bare || answered[c].exists({lookup.req.virt, lookup.req.va[63:12]})) return;
+      if (zt_cycle - tag_opened[c][l1][t] < 12) return;
+      level = 16;
+    end else begin
+      level = tag_reads[c][l1][t] + leaf_level + (regime.s1_bare ? 16 : 0);
+    end
+    cg_wcache.sample();
+  endfunction
+
+  // Close an entry at its miss response
+  function void close_miss(zt_world world, int unsigned c, int unsigned l1, zt_miss_rsp_t rsp);
+    int unsigned t;
+    longint unsigned latency;
+    t = rsp.tag;
+    if (!tag_open[c][l1][t]) return;
+    latency = zt_cycle - tag_opened[c][l1][t];
+    if (rsp.fault.exc != EXC_NONE) begin
+      exc = rsp.fault.exc;
+      for (int p = 0; p < LOOKUP_PORTS; p++)
+        if (tag_ports[c][l1][t][p]) begin
+          port = p;
+          cg_fault_walk.sample();
+        end
+      sample_reason(rsp.fault);
+    end else begin
+      answered[c][{tag_first[c][l1][t].req.virt, tag_first[c][l1][t].req.va[63:12]}] = 1'b1;
+      if (tag_alone[c][l1][t] && tag_id[c][l1][t] != -2) sample_wcache(world, c, l1, t);
+    end
+    if (tag_lookups[c][l1][t] > 1) miss_event(1);
+    if (tag_shared[c][l1][t]) miss_event(2);
+    if (older_open(c, l1, t, 1'b0)) miss_event(4);
+    if (latency < 20 && older_open(c, l1, t, 1'b1)) miss_event(0);
+    if (latency >= 20 && latency < cfg.mem_latency && cfg.mem_jitter == 0 &&
+        !tag_shared[c][l1][t] && l1 == 0)
+      miss_event(3);
+    if (tag_fences[c][l1][t] >= 3) miss_event(5);
+    tag_open[c][l1][t] = 1'b0;
+    tag_first[c][l1][t] = null;
+  endfunction
+
+  function void forget_core(int unsigned c);
+    for (int k = 0; k < 2; k++)
+      for (int u = 0; u < DTLB_MQ_DEPTH; u++) begin
+        tag_open[c][k][u] = 1'b0;
+        tag_first[c][k][u] = null;
+      end
+    answered[c].delete();
+    fence_busy[c] = 1'b0;
+  endfunction
+
+  // Power handshake, resets and the sleep queue of one core
+  function void sample_power(zt_vif_t vif, int unsigned c);
+    bit reset_now;
+    bit rsp_now;
+
+    // resets, sampled on their falling edge in the state the core was in
+    reset_now = !vif.core_rst_n[c];
+    if (reset_now && !in_reset[c] && vif.rst_n) begin
+      reset_kind = vif.core_ret_rst_n[c] ? 0 : 1;
+      core_state = state[c];
+      cg_reset.sample();
+      state[c] = vif.core_ret_rst_n[c] ? CS_ASLEEP_RET : CS_ASLEEP_OFF;
+      if (state[c] == CS_ASLEEP_RET) queued[c] = 0;
+      req_seen[c] = 1'b0;
+      waking[c] = 1'b0;
+    end
+    if (reset_now && !vif.core_ret_rst_n[c] && state[c] == CS_ASLEEP_RET) state[c] = CS_ASLEEP_OFF;
+    in_reset[c] = reset_now;
+
+    // handshake
+    rsp_now = vif.pwr_pctl_rsp[c].accept || vif.pwr_pctl_rsp[c].deny;
+    if (vif.pctl_pwr_req[c].req && !req_seen[c]) begin
+      req_seen[c] = 1'b1;
+      req_state[c] = vif.pctl_pwr_req[c].state;
+      if (req_state[c] != PWR_RUN && state[c] == CS_AWAKE) state[c] = CS_DRAINING;
+      if (req_state[c] == PWR_RUN && state[c] == CS_ASLEEP_RET) begin
+        state[c] = CS_REPLAY;
+        queued_at_wake[c] = queued[c];
+        if (queued[c] == cfg.sq_depth) queue_event(0);
+        if (queued[c] > cfg.sq_depth) queue_event(1);
+      end
+      if (req_state[c] == PWR_RUN && state[c] == CS_ASLEEP_OFF) wake_from_off[c] = 1'b1;
+    end
+    if (rsp_now && !answer_seen[c] && req_seen[c]) begin
+      if (vif.pwr_pctl_rsp[c].accept) begin
+        unique case (req_state[c])
+          PWR_RET: begin
+            power_event(0);
+            state[c] = CS_ASLEEP_RET;
+            queued[c] = 0;
+          end
+          PWR_OFF: begin
+            power_event(1);
+            state[c] = CS_ASLEEP_OFF;
+          end
+          default: begin
+            if (state[c] == CS_REPLAY) begin
+              power_event(2);
+              power_event(7);
+            end else begin
+              power_event(3);
+              power_event(8);
+            end
+            state[c] = CS_AWAKE;
+            wake_from_off[c] = 1'b0;
+          end
+        endcase
+      end else begin
+        if (req_state[c] == PWR_RUN) power_event(5);
+        else if (int'(req_state[c]) == 3) power_event(6);
+        else power_event(4);
+        if (state[c] == CS_DRAINING) state[c] = CS_AWAKE;
+      end
+    end
+    answer_seen[c] = rsp_now;
+    if (!vif.pctl_pwr_req[c].req && !rsp_now) req_seen[c] = 1'b0;
+  endfunction
+
+  // A broadcast served while a core sleeps in RET or replays is queued there
+  function void broadcast_done(int unsigned issuer, zt_fence_t fence);
+    bit queued_somewhere;
+    queued_somewhere = 1'b0;
+    for (int c = 0; c < cfg.cores; c++) begin
+      if (c == issuer) continue;
+      if (state[c] == CS_ASLEEP_RET || state[c] == CS_REPLAY) begin
+        queued_somewhere = 1'b1;
+        queued[c]++;
+        if (state[c] == CS_REPLAY && queued_at_wake[c] >= cfg.sq_depth &&
+            queued[c] > cfg.sq_depth)
+          queue_event(2);
+      end
+    end
+    if (queued_somewhere) sample_fence(fence, 2);
+  endfunction
+
+  function void sample_fence(zt_fence_t fence, int unsigned fence_route);
+    if (fence.kind == FENCE_FLUSH_ALL) return;
+    kind = fence.kind;
+    filter = (fence.has_addr ? 1 : 0) +
+             ((fence.kind == FENCE_HFENCE_GVMA ? fence.has_vmid : fence.has_asid) ? 2 : 0);
+    route = fence_route;
+    cg_fence.sample();
+  endfunction
+
+  // Register port: errors, wait states, strobes and the status fields read
+  function void sample_apb(zt_vif_t vif);
+    zt_apb_req_t req;
+    zt_apb_rsp_t rsp;
+    int unsigned offset;
+    int unsigned c;
+    req = vif.apb_hub_req;
+    rsp = vif.hub_apb_rsp;
+    if (!vif.rst_n || !req.psel || !req.penable) begin
+      apb_waits = 0;
+      return;
+    end
+    if (!rsp.pready) begin
+      apb_waits++;
+      return;
+    end
+    bus_event(apb_waits == 0 ? 4 : (apb_waits == 1 ? 5 : 6));
+    apb_waits = 0;
+    if (rsp.pslverr) bus_event(req.pwrite ? 3 : 2);
+    if (req.pwrite && req.pstrb != '1) bus_event(req.pstrb == '0 ? 8 : 7);
+    if (req.pwrite || rsp.pslverr) return;
+
+    // CORE_STATUS
+    if (req.paddr >= 16'h0100 && req.paddr < 16'h0100 + 4 * CORES_MAX) begin
+      c = (req.paddr - 16'h0100) / 4;
+      if (c < cfg.cores) begin
+        if (rsp.prdata[13:8] == cfg.sq_depth && !rsp.prdata[16]) queue_event(0);
+        if (rsp.prdata[16]) queue_event(1);
+        if (rsp.prdata[2:0] == CS_REPLAY && rsp.prdata[31:24] != overflows_read[c])
+          queue_event(2);
+        overflows_read[c] = rsp.prdata[31:24];
+      end
+    end
+
+    // PREF_STATUS and the cycle counters of each throttle level
+    if (req.paddr >= 16'h1000) begin
+      offset = req.paddr[7:0];
+      if (offset == 8'h8C) begin
+        level = rsp.prdata[1:0];
+        cg_throttle.sample();
+      end
+      if (offset >= 8'h20 && offset <= 8'h38 && offset[2:0] == 0 && rsp.prdata != 0) begin
+        level = (offset - 8'h20) / 8;
+        cg_throttle.sample();
+      end
+    end
+  endfunction
+
+  // Sample the ports once a cycle, after the monitor has taken this cycle's lookups
+  function void sample(zt_vif_t vif, zt_world world);
+    if (!vif.rst_n) begin
+      if (!cluster_in_reset) begin
+        reset_kind = 2;
+        for (int c = 0; c < cfg.cores; c++) begin
+          core_state = state[c];
+          cg_reset.sample();
+        end
+      end
+      cluster_in_reset = 1'b1;
+      for (int c = 0; c < CORES_MAX; c++) begin
+        forget_core(c);
+        state[c] = CS_AWAKE;
+        req_seen[c] = 1'b0;
+        answer_seen[c] = 1'b0;
+        in_reset[c] = 1'b0;
+        queued[c] = 0;
+      end
+      misses_now.delete();
+      miss_tags_now.delete();
+      return;
+    end
+    cluster_in_reset = 1'b0;
+
+    for (int c = 0; c < cfg.cores; c++) begin
+      if (!vif.core_rst_n[c]) forget_core(c);
+
+      // miss responses close entries before this cycle's misses open them
+      if (vif.dtlb_lsu_miss_rsp[c].valid) close_miss(world, c, 0, vif.dtlb_lsu_miss_rsp[c]);
+      if (vif.itlb_ifu_miss_rsp[c].valid) close_miss(world, c, 1, vif.itlb_ifu_miss_rsp[c]);
+
+      // walker reads and read errors
+      if (vif.ptw_mem_arvalid[c] && vif.mem_ptw_arready[c])
+        for (int k = 0; k < 2; k++)
+          for (int u = 0; u < DTLB_MQ_DEPTH; u++)
+            if (tag_open[c][k][u]) begin
+              tag_reads[c][k][u]++;
+              if (tag_id[c][k][u] == -1) tag_id[c][k][u] = int'(vif.ptw_mem_ar[c].id);
+              else if (tag_id[c][k][u] != int'(vif.ptw_mem_ar[c].id)) tag_id[c][k][u] = -2;
+            end
+      if (vif.mem_ptw_rvalid[c] && vif.ptw_mem_rready[c]) begin
+        if (vif.mem_ptw_r[c].resp == AXI_RESP_SLVERR) bus_event(0);
+        if (vif.mem_ptw_r[c].resp == AXI_RESP_DECERR) bus_event(1);
+      end
+
+      // fences taken and finished
+      if (vif.core_fence_req[c].valid && vif.fence_core_ready[c]) begin
+        fence_busy[c] = 1'b1;
+        fence_held[c] = vif.core_fence_req[c].fence;
+        sample_fence(fence_held[c], fence_held[c].broadcast ? 1 : 0);
+      end
+      if (vif.fence_core_done[c] && fence_busy[c]) begin
+        fence_busy[c] = 1'b0;
+        if (fence_held[c].broadcast) broadcast_done(c, fence_held[c]);
+        for (int d = 0; d < cfg.cores; d++) begin
+          if (d != c && !fence_held[c].broadcast) continue;
+          answered[d].delete();
+          for (int k = 0; k < 2; k++)
+            for (int u = 0; u < DTLB_MQ_DEPTH; u++)
+              if (tag_open[d][k][u]) tag_fences[d][k][u]++;
+        end
+      end
+
+      sample_power(vif, c);
+    end
+    open_misses();
+    sample_apb(vif);
+  endfunction
+endclass
+
+zt_cov zt_coverage;
