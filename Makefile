@@ -24,15 +24,15 @@ define check
 	else echo fail > $(CHECKS)/$(1); echo "== $(1): FAILED"; exit 1; fi
 endef
 
-.PHONY: all ci ci-checks lint test elab mutants iss model synth clean
+.PHONY: all ci ci-checks lint test elab mutants iss coverage coverage-report model synth clean
 
 all: ci
 
-ci: lint test elab mutants iss
+ci: lint test elab mutants iss coverage
 
 # Names of the checks that lint and elab record
 ci-checks:
-	@echo $(foreach set,$(PARAM_SETS),lint-verilator-$(set) lint-slang-$(set) elab-$(set)) mutants iss
+	@echo $(foreach set,$(PARAM_SETS),lint-verilator-$(set) lint-slang-$(set) elab-$(set)) mutants iss coverage
 
 # Lint each shipped build with both linters
 lint: $(foreach set,$(PARAM_SETS),lint-verilator-$(set) lint-slang-$(set))
@@ -45,9 +45,17 @@ lint-slang-%:
 	$(call check,lint-slang-$*,slang --quiet --top zt_cluster -Werror \
 	  $(addprefix -G ,$(PARAMS_$*)) -f rtl/lint/slang.args -f $(SIM_F))
 
-# Run every test listed under dv/, or those matching TESTS
+# Run every test listed under dv/, or those matching TESTS, each writing its coverage points
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS) --out $(BUILD)/tests --tests "$(TESTS)"
+	python3 scripts/run_tests.py --coverage --jobs $(JOBS) --out $(BUILD)/tests --tests "$(TESTS)"
+
+# Merge the coverage of the whole test run and check it against the targets
+coverage: test
+	$(call check,coverage,python3 scripts/coverage.py --tests $(BUILD)/tests --out $(BUILD)/coverage)
+
+# Merge and check the coverage of the last test run without running the tests again
+coverage-report:
+	python3 scripts/coverage.py --tests $(BUILD)/tests --out $(BUILD)/coverage
 
 # Read the whole design with the rules on latches, loops and drivers
 elab: $(foreach set,$(PARAM_SETS),elab-$(set))
