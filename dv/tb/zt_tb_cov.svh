@@ -238,6 +238,7 @@ class zt_cov;
   bit wake_from_off[CORES_MAX];
   bit in_reset[CORES_MAX];
   bit cluster_in_reset;
+  bit cluster_ran;
   int unsigned queued[CORES_MAX];
   int unsigned queued_at_wake[CORES_MAX];
 
@@ -602,7 +603,8 @@ class zt_cov;
   // Sample the ports once a cycle, after the monitor has taken this cycle's lookups
   function void sample(zt_vif_t vif, zt_world world);
     if (!vif.rst_n) begin
-      if (!cluster_in_reset) begin
+      // a reset after the cluster has run, not the one it starts with
+      if (!cluster_in_reset && cluster_ran) begin
         reset_kind = 2;
         for (int c = 0; c < cfg.cores; c++) begin
           core_state = state[c];
@@ -623,6 +625,7 @@ class zt_cov;
       return;
     end
     cluster_in_reset = 1'b0;
+    cluster_ran = 1'b1;
 
     for (int c = 0; c < cfg.cores; c++) begin
       if (!vif.core_rst_n[c]) forget_core(c);
