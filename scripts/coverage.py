@@ -111,6 +111,8 @@ def main():
     parser.add_argument("--tests", default=str(REPO / "build" / "tests"),
                         help="output folder of the test run")
     parser.add_argument("--out", default=str(REPO / "build" / "coverage"))
+    parser.add_argument("--results", action="append",
+                        help="results.tsv of a test run into the same folder (repeatable)")
     parser.add_argument("--allow-partial", action="store_true",
                         help="accept a run of some of the listed tests (the check still fails)")
     args = parser.parse_args()
@@ -125,16 +127,16 @@ def main():
     listed = run_tests.read_lists([REPO / "dv"], list_errors)
     errors += [f"tests.list: {error}" for error in list_errors]
     results = {}
-    results_file = tests_dir / "results.tsv"
-    if not results_file.is_file():
-        say(f"coverage: {results_file} is missing, run make test first")
-        return 1
-    for text in results_file.read_text().splitlines():
-        fields = text.split("\t")
-        if len(fields) < 3:
-            errors.append(f"results.tsv: unparsed line {text[:80]!r}")
-            continue
-        results[fields[0]] = fields[2]
+    for results_file in [Path(path) for path in args.results or [tests_dir / "results.tsv"]]:
+        if not results_file.is_file():
+            say(f"coverage: {results_file} is missing, run make test first")
+            return 1
+        for text in results_file.read_text().splitlines():
+            fields = text.split("\t")
+            if len(fields) < 3:
+                errors.append(f"{results_file.name}: unparsed line {text[:80]!r}")
+                continue
+            results[fields[0]] = fields[2]
     data = []
     missing = []
     for test in listed:
