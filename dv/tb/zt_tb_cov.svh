@@ -234,7 +234,7 @@ class zt_cov;
   bit req_seen[CORES_MAX];
   zt_pwr_state_e req_state[CORES_MAX];
   bit answer_seen[CORES_MAX];
-  bit waking[CORES_MAX];
+  bit reset_unasked[CORES_MAX];
   bit wake_from_off[CORES_MAX];
   bit in_reset[CORES_MAX];
   bit cluster_in_reset;
@@ -469,13 +469,24 @@ class zt_cov;
       reset_kind = vif.core_ret_rst_n[c] ? 0 : 1;
       core_state = state[c];
       cg_reset.sample();
-      state[c] = vif.core_ret_rst_n[c] ? CS_ASLEEP_RET : CS_ASLEEP_OFF;
-      if (state[c] == CS_ASLEEP_RET) queued[c] = 0;
-      req_seen[c] = 1'b0;
-      waking[c] = 1'b0;
+
+      // a reset without a handshake puts the core to sleep, and it wakes by itself
+      if (state[c] != CS_ASLEEP_RET && state[c] != CS_ASLEEP_OFF) begin
+        reset_unasked[c] = 1'b1;
+        if (state[c] != CS_REPLAY) queued[c] = 0;
+        state[c] = CS_ASLEEP_RET;
+      end
     end
     if (reset_now && !vif.core_ret_rst_n[c] && state[c] == CS_ASLEEP_RET) state[c] = CS_ASLEEP_OFF;
+    if (!reset_now && in_reset[c] && reset_unasked[c]) begin
+      reset_unasked[c] = 1'b0;
+      if (state[c] == CS_ASLEEP_RET) state[c] = CS_REPLAY;
+    end
     in_reset[c] = reset_now;
+
+    // the lookup ports are open only in AWAKE
+    if (!reset_now && !req_seen[c] && vif.dtlb_lsu_ready[c][0] && state[c] != CS_DRAINING)
+      state[c] = CS_AWAKE;
 
     // handshake
     rsp_now = vif.pwr_pctl_rsp[c].accept || vif.pwr_pctl_rsp[c].deny;
@@ -618,6 +629,7 @@ class zt_cov;
         req_seen[c] = 1'b0;
         answer_seen[c] = 1'b0;
         in_reset[c] = 1'b0;
+        reset_unasked[c] = 1'b0;
         queued[c] = 0;
       end
       misses_now.delete();
