@@ -222,9 +222,15 @@ def test_sources(dir, top):
 
 def build_command(build, rtl, obj_dir, jobs):
     rtl_rel = os.path.relpath(rtl, REPO)
-    command = ["verilator"] + VERILATOR_FLAGS + ["-j", str(jobs)]
+    flags = list(VERILATOR_FLAGS)
     if build.coverage:
-        command += COVERAGE_FLAGS
+        # Compile cold code at -O0, because the simulator registers every coverage point in one
+        # cold function that takes the compiler half an hour at -O1 in the cluster build
+        index = flags.index("-CFLAGS")
+        del flags[index:index + 2]
+        flags += COVERAGE_FLAGS + ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0",
+                                   "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
+    command = ["verilator"] + flags + ["-j", str(jobs)]
     command += ["--top-module", build.top, "-Mdir", str(obj_dir), "-o", "sim"]
     command += [f"-G{item}" for item in build.params]
     for include in (build.dir, "dv/model", "dv/tb"):
