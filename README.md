@@ -53,7 +53,7 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
 | doc/interface.rst | ports, registers, translation and fence rules, reset behaviour |
 | doc/design_review.rst | review findings, their fixes and the tests that cover them |
 | doc/known_issues.rst | rules and targets not met, failing tests, checks not run |
-| dv/README.rst | test lists and how to run one test |
+| dv/README.rst | test lists, how to run one test and how coverage is collected |
 | tools/README.rst | the tools behind each make target and their versions |
 
 ## Measured results
@@ -80,9 +80,11 @@ gcc-riscv64-unknown-elf and device-tree-compiler, and installs Spike from the Py
 
 | Command | What it does |
 |---|---|
-| `make ci` | lint, every test and the elaboration check; the test command of CI (.ci/run) |
+| `make ci` | lint, every test, the elaboration check, the planted faults, the simulator cross-check and the coverage check; the test command of CI (.ci/run) |
 | `make lint` | Verilator -Wall and slang on the default, smallest and largest parameter sets |
 | `make test` | every test in the dv/ test lists; `make test TESTS=pattern` runs a subset |
+| `make coverage` | runs every test and checks line and branch coverage of the RTL and the test plan's cover bins (dv/README.rst, Coverage) |
+| `make coverage-report` | the same check on the last test run, without running the tests again |
 | `make elab` | reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | runs the planted-fault table dv/mutants/mutants.tsv |
 | `make iss` | runs the reference model's walks and faults in the Spike instruction-set simulator with the H extension and compares loaded tags and trap records (in CI) |
