@@ -41,9 +41,34 @@ Rules and figures not met
      - The SymbiYosys proofs of replay ordering and of the walk-kill rule at two cores and queue
        depth 4 do not exist yet. The sleep-queue checker compares every replayed fence with a copy
        of the queue in simulation only, and ``make model`` checks the protocol in rumur.
-   * - Coverage not measured
-     - No line, branch or cover-point coverage is collected, so the 90% target of the coverage
-       check is not measured.
+   * - Cover bins not hit
+     - ``make coverage`` fails because 21 of the 187 bins of the test plan's cover points were not
+       hit (dv/README.rst, Coverage). Three need an APB driver that the testbench does not have
+       yet, one that writes with some or no PSTRB bits set and starts a transfer during the hub
+       reset, which takes two wait states. The others need tests that do not exist yet: a request
+       for state 3, which is denied, a slice reset with or without ``core_ret_rst_n`` while the
+       core drains, one with ``core_ret_rst_n`` while it replays, a cluster reset while a core
+       sleeps, drains or replays, a guest-page fault answered at once on DTLB port 1, G-stage
+       faults with reasons ``RSN_NONLEAF_LAST`` and ``RSN_RESERVED_ENC``, three replayed
+       HFENCE.VVMA and HFENCE.GVMA filters, and G-stage walk-cache hits at levels 2 and 3 and on
+       a leaf. Protected walks and the slice's wake-done report are not in this design yet, and
+       their bins are hit only as inferred at the ports (see Weaknesses). The bins were measured
+       before the cover points tracked the automatic wake after a slice reset without a
+       handshake, which changes when a broadcast counts as replayed and the state in which a
+       reset is sampled.
+   * - Coverage figures measured in parts
+     - The figures in the README come from one run of every listed test and
+       ``scripts/coverage.py`` over all of them, not from one ``make coverage``. The machine was
+       loaded, so the cluster builds were finished with the compiler settings that the runner now
+       uses for coverage builds and their tests were run from those simulators, and the unit
+       tests were run in two parts.
+   * - CI run time with coverage not measured
+     - Every test build now has coverage points. A unit testbench build (``tb_l2tlb``) took
+       173 s of processor time against 100 s without them, and one of its random runs 0.53 s
+       against 0.37 s. A cluster build registers every coverage point in one cold function,
+       which the compiler did not finish within half an hour at -O1, so the runner compiles
+       cold code at -O0 in coverage builds. ``.ci/run`` has not been run with the coverage
+       check, so its time against the half-hour aim is not known.
 
 Weaknesses
 ----------
@@ -54,6 +79,19 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Cover points inferred at the ports
+     - The cover points read only the top-level ports and the testbench, so several are
+       inferred. A promotion is a DTLB miss answered after 20 cycles but sooner than one memory
+       read with no ITLB miss of the page open, which a merge in the L2 of two DTLB entries of
+       one page (another access class or privilege) also meets. A protected walk is a miss open
+       across three fences of its core, which does not show that the walk was protected. A
+       replayed fence is a broadcast that completes while another core sleeps in RET or
+       replays, as the handshakes show it. The completed wake is the accepted RUN, not the
+       slice's wake-done report. The G-stage leaf hit excludes pages the core was answered
+       since its last fence, but not pages the prefetcher put in the L2.
+   * - Failing runs leave no coverage
+     - A run that ends in ``$fatal`` writes no coverage file, so the known failing tests
+       ``pwr_resets`` and ``regs_keep_handshake`` add nothing to the figures.
    * - Power agent settle time assumed of the slice
      - The power agent waits 6 cycles after each change of state. This assumes that the slice
        finishes its wake invalidation within 3 cycles of the pulse at its input and that its closed

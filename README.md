@@ -68,6 +68,9 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
 | Prefetch cost in demand walk throughput, random stream | at most 5% | none (8.51 to 8.65 walks per 100 cycles off, 8.56 to 8.85 on) | make test (pref_random_rate) |
 | Cycles added by the walker to each read | at most 6 | 6 | make test (ptw_latency) |
 | L2 hit latency at one lookup a cycle | 4 cycles | 4 | make test (hit_latency) |
+| Line coverage of the RTL in rtl/ and rtl/lib/, checkers and macro models left out | 90% | 99.3% (2,561 of 2,580 lines) | make coverage, run in parts (doc/known_issues.rst) |
+| Branch coverage of the same RTL | 90% | 97.8% (937 of 958 arms) | make coverage, run in parts |
+| Cover points of the test plan | every bin hit | not met: 166 of 187 bins | make coverage, run in parts |
 | Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met: worst slack -155.5 ps (1,545,956 cells), from the PMP/PMA answer port into the walker's context registers | make synth |
 | The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | not met: worst slack -247.9 ps (3,281,305 cells), in the prefetcher, run before the prefetcher's training was pipelined | make synth-large |
 
