@@ -235,7 +235,6 @@ class zt_cov;
   zt_pwr_state_e req_state[CORES_MAX];
   bit answer_seen[CORES_MAX];
   bit reset_unasked[CORES_MAX];
-  bit wake_from_off[CORES_MAX];
   bit in_reset[CORES_MAX];
   bit cluster_in_reset;
   bit cluster_ran;
@@ -500,7 +499,6 @@ class zt_cov;
         if (queued[c] == cfg.sq_depth) queue_event(0);
         if (queued[c] > cfg.sq_depth) queue_event(1);
       end
-      if (req_state[c] == PWR_RUN && state[c] == CS_ASLEEP_OFF) wake_from_off[c] = 1'b1;
     end
     if (rsp_now && !answer_seen[c] && req_seen[c]) begin
       if (vif.pwr_pctl_rsp[c].accept) begin
@@ -523,7 +521,6 @@ class zt_cov;
               power_event(8);
             end
             state[c] = CS_AWAKE;
-            wake_from_off[c] = 1'b0;
           end
         endcase
       end else begin
