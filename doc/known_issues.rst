@@ -67,8 +67,10 @@ Rules and figures not met
        173 s of processor time against 100 s without them, and one of its random runs 0.53 s
        against 0.37 s. A cluster build registers every coverage point in one cold function,
        which the compiler did not finish within half an hour at -O1, so the runner compiles
-       cold code at -O0 in coverage builds. ``.ci/run`` has not been run with the coverage
-       check, so its time against the half-hour aim is not known.
+       cold code at -O0 in coverage builds. With that setting the one-core cluster build took
+       590 s on a machine shared with other jobs, and no build of the same set without coverage
+       was timed beside it. ``.ci/run`` has not been run with the coverage check, so its time
+       against the half-hour aim is not known.
 
 Weaknesses
 ----------
