@@ -53,7 +53,7 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
 | doc/interface.rst | ports, registers, translation and fence rules, reset behaviour |
 | doc/design_review.rst | review findings, their fixes and the tests that cover them |
 | doc/known_issues.rst | rules and targets not met, failing tests, checks not run |
-| dv/README.rst | test lists and how to run one test |
+| dv/README.rst | test lists, how to run one test and how coverage is collected |
 | tools/README.rst | the tools behind each make target and their versions |
 
 ## Measured results
@@ -68,6 +68,9 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
 | Prefetch cost in demand walk throughput, random stream | at most 5% | none (8.51 to 8.65 walks per 100 cycles off, 8.56 to 8.85 on) | make test (pref_random_rate) |
 | Cycles added by the walker to each read | at most 6 | 6 | make test (ptw_latency) |
 | L2 hit latency at one lookup a cycle | 4 cycles | 4 | make test (hit_latency) |
+| Line coverage of the RTL in rtl/ and rtl/lib/, checkers and macro models left out | 90% | 99.3% (2,561 of 2,580 lines) | make coverage, run in parts (doc/known_issues.rst) |
+| Branch coverage of the same RTL | 90% | 97.8% (937 of 958 arms) | make coverage, run in parts |
+| Cover points of the test plan | every bin hit | not met: 166 of 187 bins | make coverage, run in parts |
 | Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met: worst slack -155.5 ps (1,545,956 cells), from the PMP/PMA answer port into the walker's context registers | make synth |
 | The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | not met: worst slack -247.9 ps (3,281,305 cells), in the prefetcher, run before the prefetcher's training was pipelined | make synth-large |
 
@@ -80,9 +83,11 @@ gcc-riscv64-unknown-elf and device-tree-compiler, and installs Spike from the Py
 
 | Command | What it does |
 |---|---|
-| `make ci` | lint, every test and the elaboration check; the test command of CI (.ci/run) |
+| `make ci` | lint, every test, the elaboration check, the planted faults, the simulator cross-check and the coverage check; the test command of CI (.ci/run) |
 | `make lint` | Verilator -Wall and slang on the default, smallest and largest parameter sets |
 | `make test` | every test in the dv/ test lists; `make test TESTS=pattern` runs a subset |
+| `make coverage` | runs every test and checks line and branch coverage of the RTL and the test plan's cover bins (dv/README.rst, Coverage) |
+| `make coverage-report` | the same check on the last test run, without running the tests again |
 | `make elab` | reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | runs the planted-fault table dv/mutants/mutants.tsv |
 | `make iss` | runs the reference model's walks and faults in the Spike instruction-set simulator with the H extension and compares loaded tags and trap records (in CI) |
