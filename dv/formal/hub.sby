@@ -1,0 +1,26 @@
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+prove: depth 12
+bmc: mode bmc
+bmc: depth 40
+
+[engines]
+prove: abc pdr
+bmc: smtbmc yices
+
+[script]
+read_slang -D ZT_PROVE_HUB -G CORES=2 -G SQ_DEPTH=4 --top zt_hub_formal zt_pkg.sv zt_sync.sv zt_pwr.sv zt_hub_apb.sv zt_hub_core.sv zt_hub.sv zt_hub_formal.sv
+prep -top zt_hub_formal
+
+[files]
+rtl/zt_pkg.sv
+rtl/lib/zt_sync.sv
+rtl/zt_pwr.sv
+rtl/zt_hub_apb.sv
+rtl/zt_hub_core.sv
+rtl/zt_hub.sv
+dv/formal/zt_hub_formal.sv

@@ -1,0 +1,117 @@
+// Formal harness of the walker for the walk-kill rule
+
+module zt_ptw_formal
+  import zt_pkg::*;
+#(
+    parameter int unsigned WALK_CTX = 2,
+    parameter int unsigned MSHR_USED_W = 2
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input zt_walk_req_t     l2_ptw_req,
+    input zt_walk_promote_t l2_ptw_promote,
+    input zt_fence_req_t    fence_ptw_kill,
+    input zt_pmp_rsp_t      pmp_ptw_rsp,
+    input logic             mem_ptw_arready,
+    input logic             mem_ptw_rvalid,
+    input zt_axi_r_t        mem_ptw_r
+);
+
+  localparam int unsigned IDS = 2 ** AXI_ID_W;
+  localparam int unsigned MSHRS = 2 ** MSHR_W;
+
+  logic             ptw_l2_ready;
+  logic             ptw_l2_pref_ready;
+  zt_walk_rsp_t     ptw_l2_rsp;
+  zt_pmp_req_t      ptw_pmp_req;
+  logic             ptw_mem_arvalid;
+  zt_axi_ar_t       ptw_mem_ar;
+  logic             ptw_mem_rready;
+  logic             ptw_idle;
+  logic             ptw_event_demand_walk;
+  logic             ptw_event_prefetch_walk;
+  logic             ptw_event_demand_read;
+  logic             ptw_event_prefetch_read;
+  logic             ptw_event_killed;
+
+  logic [IDS-1:0] read_open_q;
+  logic [MSHRS-1:0] walk_open_q;
+  logic pmp_pending_q;
+  logic req_accept;
+  logic started_q = 1'b0;
+
+  zt_ptw #(
+      .WALK_CTX(WALK_CTX)
+  ) u_ptw (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .l2_ptw_req             (l2_ptw_req),
+      .ptw_l2_ready           (ptw_l2_ready),
+      .ptw_l2_pref_ready      (ptw_l2_pref_ready),
+      .l2_ptw_promote         (l2_ptw_promote),
+      .ptw_l2_rsp             (ptw_l2_rsp),
+      .fence_ptw_kill         (fence_ptw_kill),
+      .ptw_pmp_req            (ptw_pmp_req),
+      .pmp_ptw_rsp            (pmp_ptw_rsp),
+      .ptw_mem_arvalid        (ptw_mem_arvalid),
+      .mem_ptw_arready        (mem_ptw_arready),
+      .ptw_mem_ar             (ptw_mem_ar),
+      .mem_ptw_rvalid         (mem_ptw_rvalid),
+      .ptw_mem_rready         (ptw_mem_rready),
+      .mem_ptw_r              (mem_ptw_r),
+      .ptw_idle               (ptw_idle),
+      .ptw_event_demand_walk  (ptw_event_demand_walk),
+      .ptw_event_prefetch_walk(ptw_event_prefetch_walk),
+      .ptw_event_demand_read  (ptw_event_demand_read),
+      .ptw_event_prefetch_read(ptw_event_prefetch_read),
+      .ptw_event_killed       (ptw_event_killed)
+  );
+
+  assign req_accept = l2_ptw_req.valid &&
+      (l2_ptw_req.prefetch ? ptw_l2_pref_ready : ptw_l2_ready);
+
+  // Track open reads by ID, open walks by MSHR and the PMP check
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+    if (!rst_n) begin
+      read_open_q <= '0;
+      walk_open_q <= '0;
+      pmp_pending_q <= 1'b0;
+    end else begin
+      if (ptw_mem_arvalid && mem_ptw_arready) read_open_q[ptw_mem_ar.id] <= 1'b1;
+      if (mem_ptw_rvalid) read_open_q[mem_ptw_r.id] <= 1'b0;
+      if (req_accept) walk_open_q[l2_ptw_req.mshr] <= 1'b1;
+      if (ptw_l2_rsp.valid) walk_open_q[ptw_l2_rsp.mshr] <= 1'b0;
+      pmp_pending_q <= ptw_pmp_req.valid;
+    end
+  end
+
+  // Reset in the first cycle only
+  always_comb begin
+    assume (rst_n == started_q);
+  end
+
+  // Give each walk its own MSHR, from a few of them
+  always_comb begin
+    if (l2_ptw_req.valid) begin
+      assume (!walk_open_q[l2_ptw_req.mshr]);
+      assume ((l2_ptw_req.mshr >> MSHR_USED_W) == '0);
+    end
+    if (l2_ptw_promote.valid) assume (walk_open_q[l2_ptw_promote.mshr]);
+  end
+
+  // Answer the PMP check in the next cycle, and only then
+  always_comb begin
+    assume (pmp_ptw_rsp.valid == pmp_pending_q);
+  end
+
+  // Return single beats of open reads, while ready
+  always_comb begin
+    if (mem_ptw_rvalid) begin
+      assume (read_open_q[mem_ptw_r.id]);
+      assume (ptw_mem_rready);
+      assume (mem_ptw_r.last);
+    end
+  end
+
+endmodule
