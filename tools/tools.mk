@@ -54,3 +54,20 @@ equiv-mutant:
 	@test -d $(ASAP7) || { echo "ASAP7 platform not found at $(ASAP7)"; exit 1; }
 	tools/equiv_mutant.sh $(ID) $(BUILD) $(SYNTH_THREADS) \
 	  $(filter-out %fakeram_256x128.lib %fakeram7_64x256.lib,$(ASAP7_LIBS))
+
+# Run one cluster test that replays sleep queues in Poppy, in four states with every checker
+# bound. Poppy prints the test's PASS line even after a failed assertion, so the exit status
+# and its ERROR lines decide.
+FOUR_STATE_TEST ?= pwr_queue
+FOUR_STATE_SEED ?= 52
+.PHONY: four-state
+four-state:
+	$(call check,four-state,$(call need,poppy) && mkdir -p $(BUILD)/four-state && { \
+	  echo "four-state: $(FOUR_STATE_TEST) seed $(FOUR_STATE_SEED) in Poppy"; \
+	  poppy sim -f $(SIM_F) -f dv/tb/tests/files.f +incdir+dv/tb/tests +incdir+dv/model \
+	    +incdir+dv/tb --top tb_cluster --seed $(FOUR_STATE_SEED) \
+	    +test=$(FOUR_STATE_TEST) +seed=$(FOUR_STATE_SEED) \
+	    > $(BUILD)/four-state/$(FOUR_STATE_TEST).log 2>&1; status=$$?; \
+	  grep -E '^(PASS|FAIL|ERROR)' $(BUILD)/four-state/$(FOUR_STATE_TEST).log | head -20; \
+	  test $$status -eq 0 && grep -q '^PASS' $(BUILD)/four-state/$(FOUR_STATE_TEST).log && \
+	    ! grep -q '^ERROR' $(BUILD)/four-state/$(FOUR_STATE_TEST).log; })
