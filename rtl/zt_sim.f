@@ -20,8 +20,10 @@ rtl/assert/zt_fence_checker.sv
 rtl/assert/zt_axi_guard_checker.sv
 rtl/assert/zt_hub_checker.sv
 rtl/assert/zt_hub_core_checker.sv
+rtl/assert/zt_hub_replay_checker.sv
 rtl/assert/zt_pwr_checker.sv
 rtl/assert/zt_slice_rst_checker.sv
 rtl/assert/zt_slice_checker.sv
 rtl/assert/zt_pref_checker.sv
 rtl/assert/zt_perf_checker.sv
+rtl/assert/zt_cluster_checker.sv

@@ -4,7 +4,8 @@ module zt_ptw_checker
   import zt_pkg::*;
   import zt_ptw_pkg::*;
 #(
-    parameter int unsigned WALK_CTX = WALK_CTX_DEFAULT
+    parameter int unsigned WALK_CTX = WALK_CTX_DEFAULT,
+    localparam int unsigned CTX_W = (WALK_CTX > 1) ? $clog2(WALK_CTX) : 1
 ) (
     input logic         clk,
     input logic         rst_n,
@@ -21,7 +22,14 @@ module zt_ptw_checker
     input zt_axi_r_t    mem_ptw_r,
     input logic         ptw_idle,
     input logic         ptw_event_demand_walk,
-    input logic         ptw_event_prefetch_walk
+    input logic         ptw_event_prefetch_walk,
+    input zt_fence_req_t fence_ptw_kill,
+    input logic [CTX_W-1:0] alloc_index,
+    input logic [CTX_W-1:0] beat_index,
+    input logic         vs_fill_valid,
+    input logic         gnode_fill_valid,
+    input logic         gleaf_fill_valid,
+    input logic         fill_cancel
 );
 
   localparam int unsigned IDS = 2 ** AXI_ID_W;
@@ -117,6 +125,74 @@ module zt_ptw_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !(ptw_event_demand_walk && ptw_event_prefetch_walk));
 
+  // Context of each walk as the fence filters see it, by walk context and by MSHR
+  typedef struct packed {
+    logic virt;
+    zt_vmid_t vmid;
+    zt_asid_t asid;
+  } walk_key_t;
+
+  walk_key_t req_key;
+  walk_key_t [WALK_CTX-1:0] slot_key_q;
+  logic [WALK_CTX-1:0] slot_killed_q;
+  logic [WALK_CTX-1:0] slot_killed_d;
+  walk_key_t [MSHRS-1:0] walk_key_q;
+  logic [MSHRS-1:0] walk_killed_q;
+  logic fill_q;
+  logic [CTX_W-1:0] fill_index_q;
+
+  function automatic logic covers(input zt_fence_req_t kill, input walk_key_t key);
+    return kill.valid && zt_fence_hits_ctx(kill.fence, key.virt, key.vmid, key.asid);
+  endfunction
+
+  assign req_key = '{
+      virt: l2_ptw_req.virt,
+      vmid: zt_ctx_vmid(l2_ptw_req.ctx, l2_ptw_req.virt),
+      asid: zt_ctx_asid(l2_ptw_req.ctx, l2_ptw_req.virt)
+  };
+
+  always_comb begin
+    for (int i = 0; i < WALK_CTX; i++) begin
+      slot_killed_d[i] = slot_killed_q[i] || covers(fence_ptw_kill, slot_key_q[i]);
+    end
+  end
+
+  // Mark every walk that a kill covers, from its acceptance to its reuse
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_key_q <= '0;
+      slot_killed_q <= '0;
+      walk_key_q <= '0;
+      walk_killed_q <= '0;
+      fill_q <= 1'b0;
+      fill_index_q <= '0;
+    end else begin
+      slot_killed_q <= slot_killed_d;
+      for (int m = 0; m < MSHRS; m++) begin
+        if (covers(fence_ptw_kill, walk_key_q[m])) walk_killed_q[m] <= 1'b1;
+      end
+      if (req_accept) begin
+        slot_key_q[alloc_index] <= req_key;
+        slot_killed_q[alloc_index] <= covers(fence_ptw_kill, req_key);
+        walk_key_q[l2_ptw_req.mshr] <= req_key;
+        walk_killed_q[l2_ptw_req.mshr] <= covers(fence_ptw_kill, req_key);
+      end
+      fill_q <= vs_fill_valid || gnode_fill_valid || gleaf_fill_valid;
+      fill_index_q <= beat_index;
+    end
+  end
+
+  // Walk-kill rule: no walk cache write and no fillable L2 result from a killed walk
+  a_kill_no_walk_cache_fill :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      fill_q && slot_killed_d[fill_index_q] |-> fill_cancel)
+  else $error("walk cache written by walk context %0d after a kill", fill_index_q);
+
+  a_kill_no_l2_fill :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ptw_l2_rsp.valid && walk_killed_q[ptw_l2_rsp.mshr] |-> ptw_l2_rsp.nofill)
+  else $error("fillable result of MSHR %0d after a kill", ptw_l2_rsp.mshr);
+
 endmodule
 
 bind zt_ptw zt_ptw_checker #(
@@ -137,5 +213,12 @@ bind zt_ptw zt_ptw_checker #(
     .mem_ptw_r              (mem_ptw_r),
     .ptw_idle               (ptw_idle),
     .ptw_event_demand_walk  (ptw_event_demand_walk),
-    .ptw_event_prefetch_walk(ptw_event_prefetch_walk)
+    .ptw_event_prefetch_walk(ptw_event_prefetch_walk),
+    .fence_ptw_kill         (fence_ptw_kill),
+    .alloc_index            (alloc_index),
+    .beat_index             (beat_index),
+    .vs_fill_valid          (vs_fill_valid),
+    .gnode_fill_valid       (gnode_fill_valid),
+    .gleaf_fill_valid       (gleaf_fill_valid),
+    .fill_cancel            (fill_cancel)
 );

@@ -1,0 +1,211 @@
+// Replay order against reference sleep queues
+
+module zt_hub_replay_checker
+  import zt_pkg::*;
+#(
+    parameter int unsigned CORES = CORES_DEFAULT,
+    parameter int unsigned SQ_DEPTH = SQ_DEPTH_DEFAULT
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       service_start,
+    input zt_fence_t                  service_fence,
+    input zt_core_state_e [CORES-1:0] pwr_hub_state,
+    input logic           [CORES-1:0] pwr_hub_reset,
+    input zt_fence_req_t  [CORES-1:0] hub_slice_fence,
+    input logic           [CORES-1:0] slice_hub_ack
+);
+
+  localparam int unsigned COUNT_W = $clog2(SQ_DEPTH + 1);
+  localparam int unsigned OPEN_W = 8;
+
+  logic reset_seen;
+
+  // Stay off until a reset has been seen, because every flop starts random at power-up
+  initial reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  // Compare fences without the replay flag
+  function automatic zt_fence_t plain(input zt_fence_t fence);
+    zt_fence_t result;
+    result = fence;
+    result.replay = 1'b0;
+    return result;
+  endfunction
+
+  for (genvar core = 0; core < CORES; core++) begin : g_core
+    zt_fence_t [SQ_DEPTH-1:0] queue_q;
+    zt_fence_t [SQ_DEPTH-1:0] queue_d;
+    logic [COUNT_W-1:0] count_q;
+    logic [COUNT_W-1:0] count_d;
+    logic marker_q;
+    logic marker_d;
+    logic [OPEN_W-1:0] open_q;
+    logic [OPEN_W-1:0] open_d;
+    logic delivery_open_q;
+    zt_fence_t delivery_fence_q;
+    zt_core_state_e state_prev_q;
+    logic replay;
+    logic delivery;
+    logic delivery_open;
+    zt_fence_t delivery_fence;
+    logic queueable;
+    logic ack_replay;
+    logic requeue;
+    logic collapse;
+    logic append;
+    zt_fence_t append_fence;
+    logic leave_replay;
+
+    // events of the previous cycle, applied together with the replay they caused
+    logic event_append_q;
+    zt_fence_t event_fence_q;
+    logic event_reset_q;
+    logic event_ack_q;
+    logic event_delivery_q;
+    zt_fence_t event_delivery_fence_q;
+    logic event_off_q;
+
+    assign replay = hub_slice_fence[core].valid && hub_slice_fence[core].fence.replay;
+    assign delivery = hub_slice_fence[core].valid && !hub_slice_fence[core].fence.replay;
+    assign delivery_open = delivery || delivery_open_q;
+    assign delivery_fence = delivery ? hub_slice_fence[core].fence : delivery_fence_q;
+
+    // Classify the core at the start of service
+    assign queueable = (pwr_hub_state[core] == CS_REPLAY) ||
+        (pwr_hub_state[core] == CS_ASLEEP_RET) ||
+        (((pwr_hub_state[core] == CS_AWAKE) || (pwr_hub_state[core] == CS_DRAINING)) &&
+         pwr_hub_reset[core]);
+
+    // Credit an acknowledgment to an open delivery first
+    assign ack_replay = event_ack_q && !event_delivery_q && (open_q != '0);
+    assign requeue = event_reset_q && event_delivery_q && !event_ack_q;
+
+    always_comb begin
+      queue_d = queue_q;
+      count_d = count_q;
+      marker_d = marker_q;
+      open_d = open_q - OPEN_W'(ack_replay);
+      append = 1'b0;
+      append_fence = '0;
+
+      // Take the replayed fence off the head
+      if (replay && marker_d) begin
+        marker_d = 1'b0;
+      end else if (replay && (count_d != '0)) begin
+        for (int unsigned slot = 0; slot + 1 < SQ_DEPTH; slot++) queue_d[slot] = queue_d[slot+1];
+        count_d = count_d - 1'b1;
+      end
+
+      // Lose the unacknowledged replays of a reset to the marker
+      collapse = event_reset_q && (open_d != '0);
+      if (collapse) begin
+        count_d = '0;
+        marker_d = 1'b1;
+        open_d = '0;
+      end
+      if (replay) open_d = open_d + 1'b1;
+
+      // Append a served broadcast or a delivery lost to a reset
+      if (requeue) begin
+        append = 1'b1;
+        append_fence = event_delivery_fence_q;
+      end
+      if (event_append_q) begin
+        append = 1'b1;
+        append_fence = event_fence_q;
+      end
+      if (append && !marker_d) begin
+        if (count_d == COUNT_W'(SQ_DEPTH)) begin
+          count_d = '0;
+          marker_d = 1'b1;
+        end else begin
+          queue_d[count_d] = append_fence;
+          count_d = count_d + 1'b1;
+        end
+      end
+
+      // Discard everything asleep without retention
+      if (event_off_q) begin
+        count_d = '0;
+        marker_d = 1'b0;
+        open_d = '0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        queue_q <= '0;
+        count_q <= '0;
+        marker_q <= 1'b0;
+        open_q <= '0;
+        delivery_open_q <= 1'b0;
+        delivery_fence_q <= '0;
+        state_prev_q <= CS_ASLEEP_OFF;
+        event_append_q <= 1'b0;
+        event_fence_q <= '0;
+        event_reset_q <= 1'b0;
+        event_ack_q <= 1'b0;
+        event_delivery_q <= 1'b0;
+        event_delivery_fence_q <= '0;
+        event_off_q <= 1'b0;
+      end else begin
+        queue_q <= queue_d;
+        count_q <= count_d;
+        marker_q <= marker_d;
+        open_q <= open_d;
+        delivery_open_q <= delivery_open && !slice_hub_ack[core] && !pwr_hub_reset[core];
+        delivery_fence_q <= delivery_fence;
+        state_prev_q <= pwr_hub_state[core];
+        event_append_q <= service_start && queueable;
+        event_fence_q <= service_fence;
+        event_reset_q <= pwr_hub_reset[core];
+        event_ack_q <= slice_hub_ack[core];
+        event_delivery_q <= delivery_open;
+        event_delivery_fence_q <= delivery_fence;
+        event_off_q <= (pwr_hub_state[core] == CS_ASLEEP_OFF);
+      end
+    end
+
+    assign leave_replay = (state_prev_q == CS_REPLAY) && (pwr_hub_state[core] == CS_AWAKE);
+
+    // Replay only what was served while asleep, marker first, in service order
+    a_replay_served :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        replay |-> marker_q || (count_q != '0))
+    else $error("core %0d: replayed a fence that was not served while it slept", core);
+
+    a_replay_marker_first :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        replay && marker_q |-> hub_slice_fence[core].fence.kind == FENCE_FLUSH_ALL)
+    else $error("core %0d: queue replayed ahead of the marker", core);
+
+    a_replay_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        replay && !marker_q |-> plain(hub_slice_fence[core].fence) == plain(queue_q[0]))
+    else $error("core %0d: replayed fence out of service order", core);
+
+    // Lose nothing: leave replay with every served fence replayed and acknowledged
+    a_replay_complete :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        leave_replay |-> count_d == '0 && !marker_d && open_d == '0)
+    else $error("core %0d: left replay with served fences not replayed", core);
+  end
+
+endmodule
+
+bind zt_hub zt_hub_replay_checker #(
+    .CORES   (CORES),
+    .SQ_DEPTH(SQ_DEPTH)
+) u_hub_replay_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .service_start  (service_start),
+    .service_fence  (service_fence),
+    .pwr_hub_state  (pwr_hub_state),
+    .pwr_hub_reset  (pwr_hub_reset),
+    .hub_slice_fence(hub_slice_fence),
+    .slice_hub_ack  (slice_hub_ack)
+);
