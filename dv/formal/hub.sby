@@ -1,19 +1,18 @@
 [tasks]
-prove
-bmc
+proof
+cover
 
 [options]
-prove: mode prove
-prove: depth 12
-bmc: mode bmc
-bmc: depth 40
+proof: mode prove
+cover: mode cover
+cover: depth 40
 
 [engines]
-prove: abc pdr
-bmc: smtbmc yices
+proof: abc pdr
+cover: smtbmc yices
 
 [script]
-read_slang -D ZT_PROVE_HUB -G CORES=2 -G SQ_DEPTH=4 --top zt_hub_formal zt_pkg.sv zt_sync.sv zt_pwr.sv zt_hub_apb.sv zt_hub_core.sv zt_hub.sv zt_hub_formal.sv
+read_slang -D ZT_PROVE_HUB -G CORES=2 -G SQ_DEPTH=4 --top zt_hub_formal zt_pkg.sv zt_sync.sv zt_pwr.sv zt_hub_apb.sv zt_hub_core.sv zt_hub.sv zt_hub_formal.sv zt_hub_sync_formal.sv
 prep -top zt_hub_formal
 
 [files]
@@ -24,3 +23,4 @@ rtl/zt_hub_apb.sv
 rtl/zt_hub_core.sv
 rtl/zt_hub.sv
 dv/formal/zt_hub_formal.sv
+dv/formal/zt_hub_sync_formal.sv

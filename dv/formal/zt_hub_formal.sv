@@ -5,10 +5,7 @@ module zt_hub_formal
 #(
     parameter int unsigned CORES = 2,
     parameter int unsigned SQ_DEPTH = 4,
-    parameter int unsigned TAG_W = 3,
-    parameter int unsigned ACK_LIMIT = 3,
-    parameter int unsigned RESET_MIN = 4,
-    parameter int unsigned SYNC_LIMIT = 40
+    parameter int unsigned TAG_W = 3
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -23,7 +20,6 @@ module zt_hub_formal
 );
 
   localparam int unsigned OPEN_W = 6;
-  localparam int unsigned AGE_W = 8;
 
   // power agents and hub
   zt_pwr_rsp_t    [CORES-1:0] pwr_pctl_rsp;
@@ -56,12 +52,9 @@ module zt_hub_formal
   logic           [CORES-1:0] slice_idle_q;
   logic           [CORES-1:0] slice_idle_d;
   logic           [CORES-1:0][OPEN_W-1:0] slice_open_q;
-  logic           [CORES-1:0][AGE_W-1:0] slice_ack_age_q;
   zt_fence_req_t  [CORES-1:0] slice_bcast_q;
 
   // checker state
-  logic           [CORES-1:0][AGE_W-1:0] reset_age_q;
-  logic           [CORES-1:0][AGE_W-1:0] sync_age_q;
   zt_core_state_e [CORES-1:0] state_prev_q;
   logic           [CORES-1:0] reset_prev_q;
   logic           [CORES-1:0] wait_prev_q;
@@ -182,23 +175,14 @@ module zt_hub_formal
       end
     end
 
-    // Track ages and the previous cycle
+    // Track the previous cycle
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        reset_age_q[core] <= '0;
-        sync_age_q[core] <= '0;
-        slice_ack_age_q[core] <= '0;
         state_prev_q[core] <= CS_ASLEEP_OFF;
         reset_prev_q[core] <= 1'b0;
         wait_prev_q[core] <= 1'b0;
         req_prev_q[core] <= '0;
       end else begin
-        if (rst_pwr_reset[core] != reset_prev_q[core]) reset_age_q[core] <= '0;
-        else if (reset_age_q[core] != '1) reset_age_q[core] <= reset_age_q[core] + 1'b1;
-        if (!slice_wait_d[core] || slice_accept[core]) sync_age_q[core] <= '0;
-        else if (sync_age_q[core] != '1) sync_age_q[core] <= sync_age_q[core] + 1'b1;
-        if ((slice_open_q[core] == '0) || slice_hub_ack[core]) slice_ack_age_q[core] <= '0;
-        else if (slice_ack_age_q[core] != '1) slice_ack_age_q[core] <= slice_ack_age_q[core] + 1'b1;
         state_prev_q[core] <= pwr_hub_state[core];
         reset_prev_q[core] <= rst_pwr_reset[core];
         wait_prev_q[core] <= slice_wait_q[core];
@@ -219,22 +203,18 @@ module zt_hub_formal
     end
 
 `ifdef ZT_PROVE_HUB
-    // Hold each slice reset for a few cycles and answer every fence in time
-    always_comb begin
-      if (started_q && (reset_age_q[core] < AGE_W'(RESET_MIN))) begin
-        assume (rst_pwr_reset[core] == reset_prev_q[core]);
-      end
-      if (slice_ack_age_q[core] >= AGE_W'(ACK_LIMIT)) assume (core_ack[core]);
-    end
-
     // Give sync done only to a core that waits for one
     always_comb begin
       if (started_q && rst_n && hub_slice_sync[core]) assert (slice_wait_q[core]);
     end
 
-    // Give it within the limit, unless the slice is reset meanwhile
+    // Reach a sync done and an accepted sleep
     always_comb begin
-      if (started_q && rst_n) assert (sync_age_q[core] < AGE_W'(SYNC_LIMIT));
+      if (started_q && rst_n) begin
+        cover (hub_slice_sync[core]);
+        cover (!reset_prev_q[core] && (state_prev_q[core] == CS_DRAINING) &&
+               (pwr_hub_state[core] == CS_ASLEEP_RET));
+      end
     end
 
     // Accept no sleep with a broadcast pending

@@ -98,7 +98,8 @@ module zt_hub_replay_formal
       end
       if (replay) open_d = open_d + 1'b1;
 
-      // Append a served broadcast or a delivery lost to a reset
+      // Append a served broadcast or a delivery lost to a reset, unless the marker, as it was
+      // before this replay, covers it
       if (requeue) begin
         append = 1'b1;
         append_tag = event_delivery_tag_q[core];
@@ -107,7 +108,7 @@ module zt_hub_replay_formal
         append = 1'b1;
         append_tag = event_tag_q[core];
       end
-      if (append && !marker_d) begin
+      if (append && !marker_q[core] && !collapse) begin
         if (count_d == COUNT_W'(SQ_DEPTH)) begin
           count_d = '0;
           marker_d = 1'b1;
