@@ -10,6 +10,7 @@ rtl/macros/fakeram7_64x256.sv
 rtl/assert/zt_dtlb_checker.sv
 rtl/assert/zt_itlb_checker.sv
 rtl/assert/zt_l2tlb_checker.sv
+rtl/assert/zt_l2tlb_l3_checker.sv
 rtl/assert/zt_l2tlb_arb_checker.sv
 rtl/assert/zt_l2tlb_fill_checker.sv
 rtl/assert/zt_l2tlb_drain_checker.sv

@@ -3,7 +3,8 @@
 module zt_hub_checker
   import zt_pkg::*;
 #(
-    parameter int unsigned CORES = CORES_DEFAULT
+    parameter int unsigned CORES = CORES_DEFAULT,
+    localparam int unsigned CORE_W = (CORES > 1) ? $clog2(CORES) : 1
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -15,6 +16,11 @@ module zt_hub_checker
     input logic           [CORES-1:0] pwr_hub_reset,
     input logic           [CORES-1:0] pwr_hub_commit,
     input logic                       service_start,
+    input logic           [CORES-1:0] core_request,
+    input logic           [CORES-1:0] core_asleep,
+    input logic                       busy_q,
+    input logic                       orphan_q,
+    input logic          [CORE_W-1:0] issuer_q,
     input zt_apb_req_t                apb_hub_req,
     input zt_apb_rsp_t                hub_apb_rsp
 );
@@ -27,6 +33,7 @@ module zt_hub_checker
   logic [CORES-1:0] replay;
   int replay_open[CORES];
   logic reset_seen;
+  logic [CORES-1:0] held_q;
 
   // Stay off until a reset has been seen, because every flop starts random at power-up
   initial reset_seen = 1'b0;
@@ -67,6 +74,21 @@ module zt_hub_checker
         else if (delivery[core]) delivered_q[core] <= 1'b1;
       end
     end
+
+    // Follow each broadcast the hub takes until its sync done, or until its core falls asleep
+    // or resets, which drops it by design
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) held_q[core] <= 1'b0;
+      else if (core_asleep[core] || hub_slice_sync[core]) held_q[core] <= 1'b0;
+      else if (slice_hub_bcast[core].valid && !core_asleep[core]) held_q[core] <= 1'b1;
+    end
+
+    // Lose no broadcast: it waits for service, is in service, or has its sync done on the way
+    a_broadcast_held :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        held_q[core] && !core_asleep[core] |-> core_request[core] || hub_slice_sync[core] ||
+            (busy_q && !orphan_q && issuer_q == CORE_W'(core)))
+    else $error("core %0d: broadcast dropped before its sync done", core);
 
     a_one_broadcast_per_core :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

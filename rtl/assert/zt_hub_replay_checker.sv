@@ -108,7 +108,8 @@ module zt_hub_replay_checker
       end
       if (replay) open_d = open_d + 1'b1;
 
-      // Append a served broadcast or a delivery lost to a reset
+      // Append a served broadcast or a delivery lost to a reset, unless the marker, as it was
+      // before this replay, covers it
       if (requeue) begin
         append = 1'b1;
         append_fence = event_delivery_fence_q;
@@ -117,7 +118,7 @@ module zt_hub_replay_checker
         append = 1'b1;
         append_fence = event_fence_q;
       end
-      if (append && !marker_d) begin
+      if (append && !marker_q && !collapse) begin
         if (count_d == COUNT_W'(SQ_DEPTH)) begin
           count_d = '0;
           marker_d = 1'b1;
