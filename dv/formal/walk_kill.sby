@@ -1,15 +1,18 @@
 [tasks]
-bmc
+proof
+cover
 
 [options]
-bmc: mode bmc
-bmc: depth 12
+proof: mode prove
+cover: mode cover
+cover: depth 16
 
 [engines]
-bmc: smtbmc bitwuzla
+proof: abc pdr
+cover: smtbmc yices
 
 [script]
-read_slang -G WALK_CTX=2 --top zt_ptw_formal zt_pkg.sv zt_ptw_pkg.sv zt_ptw_arb.sv zt_ptw_pte_decode.sv zt_ptw_beat.sv zt_ptw_step.sv zt_ptw_issue.sv zt_l1_plru.sv zt_wcache.sv zt_ptw.sv zt_ptw_formal.sv zt_ptw_kill_formal.sv
+read_slang -G WALK_CTX=2 --top zt_ptw_formal zt_pkg.sv zt_ptw_pkg.sv zt_ptw_arb.sv zt_ptw_pte_decode.sv zt_ptw_beat.sv zt_ptw_step.sv zt_ptw_issue.sv zt_wcache_free.sv zt_ptw.sv zt_ptw_formal.sv zt_ptw_kill_formal.sv
 prep -top zt_ptw_formal
 
 [files]
@@ -20,8 +23,7 @@ rtl/zt_ptw_pte_decode.sv
 rtl/zt_ptw_beat.sv
 rtl/zt_ptw_step.sv
 rtl/zt_ptw_issue.sv
-rtl/zt_l1_plru.sv
-rtl/zt_wcache.sv
 rtl/zt_ptw.sv
+dv/formal/zt_wcache_free.sv
 dv/formal/zt_ptw_formal.sv
 dv/formal/zt_ptw_kill_formal.sv

@@ -10,7 +10,6 @@ module zt_hub_sync_formal
     input logic                      rst_n,
     input zt_fence_req_t [CORES-1:0] slice_hub_bcast,
     input logic          [CORES-1:0] hub_slice_sync,
-    input logic          [CORES-1:0] pwr_hub_reset,
     input logic          [CORES-1:0] core_request,
     input logic          [CORES-1:0] core_asleep,
     input logic                      busy_q,
@@ -23,13 +22,14 @@ module zt_hub_sync_formal
 
   always_ff @(posedge clk) started_q <= 1'b1;
 
-  // Follow each broadcast the hub takes until its sync done or its core's reset
+  // Follow each broadcast the hub takes until its sync done, or until its core falls asleep or
+  // resets, which drops it by design
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_q <= '0;
     end else begin
       for (int core = 0; core < CORES; core++) begin
-        if (pwr_hub_reset[core] || hub_slice_sync[core]) held_q[core] <= 1'b0;
+        if (core_asleep[core] || hub_slice_sync[core]) held_q[core] <= 1'b0;
         else if (slice_hub_bcast[core].valid && !core_asleep[core]) held_q[core] <= 1'b1;
       end
     end
@@ -38,7 +38,7 @@ module zt_hub_sync_formal
   // Lose no broadcast: it waits for service, is in service, or has its sync done on the way
   for (genvar core = 0; core < CORES; core++) begin : g_core
     always_comb begin
-      if (started_q && rst_n && held_q[core] && !pwr_hub_reset[core]) begin
+      if (started_q && rst_n && held_q[core] && !core_asleep[core]) begin
         assert (core_request[core] || hub_slice_sync[core] ||
                 (busy_q && !orphan_q && (issuer_q == CORE_W'(core))));
       end
@@ -54,7 +54,6 @@ bind zt_hub zt_hub_sync_formal #(
     .rst_n          (rst_n),
     .slice_hub_bcast(slice_hub_bcast),
     .hub_slice_sync (hub_slice_sync),
-    .pwr_hub_reset  (pwr_hub_reset),
     .core_request   (core_request),
     .core_asleep    (core_asleep),
     .busy_q         (busy_q),

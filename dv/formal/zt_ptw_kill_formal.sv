@@ -98,6 +98,15 @@ module zt_ptw_kill_formal
     end
   end
 
+  // Reach a cancelled fill and a response of a killed walk
+  always_comb begin
+    if (started_q && rst_n) begin
+      cover (fill_q && slot_killed_d[fill_index_q]);
+      cover (ptw_l2_rsp.valid && walk_killed_q[ptw_l2_rsp.mshr]);
+      cover (ptw_l2_rsp.valid && !ptw_l2_rsp.nofill);
+    end
+  end
+
 endmodule
 
 bind zt_ptw zt_ptw_kill_formal #(
