@@ -24,15 +24,16 @@ define check
 	else echo fail > $(CHECKS)/$(1); echo "== $(1): FAILED"; exit 1; fi
 endef
 
-.PHONY: all ci ci-checks lint test elab mutants iss model synth clean
+.PHONY: all ci ci-checks lint test elab mutants iss formal model synth clean
 
 all: ci
 
-ci: lint test elab mutants iss
+ci: lint test elab mutants iss formal four-state
 
 # Names of the checks that lint and elab record
 ci-checks:
-	@echo $(foreach set,$(PARAM_SETS),lint-verilator-$(set) lint-slang-$(set) elab-$(set)) mutants iss
+	@echo $(foreach set,$(PARAM_SETS),lint-verilator-$(set) lint-slang-$(set) elab-$(set)) mutants iss \
+	  $(addprefix formal-,$(FORMAL_PROOFS)) four-state
 
 # Lint each shipped build with both linters
 lint: $(foreach set,$(PARAM_SETS),lint-verilator-$(set) lint-slang-$(set))
@@ -60,6 +61,17 @@ mutants:
 ISS_JOBS ?= 2
 iss:
 	$(call check,iss,dv/iss/iss.sh run $(BUILD)/iss $(ISS_JOBS))
+
+# Run each SymbiYosys proof of dv/formal/ and pass only on its PASS status
+FORMAL_PROOFS := hub replay walk_kill l2_fill
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-%:
+	$(call check,formal-$*,{ command -v sby >/dev/null || { echo "sby is not installed"; false; }; } && test -f dv/formal/$*.sby && \
+	  mkdir -p $(BUILD)/formal && \
+	  TMPDIR=/tmp sby -f -d $(BUILD)/formal/$* dv/formal/$*.sby proof > $(BUILD)/formal/$*.log 2>&1; \
+	  status=$$?; grep -E 'summary|DONE' $(BUILD)/formal/$*.log; \
+	  test $$status -eq 0 && grep -q '^PASS' $(BUILD)/formal/$*/status)
 
 # Synthesize the full-size design and report timing (outside CI); synth-large for the largest set
 synth: synth-default

@@ -73,19 +73,22 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
 
 ## Running
 
-You need Verilator 5.052, slang, make and python3, and the synthesis tool named in
-tools/README.rst for `make elab` and `make synth`. `make iss` also needs the Debian packages
+You need Verilator 5.052, slang, make and python3, the synthesis tool named in
+tools/README.rst for `make elab` and `make synth`, SymbiYosys with Yosys's `read_slang` for
+`make formal`, and the simulator named there for `make four-state`. `make iss` also needs the Debian packages
 gcc-riscv64-unknown-elf and device-tree-compiler, and installs Spike from the Python package
 `spike` on first use (dv/README.rst).
 
 | Command | What it does |
 |---|---|
-| `make ci` | lint, every test and the elaboration check; the test command of CI (.ci/run) |
+| `make ci` | lint, every test, the elaboration check, the proofs and the four-state run; the test command of CI (.ci/run) |
 | `make lint` | Verilator -Wall and slang on the default, smallest and largest parameter sets |
 | `make test` | every test in the dv/ test lists; `make test TESTS=pattern` runs a subset |
 | `make elab` | reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | runs the planted-fault table dv/mutants/mutants.tsv |
 | `make iss` | runs the reference model's walks and faults in the Spike instruction-set simulator with the H extension and compares loaded tags and trap records (in CI) |
+| `make formal` | runs the SymbiYosys proofs of dv/formal/ (replay ordering, hub, walk-kill rule) at two cores and queue depth 4 (in CI, dv/README.rst) |
+| `make four-state` | runs the cluster test pwr_queue in the four-state simulator with every checker bound (in CI, tools/README.rst) |
 | `make model` | model-checks the hub, fence and sleep protocol (rumur, outside CI) |
 | `make synth` | synthesizes the full-size cluster at 320 MHz and reports timing (outside CI) |
 | `make synth-large` | the same for the largest parameter set: 8 cores, 64 DTLB entries, 8 walker contexts, queue depth 32 (outside CI) |
