@@ -167,11 +167,9 @@ module zt_hub_formal
         slice_bcast_q[core].fence.has_asid <= 1'b1;
         slice_bcast_q[core].fence.asid <= zt_asid_t'(core_bcast_tag[core]);
         slice_bcast_q[core].fence.broadcast <= 1'b1;
-        slice_pwr_status[core] <= '{
-            closed: slice_ctl_q[core].drain,
-            idle: slice_idle_q[core],
-            bcast_pending: slice_pending_q[core]
-        };
+        slice_pwr_status[core].closed <= slice_ctl_q[core].drain;
+        slice_pwr_status[core].idle <= slice_idle_q[core];
+        slice_pwr_status[core].bcast_pending <= slice_pending_q[core];
       end
     end
 
