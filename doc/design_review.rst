@@ -58,6 +58,9 @@ Architecture review
        pwr_deny_bcast (dv/tb) requests RET 0 to 4 cycles after the core's own broadcast is taken,
        with the hub busy and idle, and presents a broadcast in each of the first DRAINING cycles.
        The power controller model fails every sleep accepted with a fence in flight.
+       ``make formal`` (``formal-hub``) proves without a bound that no sleep is accepted with the
+       core's broadcast pending, with the slices modelled, and the cluster checker
+       (rtl/assert/zt_cluster_checker.sv) asserts it in every cluster test.
    * - DR-5
      - Prefetches could hold 8 of the 16 MSHRs while 10 L1 misses need one each, and an L1 miss was
        lost because the L2 cannot refuse it.
@@ -142,8 +145,10 @@ Architecture review
      - Leaving REPLAY is a commit under the hub's start interlock, decided on the queue's next state.
      - pwr_replay_end (dv/unit/pwr) starts a broadcast at 48 offsets around the end of replay, and
        the checkers assert the start interlock (rtl/assert/zt_hub_checker.sv) and the exit from
-       REPLAY (rtl/assert/zt_pwr_checker.sv). ``make model`` in both models. The SymbiYosys
-       replay-ordering proof is not written.
+       REPLAY (rtl/assert/zt_pwr_checker.sv). ``make model`` in both models. ``make formal``
+       (``formal-replay``) proves replay ordering to depth 22 at two cores and queue depth 4, and
+       the hub's replay checker (rtl/assert/zt_hub_replay_checker.sv) asserts the same in every
+       test.
        pwr_replay_sweep and pwr_replay_sweep_full (dv/tb), and the same sweep at queue depths 4
        and 32, take a covering broadcast at every cycle from 2 before RUN reaches the power port
        to 64 after it, past the end of replay, with 4 fences or a full queue waiting.

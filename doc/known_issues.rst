@@ -37,10 +37,17 @@ Rules and figures not met
        1, 2, 4 and 8 cores are all needed to run each parameter at its minimum, default and
        maximum, so the eight-core build takes the smallest slices (dv/README.rst, Parameter
        sets).
-   * - Replay-ordering and walk-kill proofs not written
-     - The SymbiYosys proofs of replay ordering and of the walk-kill rule at two cores and queue
-       depth 4 do not exist yet. The sleep-queue checker compares every replayed fence with a copy
-       of the queue in simulation only, and ``make model`` checks the protocol in rumur.
+   * - Replay-ordering and walk-kill proofs bounded only
+     - ``make formal`` proves the hub's sync done, broadcast hold and DR-4 rule, and the L2's fill
+       decision, without a bound. Replay ordering is proved to depth 22 and the walk-kill rule in
+       the walker to depth 12, at two cores and queue depth 4, and nothing past those depths. The
+       replay depth does not reach a full queue or its overflow.
+       Unbounded runs of both with abc pdr had not finished after 30 and 15 minutes. The replay
+       proof takes the power agents' state rules in place of their RTL, the hub proof models the
+       slices, and the walker proof narrows addresses and IDs and answers walk-cache lookups
+       freely (dv/README.rst, Formal proofs). That the L2 marks every covered pipeline slot and
+       MSHR ``nofill`` at the fence start, and that the L1s fill nothing marked ``nofill``, is
+       not proved.
    * - Coverage not measured
      - No line, branch or cover-point coverage is collected, so the 90% target of the coverage
        check is not measured.
@@ -172,5 +179,7 @@ Checks not run
        difference, and no constrained proof was run.
    * - Planted fault M050
      - Waived. The prefetcher's feedback flag, set instead of cleared at the end of an interval,
-       changes no throttle decision by the reasoning in the table, but ``make equiv-mutant
-       ID=M050`` did not finish within 600 s, so it is not proved.
+       changes no throttle decision by the reasoning in the table. ``make equiv-mutant ID=M050``
+       ran to its end in 14 minutes within its 1,800 s budget and gave no answer (exit 2),
+       because the flag holds a different value in reachable states, so registers paired by name
+       differ, and the equivalence job names no reset. It is not proved.

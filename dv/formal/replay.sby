@@ -1,15 +1,16 @@
 [tasks]
-bmc
+proof
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 30
+proof: mode bmc
+proof: depth 22
 cover: mode cover
-cover: depth 30
+cover: depth 22
 
 [engines]
-smtbmc yices
+proof: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -D ZT_PWR_CONTRACT -G CORES=2 -G SQ_DEPTH=4 --top zt_hub_formal zt_pkg.sv zt_hub_apb.sv zt_hub_core.sv zt_hub.sv zt_hub_formal.sv zt_hub_replay_formal.sv

@@ -19,6 +19,10 @@ module zt_ptw_formal
 
   localparam int unsigned IDS = 2 ** AXI_ID_W;
   localparam int unsigned MSHRS = 2 ** MSHR_W;
+  localparam int unsigned NARROW_VPN_W = 27;
+  localparam int unsigned NARROW_PPN_W = 6;
+  localparam int unsigned NARROW_ID_W = 2;
+  localparam int unsigned PTE_PPN_LSB = 10;
 
   logic             ptw_l2_ready;
   logic             ptw_l2_pref_ready;
@@ -98,6 +102,21 @@ module zt_ptw_formal
       assume ((l2_ptw_req.mshr >> MSHR_USED_W) == '0);
     end
     if (l2_ptw_promote.valid) assume (walk_open_q[l2_ptw_promote.mshr]);
+  end
+
+  // Narrow the data that the rule does not depend on, to keep the solver fast: table roots,
+  // PTE PPNs and VPNs keep their low bits only, and ASIDs and VMIDs take four values
+  always_comb begin
+    if (l2_ptw_req.valid) begin
+      assume ((l2_ptw_req.vpn >> NARROW_VPN_W) == '0);
+      assume ((l2_ptw_req.ctx.satp.ppn >> NARROW_PPN_W) == '0);
+      assume ((l2_ptw_req.ctx.vsatp.ppn >> NARROW_PPN_W) == '0);
+      assume ((l2_ptw_req.ctx.hgatp.ppn >> NARROW_PPN_W) == '0);
+      assume ((l2_ptw_req.ctx.satp.asid >> NARROW_ID_W) == '0);
+      assume ((l2_ptw_req.ctx.vsatp.asid >> NARROW_ID_W) == '0);
+      assume ((l2_ptw_req.ctx.hgatp.vmid >> NARROW_ID_W) == '0);
+    end
+    if (mem_ptw_rvalid) assume ((mem_ptw_r.data >> (PTE_PPN_LSB + NARROW_PPN_W)) == '0);
   end
 
   // Answer the PMP check in the next cycle, and only then
