@@ -79,6 +79,12 @@ Weaknesses
        700 cycles, a miss went unanswered for 20,000 cycles in an early run of
        ``pref_invariants``. The random walk-cache and prefetch tests now leave at least 1,500
        cycles between their page-table edits.
+   * - Commits of the power agents delay broadcasts without a proved bound
+     - The hub starts no broadcast in a cycle in which any power agent commits, and withdrawn
+       sleep requests and slice resets commit without the settle time. In a trace of the hub
+       harness (``dv/formal/zt_hub_formal.sv``) a broadcast waited 21 cycles from its acceptance
+       to its sync done, six of them in a row of commits by the two cores. No proof bounds this
+       wait, so that every broadcast gets its sync done rests on the limits on commits.
    * - Address fences empty the non-leaf walk caches of their context
      - An SFENCE.VMA or HFENCE.VVMA with an address invalidates every first-stage non-leaf entry
        of the contexts it covers, so fence-heavy code walks cold more often.
