@@ -41,7 +41,8 @@ Rules and figures not met
      - ``make formal`` proves the hub's sync done, broadcast hold and DR-4 rule, and the L2's fill
        decision, without a bound. Replay ordering is proved to depth 22 and the walk-kill rule in
        the walker to depth 12, at two cores and queue depth 4, and nothing past those depths. The
-       replay depth does not reach a full queue or its overflow.
+       replay depth reaches a full queue of four but, by a count of cycles per broadcast, not
+       its overflow.
        Unbounded runs of both with abc pdr had not finished after 30 and 15 minutes. The replay
        proof takes the power agents' state rules in place of their RTL, the hub proof models the
        slices, and the walker proof narrows addresses and IDs and answers walk-cache lookups
