@@ -37,10 +37,18 @@ Rules and figures not met
        1, 2, 4 and 8 cores are all needed to run each parameter at its minimum, default and
        maximum, so the eight-core build takes the smallest slices (dv/README.rst, Parameter
        sets).
-   * - Replay-ordering and walk-kill proofs not written
-     - The SymbiYosys proofs of replay ordering and of the walk-kill rule at two cores and queue
-       depth 4 do not exist yet. The sleep-queue checker compares every replayed fence with a copy
-       of the queue in simulation only, and ``make model`` checks the protocol in rumur.
+   * - Replay-ordering and walk-kill proofs bounded only
+     - ``make formal`` proves the hub's sync done, broadcast hold and DR-4 rule, and the L2's fill
+       decision, without a bound. Replay ordering is proved to depth 22 and the walk-kill rule in
+       the walker to depth 12, at two cores and queue depth 4, and nothing past those depths. The
+       replay depth reaches a full queue of four but, by a count of cycles per broadcast, not
+       its overflow.
+       Unbounded runs of both with abc pdr had not finished after 30 and 15 minutes. The replay
+       proof takes the power agents' state rules in place of their RTL, the hub proof models the
+       slices, and the walker proof narrows addresses and IDs and answers walk-cache lookups
+       freely (dv/README.rst, Formal proofs). That the L2 marks every covered pipeline slot and
+       MSHR ``nofill`` at the fence start, and that the L1s fill nothing marked ``nofill``, is
+       not proved.
    * - Cover bins not hit
      - ``make coverage`` fails because 21 of the 187 bins of the test plan's cover points were not
        hit (dv/README.rst, Coverage). Three need an APB driver that the testbench does not have
@@ -106,6 +114,18 @@ Weaknesses
      - The slice checker asserts that a wake pulse comes after the retention freeze and that a
        replayed fence reaches a slice no earlier than its wake pulse. No assertion checks that the
        core's lookup ports stay closed until the wake invalidation has taken effect.
+   * - Covering fences can starve demand walks
+     - Every covering fence restarts the walks it covers, and the specification sets no bound on
+       how often that may happen. With fences about 100 cycles apart and nested walks of about
+       700 cycles, a miss went unanswered for 20,000 cycles in an early run of
+       ``pref_invariants``. The random walk-cache and prefetch tests now leave at least 1,500
+       cycles between their page-table edits.
+   * - Commits of the power agents delay broadcasts without a proved bound
+     - The hub starts no broadcast in a cycle in which any power agent commits, and withdrawn
+       sleep requests and slice resets commit without the settle time. In a trace of the hub
+       harness (``dv/formal/zt_hub_formal.sv``) a broadcast waited 21 cycles from its acceptance
+       to its sync done, six of them in a row of commits by the two cores. No proof bounds this
+       wait, so that every broadcast gets its sync done rests on the limits on commits.
    * - Address fences cover every miss of their root page
      - MSHRs, L2 lookups in flight and open miss-queue entries do not know how far their walk has
        gone, so an SFENCE.VMA or HFENCE.VVMA with an address covers every miss of its context in
@@ -225,5 +245,7 @@ Checks not run
        difference, and no constrained proof was run.
    * - Planted fault M050
      - Waived. The prefetcher's feedback flag, set instead of cleared at the end of an interval,
-       changes no throttle decision by the reasoning in the table, but ``make equiv-mutant
-       ID=M050`` did not finish within 600 s, so it is not proved.
+       changes no throttle decision by the reasoning in the table. ``make equiv-mutant ID=M050``
+       ran to its end in 14 minutes within its 1,800 s budget and gave no answer (exit 2),
+       because the flag holds a different value in reachable states, so registers paired by name
+       differ, and the equivalence job names no reset. It is not proved.

@@ -10,6 +10,7 @@ rtl/macros/fakeram7_64x256.sv
 rtl/assert/zt_dtlb_checker.sv
 rtl/assert/zt_itlb_checker.sv
 rtl/assert/zt_l2tlb_checker.sv
+rtl/assert/zt_l2tlb_l3_checker.sv
 rtl/assert/zt_l2tlb_arb_checker.sv
 rtl/assert/zt_l2tlb_fill_checker.sv
 rtl/assert/zt_l2tlb_drain_checker.sv
@@ -20,8 +21,10 @@ rtl/assert/zt_fence_checker.sv
 rtl/assert/zt_axi_guard_checker.sv
 rtl/assert/zt_hub_checker.sv
 rtl/assert/zt_hub_core_checker.sv
+rtl/assert/zt_hub_replay_checker.sv
 rtl/assert/zt_pwr_checker.sv
 rtl/assert/zt_slice_rst_checker.sv
 rtl/assert/zt_slice_checker.sv
 rtl/assert/zt_pref_checker.sv
 rtl/assert/zt_perf_checker.sv
+rtl/assert/zt_cluster_checker.sv
