@@ -495,9 +495,18 @@ PMP/PMA check
 
 Before each walker read, the slice presents the read's physical address on ``ptw_pmp_req``. Every
 cycle with ``valid`` 1 is one check, and your checker must answer in the next cycle with
-``pmp_ptw_rsp.valid`` 1 and ``allow``. A denied read is never issued, and its walk ends with an
-access fault (reason ``RSN_PMP``). The request is held at 0 while the slice is clamped or in
-reset.
+``pmp_ptw_rsp.valid`` 1 and ``allow``. An allowed read enters the AR arbiter in the cycle of the
+answer. A denied read is never issued, and its walk ends with an access fault (reason
+``RSN_PMP``). The request is held at 0 while the slice is clamped or in reset.
+
+The answer may arrive up to 30% of the clock period into its cycle. The walker prepares both
+outcomes of the step in the cycle of the check, so the answer only selects between them at the
+walker's context registers and its AR request.
+
+A fence that kills the walk in the cycle of the answer takes precedence over the answer. The read
+is not issued and no fault is reported, whether the answer allows or denies it, and the walk
+restarts from its root (a killed prefetch walk is dropped). The restarted walk checks each of its
+reads again.
 
 Power handshake
 ~~~~~~~~~~~~~~~
