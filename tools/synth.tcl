@@ -47,6 +47,7 @@ report_wns
 report_tns
 report_worst_slack -max
 report_checks -path_count 20 -format end
+report_checks -path_count 2000 -format end -slack_max 0
 report_checks -path_count 5
 report_check_types -violators
 
