@@ -97,6 +97,7 @@ module zt_ptw
   logic answer_valid;
   logic [CTX_W-1:0] answer_index;
   logic answer_allow;
+  logic [WALK_CTX-1:0] answer_take;
   logic ar_load;
   logic [CTX_W-1:0] ar_index;
   logic ar_handshake;
@@ -285,6 +286,7 @@ module zt_ptw
       .check_addr     (step_walk_d.addr),
       .ctx_waiting    (ctx_waiting),
       .ctx_cancel     (ctx_cancel),
+      .ctx_kill       (kill_hit),
       .ctx_demand     (ctx_demand),
       .ctx_prefetch   (ctx_prefetch),
       .ctx_addr       (ctx_addr),
@@ -310,13 +312,15 @@ module zt_ptw
   zt_ptw_arb #(
       .COUNT(WALK_CTX)
   ) u_rsp_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (rsp_request),
-      .urgent     ('0),
-      .advance    (1'b1),
-      .grant_valid(rsp_grant_valid),
-      .grant_index(rsp_index)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (rsp_request),
+      .urgent      ('0),
+      .late_request('0),
+      .late_select (1'b0),
+      .advance     (1'b1),
+      .grant_valid (rsp_grant_valid),
+      .grant_index (rsp_index)
   );
 
   // A prefetch killed before its response leaves answers with the drop marker
@@ -379,17 +383,17 @@ module zt_ptw
           end
         end
         CTX_PMP: begin
+          // Prepare the denial here; an allowing answer replaces it below. A kill in the
+          // cycle of the answer waits in ARQ, whose mark then restarts or drops the walk.
           if (answer_valid && (answer_index == CTX_W'(i))) begin
             if (ctx_q[i].restart) begin
               ctx_d[i] = restart_walk(ctx_q[i]);
             end else if (ctx_q[i].drop) begin
               ctx_d[i] = finish_fault(ctx_q[i], EXC_ACCESS, RSN_NONE);
-            end else if (!answer_allow) begin
-              ctx_d[i] = finish_fault(ctx_q[i], EXC_ACCESS, RSN_PMP);
-            end else if (ar_load && (ar_index == CTX_W'(i))) begin
-              ctx_d[i].state = CTX_READ;
-            end else begin
+            end else if (kill_hit[i]) begin
               ctx_d[i].state = CTX_ARQ;
+            end else begin
+              ctx_d[i] = finish_fault(ctx_q[i], EXC_ACCESS, RSN_PMP);
             end
           end
         end
@@ -398,8 +402,6 @@ module zt_ptw
             ctx_d[i] = restart_walk(ctx_q[i]);
           end else if (ctx_q[i].drop) begin
             ctx_d[i] = finish_fault(ctx_q[i], EXC_ACCESS, RSN_NONE);
-          end else if (ar_load && (ar_index == CTX_W'(i))) begin
-            ctx_d[i].state = CTX_READ;
           end
         end
         CTX_READ: begin
@@ -425,6 +427,16 @@ module zt_ptw
       end
 
       if (promote_hit[i]) ctx_d[i].prefetch = 1'b0;
+
+      // Let the PMP answer and the AR grant select last, because both arrive late in the cycle
+      answer_take[i] = answer_valid && (answer_index == CTX_W'(i)) &&
+          (ctx_q[i].state == CTX_PMP) && !ctx_cancel[i] && !kill_hit[i];
+      if (answer_take[i] && answer_allow) begin
+        ctx_d[i] = ctx_q[i];
+        ctx_d[i].state = CTX_ARQ;
+        if (promote_hit[i]) ctx_d[i].prefetch = 1'b0;
+      end
+      if (ar_load && (ar_index == CTX_W'(i))) ctx_d[i].state = CTX_READ;
 
       ctx_en[i] = !ctx_idle[i] || (req_accept && (alloc_index == CTX_W'(i)));
     end

@@ -8,35 +8,54 @@ module zt_ptw_arb #(
     input  logic               rst_n,
     input  logic [  COUNT-1:0] request,
     input  logic [  COUNT-1:0] urgent,
+    // Late requests join only when late_select is set, which picks between two grants
+    input  logic [  COUNT-1:0] late_request,
+    input  logic               late_select,
     input  logic               advance,
     output logic               grant_valid,
     output logic [INDEX_W-1:0] grant_index
 );
 
   logic [INDEX_W-1:0] last_q;
-  logic [  COUNT-1:0] urgent_request;
-  logic [  COUNT-1:0] pick_from;
-  logic [2*COUNT-1:0] doubled;
-  logic [  COUNT-1:0] rotated;
+  logic [  COUNT-1:0] joined_request;
+  logic               early_valid;
+  logic [INDEX_W-1:0] early_index;
+  logic               joined_valid;
+  logic [INDEX_W-1:0] joined_index;
 
-  // Serve the urgent class first, then the rest
-  assign urgent_request = request & urgent;
-  assign pick_from = (|urgent_request) ? urgent_request : request;
-  assign grant_valid = |request;
-
-  // Rotate so that the entry after the last grant comes first, then take the lowest
-  assign doubled = {pick_from, pick_from};
-  assign rotated = COUNT'(doubled >> (int'(last_q) + 1));
-
-  always_comb begin
-    grant_index = '0;
+  // Serve the urgent class first, then the rest. Rotate so that the entry after the last grant
+  // comes first, then take the lowest.
+  function automatic logic [INDEX_W-1:0] pick(input logic [COUNT-1:0] candidates,
+                                              input logic [COUNT-1:0] urgent_class,
+                                              input logic [INDEX_W-1:0] last);
+    logic [  COUNT-1:0] urgent_candidates;
+    logic [  COUNT-1:0] pick_from;
+    logic [2*COUNT-1:0] doubled;
+    logic [  COUNT-1:0] rotated;
+    logic [INDEX_W-1:0] index;
+    urgent_candidates = candidates & urgent_class;
+    pick_from = (|urgent_candidates) ? urgent_candidates : candidates;
+    doubled = {pick_from, pick_from};
+    rotated = COUNT'(doubled >> (int'(last) + 1));
+    index = '0;
     for (int step = COUNT - 1; step >= 0; step--) begin
       int unsigned candidate;
-      candidate = int'(last_q) + 1 + step;
+      candidate = int'(last) + 1 + step;
       if (candidate >= COUNT) candidate = candidate - COUNT;
-      if (rotated[step]) grant_index = INDEX_W'(candidate);
+      if (rotated[step]) index = INDEX_W'(candidate);
     end
-  end
+    return index;
+  endfunction
+
+  // Pick with and without the late requests, then let late_select choose
+  assign joined_request = request | late_request;
+  assign early_valid = |request;
+  assign early_index = pick(request, urgent, last_q);
+  assign joined_valid = |joined_request;
+  assign joined_index = pick(joined_request, urgent, last_q);
+
+  assign grant_valid = late_select ? joined_valid : early_valid;
+  assign grant_index = late_select ? joined_index : early_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) last_q <= INDEX_W'(COUNT - 1);

@@ -17,6 +17,7 @@ module zt_ptw_issue
     // contexts
     input logic [WALK_CTX-1:0]           ctx_waiting,
     input logic [WALK_CTX-1:0]           ctx_cancel,
+    input logic [WALK_CTX-1:0]           ctx_kill,
     input logic [WALK_CTX-1:0]           ctx_demand,
     input logic [WALK_CTX-1:0]           ctx_prefetch,
     input logic [WALK_CTX-1:0][PA_W-1:0] ctx_addr,
@@ -49,8 +50,9 @@ module zt_ptw_issue
   logic       [    PA_W-1:0] check_addr_q;
   logic                      answer_valid_q;
   logic       [   CTX_W-1:0] answer_index_q;
-  logic                      answer_to_ar;
+  logic                      answer_take;
   logic       [WALK_CTX-1:0] ar_request;
+  logic       [WALK_CTX-1:0] ar_late_request;
   logic                      ar_grant_valid;
   logic                      arvalid_q;
   zt_axi_ar_t                ar_q;
@@ -88,26 +90,31 @@ module zt_ptw_issue
   assign answer_valid = answer_valid_q;
   assign answer_index = answer_index_q;
   assign answer_allow = pmp_ptw_rsp.valid && pmp_ptw_rsp.allow;
-  assign answer_to_ar = answer_valid_q && answer_allow && !ctx_cancel[answer_index_q];
 
-  // Arbitrate AR, demand before prefetch
+  // Arbitrate AR, demand before prefetch. The answered context requests only when the answer
+  // allows it, so the arbiter picks with and without it and the answer selects the grant. A
+  // context killed in this cycle does not request.
+  assign answer_take = answer_valid_q && !ctx_cancel[answer_index_q] && !ctx_kill[answer_index_q];
+
   always_comb begin
     for (int i = 0; i < WALK_CTX; i++) begin
-      ar_request[i] = (ctx_waiting[i] && !ctx_cancel[i]) ||
-          (answer_to_ar && (answer_index_q == CTX_W'(i)));
+      ar_request[i] = ctx_waiting[i] && !ctx_cancel[i] && !ctx_kill[i];
+      ar_late_request[i] = answer_take && (answer_index_q == CTX_W'(i));
     end
   end
 
   zt_ptw_arb #(
       .COUNT(WALK_CTX)
   ) u_ar_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (ar_request),
-      .urgent     (ctx_demand),
-      .advance    (ar_load),
-      .grant_valid(ar_grant_valid),
-      .grant_index(ar_index)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (ar_request),
+      .urgent      (ctx_demand),
+      .late_request(ar_late_request),
+      .late_select (answer_allow),
+      .advance     (ar_load),
+      .grant_valid (ar_grant_valid),
+      .grant_index (ar_index)
   );
 
   assign ar_load = ar_grant_valid && (!arvalid_q || mem_ptw_arready);

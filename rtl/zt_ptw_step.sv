@@ -58,13 +58,15 @@ module zt_ptw_step
   zt_ptw_arb #(
       .COUNT(WALK_CTX)
   ) u_step_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (step_request),
-      .urgent     (ctx_demand),
-      .advance    (!beat_valid),
-      .grant_valid(arb_valid),
-      .grant_index(arb_index)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (step_request),
+      .urgent      (ctx_demand),
+      .late_request('0),
+      .late_select (1'b0),
+      .advance     (!beat_valid),
+      .grant_valid (arb_valid),
+      .grant_index (arb_index)
   );
 
   // Any beat holds the compare ports, so that the keys never wait for the PTE checks

@@ -16,6 +16,8 @@ module zt_ptw_issue_checker
     input logic                      ar_load,
     input logic       [   CTX_W-1:0] ar_index,
     input logic       [WALK_CTX-1:0] ctx_waiting,
+    input logic       [WALK_CTX-1:0] ctx_cancel,
+    input logic       [WALK_CTX-1:0] ctx_kill,
     input logic                      ptw_mem_arvalid,
     input logic                      mem_ptw_arready,
     input zt_axi_ar_t                ptw_mem_ar
@@ -32,12 +34,16 @@ module zt_ptw_issue_checker
 
   logic [WALK_CTX-1:0] allowed_q;
 
-  // Remember which contexts the PMP check allowed until their read is issued
+  // Remember which contexts the PMP check allowed until their read is issued or cancelled
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       allowed_q <= '0;
     end else begin
-      if (answer_valid && answer_allow) allowed_q[answer_index] <= 1'b1;
+      allowed_q <= allowed_q & ~(ctx_waiting & ctx_cancel);
+      if (answer_valid) begin
+        allowed_q[answer_index] <= answer_allow && !ctx_cancel[answer_index] &&
+            !ctx_kill[answer_index];
+      end
       if (ar_load) allowed_q[ar_index] <= 1'b0;
     end
   end
@@ -54,7 +60,12 @@ module zt_ptw_issue_checker
 
   a_waiting_allowed :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      (ctx_waiting & ~allowed_q) == '0);
+      (ctx_waiting & ~ctx_cancel & ~allowed_q) == '0);
+
+  // No read goes out on a context that is killed, even in the cycle of its PMP answer
+  a_read_not_killed :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ar_load |-> !ctx_kill[ar_index] && !ctx_cancel[ar_index]);
 
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -77,6 +88,8 @@ bind zt_ptw_issue zt_ptw_issue_checker #(
     .ar_load        (ar_load),
     .ar_index       (ar_index),
     .ctx_waiting    (ctx_waiting),
+    .ctx_cancel     (ctx_cancel),
+    .ctx_kill       (ctx_kill),
     .ptw_mem_arvalid(ptw_mem_arvalid),
     .mem_ptw_arready(mem_ptw_arready),
     .ptw_mem_ar     (ptw_mem_ar)

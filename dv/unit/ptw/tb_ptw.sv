@@ -2351,6 +2351,109 @@ module tb_ptw;
              WALK_CTX, event_kills);
   endtask
 
+  // PMP answers, kills, new AR loads and responses by cycle, for the answer sweep
+  int answer_cycles[$];
+  int kill_cycle = -100;
+  int response_cycle;
+  bit ar_held;
+  bit watch_kills;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (pmp_ptw_rsp.valid) answer_cycles.push_back(cycle);
+      if (fence_ptw_kill.valid) kill_cycle = cycle;
+      if (ptw_l2_rsp.valid) response_cycle = cycle;
+
+      // A restarted walk presents its first AR at least five cycles after the kill, so a new AR
+      // sooner than that was loaded for the killed walk
+      if (watch_kills && ptw_guard_arvalid && !ar_held && (cycle - kill_cycle >= 1) &&
+          (cycle - kill_cycle <= 4)) begin
+        fail($sformatf("AR to %h loaded on a context killed at cycle %0d", ptw_guard_ar.addr,
+                       kill_cycle));
+      end
+      ar_held = ptw_guard_arvalid && !guard_ptw_arready;
+    end
+  end
+
+  // Walk whose second read is checked at the given answer, allowed or denied
+  task automatic answer_walk(input bit deny, output zt_ctx_t ctx, output zt_vpn_t vpn);
+    zt_ppn_t root;
+    logic [PA_W-1:0] addr;
+    root = tables.new_table();
+    vpn  = tables.random_vpn(MODE_SV39);
+    void'(tables.map_page(
+        root, MODE_SV39, vpn, 0, tables.make_pte(tables.random_ppn(0), PTE_RWXAD, 2'd0)
+    ));
+    addr = tables.path_address(root, MODE_SV39, vpn, 1);
+    if (deny) tables.pmp_deny[addr[PA_W-1:12]] = 1'b1;
+    ctx = tables.make_ctx(MODE_SV39, root, new_asid(), 1'b1);
+  endtask
+
+  // Start a covering fence at each cycle around the PMP answer of a walk's second read, allowed
+  // and denied. A kill in the answer cycle must win: no read, no fault, and a restart.
+  task automatic test_pmp_kill();
+    watch_kills = 1;
+    for (int deny = 0; deny < 2; deny++) begin
+      zt_ctx_t ctx;
+      zt_vpn_t vpn;
+      int first_delay;
+      int answer_delay;
+      int accept;
+
+      // Time the answers of an undisturbed walk
+      answer_walk(deny, ctx, vpn);
+      answer_cycles.delete();
+      send(ctx, vpn, 1'b0, 1'b0, 1'b0);
+      drain();
+      if (answer_cycles.size() < 2) begin
+        fail("the timing walk had fewer than two PMP answers");
+        return;
+      end
+      accept = track[0].accept_cycle;
+      first_delay = answer_cycles[0] - accept;
+      answer_delay = answer_cycles[1] - accept;
+      $display("[%0d] %s answer %0d cycles after acceptance", cycle, deny ? "denied" : "allowed",
+               answer_delay);
+
+      for (int offset = -10; offset <= 4; offset++) begin
+        int done_before;
+        int target;
+        answer_walk(deny, ctx, vpn);
+        answer_cycles.delete();
+        done_before = walks_done;
+        send(ctx, vpn, 1'b0, 1'b0, 1'b0);
+        while (pending.size() > 0) @(posedge clk);
+        accept = track[0].accept_cycle;
+        target = accept + answer_delay + offset;
+
+        // Raise the kill so that the walker sees it at the target cycle
+        while (cycle < target - 1) @(negedge clk);
+        kill_fence = '0;
+        kill_fence.kind = FENCE_SFENCE_VMA;
+        kill_fence.has_asid = 1'b1;
+        kill_fence.asid = ctx.satp.asid;
+        kill_now = 1;
+        drain();
+
+        if (answer_cycles.size() == 0 || answer_cycles[0] != accept + first_delay) begin
+          fail($sformatf("offset %0d: first answer off the timing walk", offset));
+        end
+        if (kill_cycle != target) fail($sformatf("offset %0d: kill at %0d, not %0d", offset,
+                                                 kill_cycle, target));
+        if (walks_done != done_before + 1) begin
+          fail($sformatf("offset %0d: %0d answers for one miss", offset, walks_done - done_before));
+        end
+        if (offset <= 0 && response_cycle - kill_cycle < 6) begin
+          fail($sformatf("offset %0d: answered %0d cycles after the kill, before any restart",
+                         offset, response_cycle - kill_cycle));
+        end
+      end
+      $display("[%0d] %s answer swept from 10 cycles before to 4 after", cycle,
+               deny ? "denied" : "allowed");
+    end
+    watch_kills = 0;
+  endtask
+
   // Added cycles per read with eight Sv48 walks in flight
   task automatic test_latency();
     zt_ppn_t root;
@@ -2440,6 +2543,7 @@ module tb_ptw;
       "kill_fill": test_kill_fill();
       "stale_retry": test_stale_retry();
       "restart_sweep": test_restart_sweep();
+      "pmp_kill": test_pmp_kill();
       "nested_random": begin
         jitter = 24;
         arready_percent = 70;
