@@ -162,6 +162,18 @@ Architecture review
        overwrites a way that already holds the page.
      - dir_one_walk (dv/tb/tests). At unit level, the L2 checker asserts that no set holds a page
        twice, including while fills are written back to back (fill_rate, dv/unit/l2tlb).
+   * - DR-18
+     - A fence killed a walk in the cycle its PMP/PMA answer arrived. An allowed read went out on
+       the killed context, and its beat could be taken as the root PTE of the restarted walk. A
+       denial ended the killed walk with an access fault instead of restarting it.
+     - high
+     - A kill in the cycle of the answer takes precedence. The read is not issued, no fault is
+       reported, and the walk restarts. The issue checker asserts that no read is loaded for a
+       context that is killed in that cycle or marked for restart.
+     - ptw_pmp_kill and ptw_ctx2_pmp_kill (dv/unit/ptw) start a covering fence at each cycle from
+       10 before to 4 after the answer of a walk's second read, allowed and denied, and check that
+       no AR is loaded for the killed walk, that it answers only after a restart, and that each
+       miss is answered once.
 
 Two limits were kept. Concurrent broadcasts still wait for each other in the hub, and a page-stride
 stream that saturates the walker with demand misses cannot be cut by prefetching. The
