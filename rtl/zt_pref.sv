@@ -148,6 +148,7 @@ module zt_pref
   logic [STREAMS-1:0] issue_pick;
   logic [STREAM_W-1:0] issue_index;
   logic issue_valid;
+  zt_vpn_t [STREAMS-1:0] issue_next;
   logic request_killed;
   logic halt;
   zt_ctx_t context_q;
@@ -236,6 +237,13 @@ module zt_pref
       if (issue_pick[i]) issue_index = STREAM_W'(i);
     end
     issue_valid = (|issue_ready) && !halt && PROBE_ENABLE;
+  end
+
+  // Step every stream's next VPN ahead of the pick, so that the adders stay off the fence path
+  always_comb begin
+    for (int i = 0; i < STREAMS; i++) begin
+      issue_next[i] = vpn_step(streams_q[i].next, streams_q[i].stride);
+    end
   end
 
   // Cancel the held request when a fence covers its context
@@ -357,8 +365,7 @@ module zt_pref
           asid: streams_q[issue_index].asid,
           ctx: context_q
       };
-      streams_d[issue_index].next =
-          vpn_step(streams_q[issue_index].next, streams_q[issue_index].stride);
+      streams_d[issue_index].next = issue_next[issue_index];
       streams_d[issue_index].ahead = streams_q[issue_index].ahead + AHEAD_W'(1);
     end
 
