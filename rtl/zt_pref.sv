@@ -239,7 +239,8 @@ module zt_pref
     issue_valid = (|issue_ready) && !halt && PROBE_ENABLE;
   end
 
-  // Step every stream's next VPN ahead of the pick, so that the adders stay off the fence path
+  // Step every stream's next VPN ahead of the pick, and write each stream from its own adder, so
+  // that synthesis does not share one adder behind the pick
   always_comb begin
     for (int i = 0; i < STREAMS; i++) begin
       issue_next[i] = vpn_step(streams_q[i].next, streams_q[i].stride);
@@ -365,8 +366,12 @@ module zt_pref
           asid: streams_q[issue_index].asid,
           ctx: context_q
       };
-      streams_d[issue_index].next = issue_next[issue_index];
-      streams_d[issue_index].ahead = streams_q[issue_index].ahead + AHEAD_W'(1);
+      for (int i = 0; i < STREAMS; i++) begin
+        if (issue_index == STREAM_W'(i)) begin
+          streams_d[i].next  = issue_next[i];
+          streams_d[i].ahead = streams_q[i].ahead + AHEAD_W'(1);
+        end
+      end
     end
 
     // drop streams and the request of a fenced context, or everything on drain or disable
