@@ -102,6 +102,7 @@ module zt_dtlb_mq
   zt_mq_answer_t [DEPTH-1:0] answer_d;
   zt_miss_rsp_t miss_rsp_q;
   logic [EVENT_W-1:0] event_count_q;
+  logic [PORTS:0][EVENT_W-1:0] event_next;
   logic event_miss_q;
 
   // Track whether each entry's context equals the current one
@@ -394,15 +395,21 @@ module zt_dtlb_mq
     end
   end
 
-  // Spread simultaneous allocations over one event pulse each
+  // Spread simultaneous allocations over one event pulse each. The next count is formed for
+  // every allocation count ahead, so that the late count only selects it.
+  always_comb begin
+    for (int unsigned k = 0; k <= PORTS; k++) begin
+      event_next[k] = event_count_q + EVENT_W'(k) - EVENT_W'((event_count_q != '0) || (k != 0));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_count_q <= '0;
       event_miss_q  <= 1'b0;
     end else begin
-      event_miss_q <= (event_count_q != '0) || (alloc_count != '0);
-      event_count_q <= event_count_q + EVENT_W'(alloc_count) -
-          EVENT_W'((event_count_q != '0) || (alloc_count != '0));
+      event_miss_q  <= (event_count_q != '0) || (alloc_count != '0);
+      event_count_q <= event_next[alloc_count];
     end
   end
 
