@@ -75,8 +75,16 @@ module zt_pref
     endcase
   endfunction
 
+  // Add the stride to the low bits and choose the high bits among their increment, decrement
+  // and own value, because a carry chain through all 38 bits misses the clock
   function automatic zt_vpn_t vpn_step(input zt_vpn_t vpn, input stride_t stride);
-    return vpn + zt_vpn_t'(signed'(stride));
+    logic [STRIDE_W:0] low;
+    logic [VPN_W-STRIDE_W-1:0] high;
+    low = {1'b0, vpn[STRIDE_W-1:0]} + {1'b0, stride};
+    if (low[STRIDE_W] && !stride[STRIDE_W-1]) high = vpn[VPN_W-1:STRIDE_W] + 1'b1;
+    else if (!low[STRIDE_W] && stride[STRIDE_W-1]) high = vpn[VPN_W-1:STRIDE_W] - 1'b1;
+    else high = vpn[VPN_W-1:STRIDE_W];
+    return {high, low[STRIDE_W-1:0]};
   endfunction
 
   logic [STREAMS-1:0] stream_valid_q;
@@ -207,7 +215,7 @@ module zt_pref
 
     // Take the bypassed next VPN (v + v - previous v) from a register of stage 1, to keep the
     // bypass select out of the adder.
-    retrain_stream = report_q.vpn + delta_stream_q;
+    retrain_stream = vpn_step(report_q.vpn, stride_t'(delta_stream_q[STRIDE_W-1:0]));
     retrain_next = !delta_fits ? report_q.vpn : bypass ? retrain_previous_q : retrain_stream;
     for (int i = 0; i < STREAMS; i++) begin
       train_match[i] = stream_valid_q[i] && (streams_q[i].virt == report_q.virt) &&
