@@ -23,28 +23,29 @@ module zt_ptw_arb #(
   logic               joined_valid;
   logic [INDEX_W-1:0] joined_index;
 
-  // Serve the urgent class first, then the rest. Rotate so that the entry after the last grant
-  // comes first, then take the lowest.
+  function automatic logic [INDEX_W-1:0] lowest(input logic [COUNT-1:0] bits);
+    logic [INDEX_W-1:0] index;
+    index = '0;
+    for (int i = COUNT - 1; i >= 0; i--) begin
+      if (bits[i]) index = INDEX_W'(i);
+    end
+    return index;
+  endfunction
+
+  // Serve the urgent class first, then the rest, and within a class the first entry after the
+  // last grant. The four candidate sets are searched in parallel and the first that is not
+  // empty wins, which is shorter than rotating the requests.
   function automatic logic [INDEX_W-1:0] pick(input logic [COUNT-1:0] candidates,
                                               input logic [COUNT-1:0] urgent_class,
                                               input logic [INDEX_W-1:0] last);
-    logic [  COUNT-1:0] urgent_candidates;
-    logic [  COUNT-1:0] pick_from;
-    logic [2*COUNT-1:0] doubled;
-    logic [  COUNT-1:0] rotated;
-    logic [INDEX_W-1:0] index;
+    logic [COUNT-1:0] after_last;
+    logic [COUNT-1:0] urgent_candidates;
+    for (int i = 0; i < COUNT; i++) after_last[i] = (i > int'(last));
     urgent_candidates = candidates & urgent_class;
-    pick_from = (|urgent_candidates) ? urgent_candidates : candidates;
-    doubled = {pick_from, pick_from};
-    rotated = COUNT'(doubled >> (int'(last) + 1));
-    index = '0;
-    for (int step = COUNT - 1; step >= 0; step--) begin
-      int unsigned candidate;
-      candidate = int'(last) + 1 + step;
-      if (candidate >= COUNT) candidate = candidate - COUNT;
-      if (rotated[step]) index = INDEX_W'(candidate);
-    end
-    return index;
+    if (|(urgent_candidates & after_last)) return lowest(urgent_candidates & after_last);
+    if (|urgent_candidates) return lowest(urgent_candidates);
+    if (|(candidates & after_last)) return lowest(candidates & after_last);
+    return lowest(candidates);
   endfunction
 
   // Pick with and without the late requests, then let late_select choose
