@@ -284,4 +284,80 @@ package zt_dir_walk;
     endtask
   endclass
 
+  // DR-18: a covering fence starts at each cycle around the PMP/PMA answer of a walk's second
+  // read, allowed and denied. The walker's issue checker asserts that no read is loaded for a
+  // killed context, and the scoreboard that each miss is answered once, as the tables give it.
+  class zt_dir_pmp_kill extends zt_dir_test;
+    localparam int FIRST_OFFSET = -16;
+    localparam int LAST_OFFSET = 4;
+    localparam zt_asid_t ASID = 16'h0018;
+
+    virtual function string name();
+      return "dir_pmp_kill";
+    endfunction
+
+    static function zt_test_base make();
+      zt_dir_pmp_kill test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    // Map one page in its own 1 GiB region, and deny the PTE of its second read when asked
+    function logic [63:0] victim(zt_space space, int unsigned index, bit deny);
+      logic [63:0] va;
+      logic [PA_W-1:0] pte;
+      va = 64'h40_0000_0000 + 64'(index) * 64'h4000_0000;
+      void'(map_page(space, va, PPN_W'(32'h50_0000 + index)));
+      pte = world.mem.pte_addr(space.satp.ppn, MODE_SV39, va, 1);
+      if (deny) world.mem.add_pmp_deny(pte, pte + 7);
+      return va;
+    endfunction
+
+    virtual task run();
+      zt_space space;
+      zt_fence_t fence;
+      logic [63:0] va;
+      longint unsigned start;
+      longint unsigned done_count;
+      int unsigned index;
+      int unsigned checks_seen;
+      int unsigned delay;
+
+      space = new_space(MODE_SV39, ASID);
+      use_ctx(0, plain_ctx(space), space);
+      fence = make_fence(FENCE_SFENCE_VMA, 1'b0, 1'b0, 0, 1'b1, ASID);
+      wait_cycles(2);
+      index = 0;
+      for (int deny = 0; deny < 2; deny++) begin
+        // Time the second check of an undisturbed walk
+        va = victim(space, index++, deny);
+        start = zt_cycle;
+        lookup(0, 0, va + 64'h40, ACC_LOAD);
+        checks_seen = 0;
+        while (checks_seen < 2 && zt_cycle < start + 1000) begin
+          wait_cycles(1);
+          if (env.vif.ptw_pmp_req[0].valid) checks_seen++;
+        end
+        require(checks_seen == 2, "no second PMP/PMA check seen");
+        delay = int'(zt_cycle - start);
+        settle();
+        zt_info($sformatf("%s second check %0d cycles after the lookup", deny ? "denied" : "allowed",
+                          delay));
+
+        // Fence at each cycle around it
+        for (int offset = FIRST_OFFSET; offset <= LAST_OFFSET; offset++) begin
+          va = victim(space, index++, deny);
+          done_count = env.fence[0].done_count;
+          lookup(0, 0, va + 64'h40, ACC_LOAD);
+          wait_cycles(delay + offset);
+          send_fence(0, fence);
+          while (env.fence[0].done_count == done_count) wait_cycles(1);
+          settle();
+        end
+        zt_info($sformatf("%s check: fences sent from %0d cycles before it to %0d after",
+                          deny ? "denied" : "allowed", -FIRST_OFFSET, LAST_OFFSET));
+      end
+    endtask
+  endclass
+
 endpackage
