@@ -15,17 +15,20 @@ Rules and figures not met
    * - Item
      - Reason
    * - Clock of the full-size design
-     - ``make synth`` misses 320 MHz at the slow corner with a worst slack of -155.5 ps (1,545,956
-       cells; the synthesis tool's own layout estimate gives +1 ps). The worst path starts at the
-       PMP/PMA answer input (``pmp_ptw_rsp``, with 30% of the period as input delay) and ends in
-       the walker's context registers through about 32 gates of step logic. Two attempts were made
-       at the clock: the first synthesis of the merged design failed by -259 ps in the prefetcher's
-       training, which was then pipelined, and that left the walker path above. Registering the
-       PMP/PMA answer in the walker would cost one cycle per read, which the walker's budget of 6
-       added cycles does not allow, so the fix needs a shorter path from that register instead.
-       ``make synth-large`` (8 cores, 64 DTLB entries, 8 contexts, depth 32) was run before the
-       prefetcher change and missed by -247.9 ps in the prefetcher (3,281,305 cells). It has not
-       been run since.
+     - ``make synth`` misses 320 MHz at the slow corner with a worst slack of -26.9 ps and a total
+       of -107.6 ps (1,551,143 cells, area 301,728 µm²). The synthesis tool's own layout estimate gives
+       +3 ps. The four failing paths, one per slice, run in the prefetcher from a stream's stride
+       through the adder that steps the stream's next VPN at issue. The synthesis tool builds that
+       38-bit sum as a ripple chain even where it is written in two parts. Before this run the
+       PMP/PMA answer was made a late select in the walker, and three attempts at the clock
+       fixed the prefetcher's issue and training adders, the walker arbiter that picks the next
+       step ahead of the walk-cache compare, and the event count of the DTLB miss queue. The first
+       two attempts missed by -208.6 ps and -148.0 ps, because the tool built slower logic
+       throughout while the prefetcher missed by far. The remaining path needs the stepped VPN
+       held in a register a cycle ahead of issue, which is not done.
+       ``make synth-large`` (8 cores, 64 DTLB entries, 8 contexts, depth 32) missed by -79.6 ps
+       (3,274,423 cells, area 631,238 µm²) in the prefetcher's training adder, on the design before
+       the last two of those fixes.
    * - Layout flow not run
      - ``make pnr`` has not been run, so there are no placed and routed results, no timing after
        routing, no equivalence proof of a routed netlist and no GDS.
@@ -76,9 +79,12 @@ Weaknesses
      - An SFENCE.VMA or HFENCE.VVMA with an address invalidates every first-stage non-leaf entry
        of the contexts it covers, so fence-heavy code walks cold more often.
    * - Walker timing margin
-     - A synthesis of zt_ptw alone at 320 MHz, run by hand with its own constraints and not kept in
-       the flow, met the clock with 99 ps of slack (34 ps by the synthesis tool's estimate of the
-       layout). Its longest path runs from a walker context through the walk-cache compare.
+     - The PMP/PMA answer and the AR ready input only select between prepared outcomes at the
+       walker's context registers and AR request, and no walker path fails in ``make synth``. In
+       the second attempt at the clock the path from a context's state through the step arbiter
+       into the walk-cache compare missed by -77 ps, while the tool built slower logic
+       throughout. The arbiter was then made shallower, and that path met the clock in the last
+       run, but its margin is not reported because only failing endpoints are listed.
    * - ITLB next-page hints train the prefetcher as demand
      - The L2 does not tell a hint from a demand miss, so a hint that misses reports
        ``demand_miss`` and counts as an L2 miss, and a hint that hits a prefetched entry reports it

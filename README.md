@@ -68,8 +68,8 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
 | Prefetch cost in demand walk throughput, random stream | at most 5% | none (8.51 to 8.65 walks per 100 cycles off, 8.56 to 8.85 on) | make test (pref_random_rate) |
 | Cycles added by the walker to each read | at most 6 | 6 | make test (ptw_latency) |
 | L2 hit latency at one lookup a cycle | 4 cycles | 4 | make test (hit_latency) |
-| Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met: worst slack -155.5 ps (1,545,956 cells), from the PMP/PMA answer port into the walker's context registers | make synth |
-| The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | not met: worst slack -247.9 ps (3,281,305 cells), in the prefetcher, run before the prefetcher's training was pipelined | make synth-large |
+| Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met: worst slack -26.9 ps (1,551,143 cells, area 301,728 µm²), in the prefetcher, from a stream's stride through the adder that steps its next VPN at issue | make synth |
+| The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | not met: worst slack -79.6 ps (3,274,423 cells, area 631,238 µm²), in the prefetcher's training adder, run before the last two timing fixes | make synth-large |
 
 ## Running
 
