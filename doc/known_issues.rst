@@ -27,8 +27,11 @@ Rules and figures not met
        throughout while the prefetcher missed by far. The remaining path needs the stepped VPN
        held in a register a cycle ahead of issue, which is not done.
        ``make synth-large`` (8 cores, 64 DTLB entries, 8 contexts, depth 32) missed by -79.6 ps
-       (3,274,423 cells, area 631,238 µm²) in the prefetcher's training adder, on the design before
-       the last two of those fixes.
+       (3,274,423 cells, area 631,238 µm²) in the prefetcher's training adder, and by -20.5 ps
+       from a walker context's state through the step arbiter into the walk-cache compare. It ran
+       on the design before the fixes of those two paths. A second run on the final design was
+       killed when the machine, shared with other jobs, ran out of its 23 GB of memory, so the
+       largest set has no figure for the final design.
    * - Layout flow not run
      - ``make pnr`` has not been run, so there are no placed and routed results, no timing after
        routing, no equivalence proof of a routed netlist and no GDS.

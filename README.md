@@ -63,13 +63,13 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
 | DTLB hits per cycle per core | 3, no bubble | 3.00 | make test (dtlb_hit_rate, dtlb_three_hits) |
 | Single-address broadcast to sync done, four cores awake | 40 cycles | SFENCE.VMA 20, HFENCE.VVMA 20, HFENCE.GVMA 17 | make test (bcast_latency) |
 | Full sleep queue replay (16 fences), RUN at the power port to the first lookup | 64 cycles | 29 | make test (replay_latency) |
-| Demand walks per 100 cycles per slice, warm walk caches | 8 | 8.38 on the slowest of four slices, 1.56 to 1.60 reads per walk | make test (walk_throughput) |
+| Demand walks per 100 cycles per slice, warm walk caches | 8 | 8.38 on the slowest of four slices, 1.55 to 1.60 reads per walk | make test (walk_throughput) |
 | Prefetch cut of demand walks, page-stride stream | at least 50% | 94% to 95% | make test (pref_stride) |
 | Prefetch cost in demand walk throughput, random stream | at most 5% | none (8.51 to 8.65 walks per 100 cycles off, 8.56 to 8.85 on) | make test (pref_random_rate) |
 | Cycles added by the walker to each read | at most 6 | 6 | make test (ptw_latency) |
 | L2 hit latency at one lookup a cycle | 4 cycles | 4 | make test (hit_latency) |
 | Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met: worst slack -26.9 ps (1,551,143 cells, area 301,728 µm²), in the prefetcher, from a stream's stride through the adder that steps its next VPN at issue | make synth |
-| The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | not met: worst slack -79.6 ps (3,274,423 cells, area 631,238 µm²), in the prefetcher's training adder, run before the last two timing fixes | make synth-large |
+| The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | not met: worst slack -79.6 ps (3,274,423 cells, area 631,238 µm²), in the prefetcher's training adder, run before the last two timing fixes (a run on the final design ran out of memory) | make synth-large |
 
 ## Running
 
