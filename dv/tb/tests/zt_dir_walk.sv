@@ -306,7 +306,7 @@ package zt_dir_walk;
     function logic [63:0] victim(zt_space space, int unsigned index, bit deny);
       logic [63:0] va;
       logic [PA_W-1:0] pte;
-      va = 64'h40_0000_0000 + 64'(index) * 64'h4000_0000;
+      va = 64'h08_0000_0000 + 64'(index) * 64'h4000_0000;
       void'(map_page(space, va, PPN_W'(32'h50_0000 + index)));
       pte = world.mem.pte_addr(space.satp.ppn, MODE_SV39, va, 1);
       if (deny) world.mem.add_pmp_deny(pte, pte + 7);
