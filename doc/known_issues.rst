@@ -82,12 +82,12 @@ Weaknesses
      - An SFENCE.VMA or HFENCE.VVMA with an address invalidates every first-stage non-leaf entry
        of the contexts it covers, so fence-heavy code walks cold more often.
    * - Walker timing margin
-     - The PMP/PMA answer and the AR ready input only select between prepared outcomes at the
-       walker's context registers and AR request, and no walker path fails in ``make synth``. In
-       the second attempt at the clock the path from a context's state through the step arbiter
-       into the walk-cache compare missed by -77 ps, while the tool built slower logic
-       throughout. The arbiter was then made shallower, and that path met the clock in the last
-       run, but its margin is not reported because only failing endpoints are listed.
+     - The PMP/PMA answer only selects between prepared outcomes at the walker's context
+       registers and AR request, and no walker path fails in ``make synth``. In the second attempt
+       at the clock the path from a context's state through the step arbiter into the walk-cache
+       compare missed by -77 ps, while the tool built slower logic throughout. The arbiter was
+       then made shallower, and that path met the clock in the last run, but its margin is not
+       reported because only failing endpoints are listed.
    * - ITLB next-page hints train the prefetcher as demand
      - The L2 does not tell a hint from a demand miss, so a hint that misses reports
        ``demand_miss`` and counts as an L2 miss, and a hint that hits a prefetched entry reports it
