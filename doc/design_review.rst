@@ -173,7 +173,9 @@ Architecture review
      - ptw_pmp_kill and ptw_ctx2_pmp_kill (dv/unit/ptw) start a covering fence at each cycle from
        10 before to 4 after the answer of a walk's second read, allowed and denied, and check that
        no AR is loaded for the killed walk, that it answers only after a restart, and that each
-       miss is answered once.
+       miss is answered once. dir_pmp_kill (dv/tb/tests) sends the fence from a core at each cycle
+       from 16 before to 4 after the same check, where the issue checker and the scoreboard
+       judge it. It does not measure at which of those cycles the kill meets the answer.
 
 Two limits were kept. Concurrent broadcasts still wait for each other in the hub, and a page-stride
 stream that saturates the walker with demand misses cannot be cut by prefetching. The
