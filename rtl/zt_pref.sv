@@ -75,8 +75,16 @@ module zt_pref
     endcase
   endfunction
 
+  // Add the stride to the low bits and choose the high bits among their increment, decrement
+  // and own value, because a carry chain through all 38 bits misses the clock
   function automatic zt_vpn_t vpn_step(input zt_vpn_t vpn, input stride_t stride);
-    return vpn + zt_vpn_t'(signed'(stride));
+    logic [STRIDE_W:0] low;
+    logic [VPN_W-STRIDE_W-1:0] high;
+    low = {1'b0, vpn[STRIDE_W-1:0]} + {1'b0, stride};
+    if (low[STRIDE_W] && !stride[STRIDE_W-1]) high = vpn[VPN_W-1:STRIDE_W] + 1'b1;
+    else if (!low[STRIDE_W] && stride[STRIDE_W-1]) high = vpn[VPN_W-1:STRIDE_W] - 1'b1;
+    else high = vpn[VPN_W-1:STRIDE_W];
+    return {high, low[STRIDE_W-1:0]};
   endfunction
 
   logic [STREAMS-1:0] stream_valid_q;
@@ -148,6 +156,7 @@ module zt_pref
   logic [STREAMS-1:0] issue_pick;
   logic [STREAM_W-1:0] issue_index;
   logic issue_valid;
+  zt_vpn_t [STREAMS-1:0] issue_next;
   logic request_killed;
   logic halt;
   zt_ctx_t context_q;
@@ -206,7 +215,7 @@ module zt_pref
 
     // Take the bypassed next VPN (v + v - previous v) from a register of stage 1, to keep the
     // bypass select out of the adder.
-    retrain_stream = report_q.vpn + delta_stream_q;
+    retrain_stream = vpn_step(report_q.vpn, stride_t'(delta_stream_q[STRIDE_W-1:0]));
     retrain_next = !delta_fits ? report_q.vpn : bypass ? retrain_previous_q : retrain_stream;
     for (int i = 0; i < STREAMS; i++) begin
       train_match[i] = stream_valid_q[i] && (streams_q[i].virt == report_q.virt) &&
@@ -236,6 +245,14 @@ module zt_pref
       if (issue_pick[i]) issue_index = STREAM_W'(i);
     end
     issue_valid = (|issue_ready) && !halt && PROBE_ENABLE;
+  end
+
+  // Step every stream's next VPN ahead of the pick, and write each stream from its own adder, so
+  // that synthesis does not share one adder behind the pick
+  always_comb begin
+    for (int i = 0; i < STREAMS; i++) begin
+      issue_next[i] = vpn_step(streams_q[i].next, streams_q[i].stride);
+    end
   end
 
   // Cancel the held request when a fence covers its context
@@ -357,9 +374,12 @@ module zt_pref
           asid: streams_q[issue_index].asid,
           ctx: context_q
       };
-      streams_d[issue_index].next =
-          vpn_step(streams_q[issue_index].next, streams_q[issue_index].stride);
-      streams_d[issue_index].ahead = streams_q[issue_index].ahead + AHEAD_W'(1);
+      for (int i = 0; i < STREAMS; i++) begin
+        if (issue_index == STREAM_W'(i)) begin
+          streams_d[i].next  = issue_next[i];
+          streams_d[i].ahead = streams_q[i].ahead + AHEAD_W'(1);
+        end
+      end
     end
 
     // drop streams and the request of a fenced context, or everything on drain or disable
