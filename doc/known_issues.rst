@@ -182,11 +182,11 @@ Failing tests
      - The same restarts without the 1,500 quiet cycles between page-table edits. In the four
        nested cases of the default build, misses were still not answered at their bound of 15,684
        cycles (three rounds of three walks and two fences), with 55 to 64 fences reaching the
-       slice meanwhile, and ``pref_invariants_nogap`` failed the same way at cycle 18,503. In the one-core build the 20,000-cycle limit on every miss tag, which
-       is below that build's bound of 22,488 cycles, stopped ``wcache_random_small_nogap``, and one
-       of its misses waited 34,062 cycles. The
-       cases with V=0 and with the G stage alone pass, because their walks are short enough to end
-       between fences.
+       slice meanwhile, and ``pref_invariants_nogap`` failed the same way at cycle 18,503. In
+       the one-core build the 20,000-cycle limit on every miss tag, which is below that build's
+       bound of 22,488 cycles, stopped ``wcache_random_small_nogap``, and one of its misses waited
+       34,062 cycles. The cases with V=0 and with the G stage alone pass, because their walks are
+       short enough to end between fences.
 
 Checks not run
 --------------
