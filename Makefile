@@ -24,7 +24,7 @@ define check
 	else echo fail > $(CHECKS)/$(1); echo "== $(1): FAILED"; exit 1; fi
 endef
 
-.PHONY: all ci ci-checks lint test elab mutants iss model synth clean
+.PHONY: all ci ci-checks lint test test-largest elab mutants iss model synth clean
 
 all: ci
 
@@ -48,6 +48,10 @@ lint-slang-%:
 # Run every test listed under dv/, or those matching TESTS
 test:
 	python3 scripts/run_tests.py --jobs $(JOBS) --out $(BUILD)/tests --tests "$(TESTS)"
+
+# Run the largest parameter set in the cluster testbench (outside CI, its build is long)
+test-largest:
+	python3 scripts/run_tests.py --jobs $(JOBS) --out $(BUILD)/largest --list dv/tb/largest.list
 
 # Read the whole design with the rules on latches, loops and drivers
 elab: $(foreach set,$(PARAM_SETS),elab-$(set))

@@ -110,39 +110,47 @@ def split_field(field):
     return [] if field == "-" else [item for item in field.split(",") if item]
 
 
-def read_lists(search_roots, errors):
+def list_files(search_roots, lists):
+    if lists:
+        return [Path(item).resolve() for item in lists]
+    return [path for root in search_roots for path in sorted(Path(root).rglob("tests.list"))]
+
+
+def read_lists(files, errors):
     tests = []
-    for root in search_roots:
-        for path in sorted(Path(root).rglob("tests.list")):
-            origin = os.path.relpath(path, REPO)
-            for number, line in enumerate(path.read_text().splitlines(), 1):
-                text = line.split("#", 1)[0].strip()
-                if not text:
-                    continue
-                fields = text.split()
-                where = f"{origin}:{number}"
-                if len(fields) != 6:
-                    errors.append(f"{where}: expected 6 fields, found {len(fields)}")
-                    continue
-                name, dir, top, params, plusargs, status = fields
-                if status not in ("pass", "known"):
-                    errors.append(f"{where}: status must be pass or known, not {status}")
-                    continue
-                param_list = split_field(params)
-                bad = [item for item in param_list if not re.fullmatch(r"\w+=\S+", item)]
-                if bad:
-                    errors.append(f"{where}: malformed parameter {bad[0]}")
-                    continue
-                plusarg_list = split_field(plusargs)
-                bad = [item for item in plusarg_list if not item.startswith("+")]
-                if bad:
-                    errors.append(f"{where}: plusarg {bad[0]} does not start with +")
-                    continue
-                if not (REPO / dir).is_dir():
-                    errors.append(f"{where}: test directory {dir} does not exist")
-                    continue
-                tests.append(Test(name, dir.rstrip("/"), top, param_list, plusarg_list,
-                                  status, where))
+    for path in files:
+        if not path.is_file():
+            errors.append(f"test list {os.path.relpath(path, REPO)} does not exist")
+            continue
+        origin = os.path.relpath(path, REPO)
+        for number, line in enumerate(path.read_text().splitlines(), 1):
+            text = line.split("#", 1)[0].strip()
+            if not text:
+                continue
+            fields = text.split()
+            where = f"{origin}:{number}"
+            if len(fields) != 6:
+                errors.append(f"{where}: expected 6 fields, found {len(fields)}")
+                continue
+            name, dir, top, params, plusargs, status = fields
+            if status not in ("pass", "known"):
+                errors.append(f"{where}: status must be pass or known, not {status}")
+                continue
+            param_list = split_field(params)
+            bad = [item for item in param_list if not re.fullmatch(r"\w+=\S+", item)]
+            if bad:
+                errors.append(f"{where}: malformed parameter {bad[0]}")
+                continue
+            plusarg_list = split_field(plusargs)
+            bad = [item for item in plusarg_list if not item.startswith("+")]
+            if bad:
+                errors.append(f"{where}: plusarg {bad[0]} does not start with +")
+                continue
+            if not (REPO / dir).is_dir():
+                errors.append(f"{where}: test directory {dir} does not exist")
+                continue
+            tests.append(Test(name, dir.rstrip("/"), top, param_list, plusarg_list,
+                              status, where))
     seen = {}
     for test in tests:
         if test.name in seen:
@@ -321,6 +329,8 @@ def main():
     parser.add_argument("--rtl", default=str(REPO / "rtl"), help="RTL folder to compile")
     parser.add_argument("--out", default=str(REPO / "build" / "tests"), help="output folder")
     parser.add_argument("--search", action="append", help="folder searched for tests.list")
+    parser.add_argument("--list", action="append",
+                        help="test list read instead of searching for tests.list")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--test-timeout", type=int,
                         default=int(os.environ.get("TEST_TIMEOUT", "300")))
@@ -338,7 +348,7 @@ def main():
 
     # Read every list and pick the tests
     errors = []
-    tests = read_lists(roots, errors)
+    tests = read_lists(list_files(roots, args.list), errors)
     for error in errors:
         say(f"tests.list error: {error}")
     patterns = [item for item in re.split(r"[,\s]+", args.tests) if item]
