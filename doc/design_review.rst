@@ -162,6 +162,16 @@ Architecture review
        overwrites a way that already holds the page.
      - dir_one_walk (dv/tb/tests). At unit level, the L2 checker asserts that no set holds a page
        twice, including while fills are written back to back (fill_rate, dv/unit/l2tlb).
+   * - DR-21
+     - Software preloaded a counter that counts every cycle with two 32-bit writes. The lower half
+       wrapped between them, and the write of the upper half lost the carry.
+     - medium
+     - The write of ``COUNTER_HI`` is held in the bank and loads with the write of ``COUNTER_LO``,
+       so all 48 bits load in one cycle, and an event in that cycle counts on top.
+     - regs_counter_load (dv/tb/tests) preloads ``LEVEL0_CYCLES`` below a carry across bit 32 with
+       a gap between the two writes and reads it back after the carry, writes in the cycle of an
+       event and reads a pair across a carry. At unit level, perf_load (dv/unit/perf) does the
+       same with exact values.
 
 Two limits were kept. Concurrent broadcasts still wait for each other in the hub, and a page-stride
 stream that saturates the walker with demand misses cannot be cut by prefetching. The

@@ -1674,6 +1674,9 @@ Where requests meet
      - The read returns the value before that cycle's event.
    * - A clear in a cycle in which counters count
      - Every counter is 0 after the clear, and the events of that cycle are lost.
+   * - A counter write in a cycle in which the counter counts
+     - A write of ``COUNTER_LO`` loads the written value and the event counts on top of it. A write
+       of ``COUNTER_HI`` changes no counter, so the event counts as usual.
 
 Resets
 ------

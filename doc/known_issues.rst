@@ -159,13 +159,6 @@ Checks not run
 
    * - Item
      - Reason
-   * - Counter carry across bit 32
-     - No counter can be preloaded, and 2^32 events do not fit in a test, so ``regs_bank`` and
-       ``regs_keep`` only read every counter low word first and check that the high word has no
-       bit above 47. A carry between the two reads is not reached.
-   * - Writes with PSTRB bits clear, PPROT, a transfer across the end of the hub reset
-     - The testbench's APB driver drives PSTRB all ones on writes, PPROT 0, and starts no transfer
-       during a reset, so ``regs_hub`` and ``regs_bank`` do not reach these cases.
    * - Planted fault M035
      - Waived. The dropped term only matters for a miss-queue entry that is not valid, which the
        L2 never names in an answer. The equivalence check without that input constraint finds a

@@ -3,6 +3,8 @@ Registers
 
 The hub decodes a 16-bit APB4 space with 32-bit registers. Every register is at a multiple of 4. The hub's own registers are read-only except the error status, and each core has a counter bank with read-write control registers. The hub samples the address and builds its answer during the setup phase, so a transfer to a hub register completes in its first access cycle with no wait state. A transfer to a counter bank takes one wait state, because the hub forwards it to the bank of that core and returns the bank's answer of the next cycle. PPROT is accepted and ignored.
 
+A write changes only the byte lanes whose PSTRB bit is 1, and the other lanes keep their value. A write with every PSTRB bit clear changes nothing, and it completes with the same wait states and PSLVERR as any other write to that offset. Bits that a register does not implement are ignored whatever their strobe.
+
 .. list-table:: Register map
    :header-rows: 1
    :widths: 18 22 10 50
@@ -162,11 +164,11 @@ them. The table gives offsets within the bank of core c, which starts at 0x1000 
      - Reset value
    * - 0x00 + 8 x n
      - ``COUNTER_LO[n]``, n < 14
-     - RO
+     - RW
      - 0x0000_0000
    * - 0x04 + 8 x n
      - ``COUNTER_HI[n]``, n < 14
-     - RO
+     - RW
      - 0x0000_0000
    * - 0x80
      - ``CTRL``
@@ -190,8 +192,27 @@ them. The table gives offsets within the bank of core c, which starts at 0x1000 
 then ``COUNTER_HI[n]``. The read of ``COUNTER_LO[n]`` copies bits 47:32 of that counter, as they
 were in the same cycle, into a holding register. A read of ``COUNTER_HI[n]`` returns the holding
 register when the last read of a ``COUNTER_LO`` register was of counter n, and the counter's own
-bits 47:32 otherwise. A clear empties the holding register. A counter wraps to 0 after
-2\ :sup:`48` - 1.
+bits 47:32 otherwise. A clear or a write of any ``COUNTER_LO`` register empties the holding
+register. A counter wraps to 0 after 2\ :sup:`48` - 1.
+
+A pair read across a carry therefore returns the value the counter had when ``COUNTER_LO[n]`` was
+read. For example, a counter at 0x0007_FFFF_FFFE whose lower half is read and which then counts
+four events reads 0x0000_0007 in ``COUNTER_HI[n]``, and a new pair reads 0x0008_0000_0002.
+
+You can write every counter, to preload or clear it. To load all 48 bits, you write
+``COUNTER_HI[n]`` and then ``COUNTER_LO[n]``. The write of ``COUNTER_HI[n]`` does not change the
+counter. Its bits 15:0 are held in a pending register of the bank, and the write of
+``COUNTER_LO[n]`` loads the counter with the pending bits 47:32 and its own bits 31:0 in one cycle,
+so a carry out of the lower half between the two writes is not lost. An event in the cycle of that
+write counts on top of the written value. The rules for the pending register are these:
+
+- A write of ``COUNTER_LO[n]`` with no pending value for counter n keeps the counter's bits 47:32.
+- A lane of ``COUNTER_LO[n]`` whose PSTRB bit is 0 keeps the counter's bits of that lane.
+- A lane of ``COUNTER_HI[n]`` whose PSTRB bit is 0 keeps the pending value's bits when it holds
+  counter n, and takes the counter's own bits otherwise.
+- A write of ``COUNTER_HI`` of another counter replaces the pending value, and a write of
+  ``COUNTER_LO`` of another counter leaves it pending.
+- A clear empties the pending register. A read never returns the pending value.
 
 .. list-table:: Counters
    :header-rows: 1
@@ -292,8 +313,7 @@ which a clear is taken are lost.
      - ``LEVEL``
      - throttle level the slice reported in the previous cycle
 
-Unused bits read 0 and ignore writes. A write changes only the bytes whose PSTRB bit is 1. The
-prefetcher settings reach the slice two cycles after the bank takes the write, and how they are
+Unused bits read 0 and ignore writes. The prefetcher settings reach the slice two cycles after the bank takes the write, and how they are
 used is described in `Prefetcher`_.
 
 Errors and wait states
@@ -306,6 +326,6 @@ The hub answers PSLVERR, and the transfer changes nothing, in these cases:
 - the offset is ``CORE_STATUS[c]`` with c at or above CORES,
 - the offset is in a counter bank but not in its map, which includes offsets that are not a
   multiple of 4,
-- the transfer writes a read-only register, counters included.
+- the transfer writes a read-only register.
 
-PRDATA reads 0 on an error and on every write. A counter bank answers an error with the same wait state as any other bank access, and the hub answers the bank of a missing core with none. PREADY is low while the hub is in reset, so no transfer completes then. When the hub leaves reset in the middle of a transfer, that transfer completes with one wait state more than it would otherwise take. Every other transfer completes with no wait state to a hub register and one to a counter bank.
+PRDATA reads 0 on an error and on every write. A counter bank answers an error with the same wait state as any other bank access, and the hub answers the bank of a missing core with none. The hub's reset is ``rst_n`` after a two-flop synchronizer, so it asserts with ``rst_n`` and ends on the second rising edge of the clock after ``rst_n`` rises. PREADY is low while the hub is in reset, so no transfer completes then, and a transfer in flight when ``rst_n`` asserts does not complete before the reset ends. If you hold such a transfer (PSEL, PENABLE and the other signals kept stable), it completes after the reset with one wait state more than it would otherwise take, counted from the end of the reset, and a write takes effect on the registers as they are after the reset. A transfer whose setup phase falls while the hub is still in reset, such as one started in the first cycle after ``rst_n`` rises, is answered in the same way. Every other transfer completes with no wait state to a hub register and one to a counter bank.

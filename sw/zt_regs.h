@@ -69,7 +69,7 @@
 #define ZT_PERF_PREF_INTERVAL 0x88u
 #define ZT_PERF_PREF_STATUS 0x8Cu
 
-/* Counter numbers n; read COUNTER_LO(n) before COUNTER_HI(n) */
+/* Counter numbers n; read COUNTER_LO(n) before COUNTER_HI(n), write COUNTER_HI(n) before COUNTER_LO(n) */
 #define ZT_PERF_DEMAND_WALKS 0u
 #define ZT_PERF_PREFETCH_WALKS 1u
 #define ZT_PERF_DEMAND_READS 2u
