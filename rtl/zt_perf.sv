@@ -43,19 +43,26 @@ module zt_perf
   localparam logic [7:0] READS_HIGH_RESET = 8'd7;
 
   logic [COUNTERS-1:0][PERF_W-1:0] count_q;
+  logic [COUNTERS-1:0][PERF_W-1:0] count_d;
+  logic [COUNTERS-1:0] count_en;
   logic [COUNTERS-1:0] bump;
+  logic [COUNTERS-1:0] load;
+  logic [PERF_W-1:0] load_value;
   logic count_enable_q;
   zt_pref_cfg_t cfg_q;
   logic [1:0] level_q;
   logic [HIGH_W-1:0] high_hold_q;
   logic [INDEX_W-1:0] high_index_q;
   logic high_valid_q;
+  logic [HIGH_W-1:0] pending_high_q;
+  logic [INDEX_W-1:0] pending_index_q;
+  logic pending_valid_q;
 
   logic access;
   logic write;
   logic [7:0] offset;
-  logic [2:0] strb;
-  logic [23:0] wdata;
+  logic [3:0] strb;
+  logic [APB_DATA_W-1:0] wdata;
   logic is_counter;
   logic [INDEX_W-1:0] counter_index;
   logic counter_high;
@@ -64,6 +71,12 @@ module zt_perf
   logic read_error;
   logic write_error;
   logic capture_high;
+  logic write_low;
+  logic write_high;
+  logic pending_hit;
+  logic [HIGH_W-1:0] high_base;
+  logic [HIGH_W-1:0] high_merged;
+  logic [APB_DATA_W-1:0] low_merged;
   logic clear;
   logic count_enable_d;
   zt_pref_cfg_t cfg_d;
@@ -71,8 +84,8 @@ module zt_perf
   assign access = hub_perf_req.valid;
   assign write  = hub_perf_req.write;
   assign offset = hub_perf_req.offset;
-  assign strb   = hub_perf_req.strb[2:0];
-  assign wdata  = hub_perf_req.wdata[23:0];
+  assign strb   = hub_perf_req.strb;
+  assign wdata  = hub_perf_req.wdata;
 
   // Map events to counters
   always_comb begin
@@ -104,7 +117,6 @@ module zt_perf
     read_error  = 1'b0;
     write_error = 1'b0;
     if (is_counter) begin
-      write_error = 1'b1;
       if (!counter_high) read_data = counter_value[APB_DATA_W-1:0];
       else if (high_valid_q && high_index_q == counter_index) read_data = APB_DATA_W'(high_hold_q);
       else read_data = APB_DATA_W'(counter_value[PERF_W-1:APB_DATA_W]);
@@ -161,14 +173,61 @@ module zt_perf
   // Hold the upper half of a counter whose lower half is read, so the pair never tears
   assign capture_high = access && !write && is_counter && !counter_high;
 
-  // Count, with a clear taking priority over the events of its cycle
+  // Merge counter writes byte by byte
+  // An upper-half write only fills the pending register. The lower-half write of the same
+  // counter then loads all 48 bits at once, so a carry between the two writes is not lost.
+  assign write_low = access && write && is_counter && !counter_high;
+  assign write_high = access && write && is_counter && counter_high;
+  assign pending_hit = pending_valid_q && (pending_index_q == counter_index);
+  assign high_base = pending_hit ? pending_high_q : counter_value[PERF_W-1:APB_DATA_W];
+
+  always_comb begin
+    for (int b = 0; b < HIGH_W / 8; b++) begin
+      high_merged[8*b+:8] = strb[b] ? wdata[8*b+:8] : high_base[8*b+:8];
+    end
+    for (int b = 0; b < APB_DATA_W / 8; b++) begin
+      low_merged[8*b+:8] = strb[b] ? wdata[8*b+:8] : counter_value[8*b+:8];
+    end
+    load_value = {high_base, low_merged};
+    load = '0;
+    for (int n = 0; n < COUNTERS; n++) begin
+      if (32'(counter_index) == n) load[n] = write_low;
+    end
+  end
+
+  // Count, with a clear taking priority over the events of its cycle and a load counting them
+  always_comb begin
+    for (int n = 0; n < COUNTERS; n++) begin
+      count_en[n] = clear || load[n] || (count_enable_q && bump[n]);
+      if (clear) count_d[n] = '0;
+      else count_d[n] = (load[n] ? load_value : count_q[n]) +
+          PERF_W'(count_enable_q && bump[n]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
     end else begin
       for (int n = 0; n < COUNTERS; n++) begin
-        if (clear) count_q[n] <= '0;
-        else if (count_enable_q && bump[n]) count_q[n] <= count_q[n] + PERF_W'(1);
+        if (count_en[n]) count_q[n] <= count_d[n];
+      end
+    end
+  end
+
+  // Pending upper half of a counter write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_high_q <= '0;
+      pending_index_q <= '0;
+      pending_valid_q <= 1'b0;
+    end else begin
+      if (write_high) begin
+        pending_high_q  <= high_merged;
+        pending_index_q <= counter_index;
+        pending_valid_q <= 1'b1;
+      end else if (clear || (write_low && pending_hit)) begin
+        pending_valid_q <= 1'b0;
       end
     end
   end
@@ -195,7 +254,7 @@ module zt_perf
         high_hold_q  <= counter_value[PERF_W-1:APB_DATA_W];
         high_index_q <= counter_index;
         high_valid_q <= 1'b1;
-      end else if (clear) begin
+      end else if (clear || write_low) begin
         high_valid_q <= 1'b0;
       end
       perf_hub_rsp.valid <= access;

@@ -11,6 +11,8 @@ module zt_perf_checker
     input zt_bank_rsp_t                    perf_hub_rsp,
     input zt_pref_cfg_t                    perf_slice_pref_cfg,
     input logic                            clear,
+    input logic         [13:0]             load,
+    input logic         [PERF_W-1:0]       load_value,
     input logic         [13:0][PERF_W-1:0] count_q
 );
 
@@ -52,11 +54,18 @@ module zt_perf_checker
   ))
   else $error("zt_perf: prefetcher settings changed without a write");
 
-  // Counters only move up by one, or to zero on a clear
+  // Only a lower-half write of a counter loads it
+  a_load_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      load != '0 |-> $onehot(load) && hub_perf_req.valid && hub_perf_req.write &&
+      hub_perf_req.offset[2] == 1'b0)
+  else $error("zt_perf: counter load without a lower-half write");
+
+  // Counters only move up by one, to zero on a clear, or to the loaded value plus its event
   for (genvar n = 0; n < 14; n++) begin : g_counter
     a_counter_step :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        1'b1 |=> (count_q[n] == $past(
+        !load[n] |=> (count_q[n] == $past(
         count_q[n]
     )) || (count_q[n] == $past(
         count_q[n]
@@ -64,6 +73,15 @@ module zt_perf_checker
         clear
     ) && count_q[n] == '0))
     else $error("zt_perf: counter %0d jumped", n);
+
+    a_counter_load :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        load[n] && !clear |=> (count_q[n] == $past(
+        load_value
+    )) || (count_q[n] == $past(
+        load_value
+    ) + 1))
+    else $error("zt_perf: counter %0d load gave %h", n, count_q[n]);
 
     a_counter_clear :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) clear |=> count_q[n] == '0)

@@ -54,6 +54,11 @@ module tb_perf;
   logic [15:0] model_hold;
   int model_hold_index;
   logic model_hold_valid;
+  logic [15:0] model_pending;
+  int model_pending_index;
+  logic model_pending_valid;
+  int model_load_index;
+  logic [PERF_W-1:0] model_load_value;
   logic expect_valid;
   logic expect_error;
   logic [31:0] expect_data;
@@ -82,6 +87,9 @@ module tb_perf;
     model_hold = '0;
     model_hold_index = 0;
     model_hold_valid = 1'b0;
+    model_pending = '0;
+    model_pending_index = 0;
+    model_pending_valid = 1'b0;
     expect_valid = 1'b0;
   endfunction
 
@@ -115,7 +123,24 @@ module tb_perf;
       int index;
       index = offset / 8;
       if (req.write) begin
-        error = 1'b1;
+        logic [15:0] high;
+        logic [31:0] low;
+        logic hit;
+        hit = model_pending_valid && model_pending_index == index;
+        high = hit ? model_pending : model_count[index][47:32];
+        low = model_count[index][31:0];
+        if (offset % 8 == 0) begin
+          for (int b = 0; b < 4; b++) if (req.strb[b]) low[8*b+:8] = req.wdata[8*b+:8];
+          model_load_index = index;
+          model_load_value = {high, low};
+          if (hit) model_pending_valid = 1'b0;
+          model_hold_valid = 1'b0;
+        end else begin
+          for (int b = 0; b < 2; b++) if (req.strb[b]) high[8*b+:8] = req.wdata[8*b+:8];
+          model_pending = high;
+          model_pending_index = index;
+          model_pending_valid = 1'b1;
+        end
       end else if (offset % 8 == 0) begin
         data = model_count[index][31:0];
         model_hold = model_count[index][47:32];
@@ -186,6 +211,7 @@ module tb_perf;
       bump = model_events();
       enable_before = model_enable;
       clear = 1'b0;
+      model_load_index = -1;
       expect_valid = hub_perf_req.valid;
       if (hub_perf_req.valid) begin
         model_access(hub_perf_req, expect_error, expect_data, clear);
@@ -194,27 +220,33 @@ module tb_perf;
       end
       for (int n = 0; n < COUNTERS; n++) begin
         if (clear) model_count[n] = '0;
+        else if (model_load_index == n) model_count[n] = model_load_value + PERF_W'(enable_before && bump[n]);
         else if (enable_before && bump[n]) model_count[n] = model_count[n] + 1;
       end
-      if (clear) model_hold_valid = 1'b0;
+      if (clear) begin
+        model_hold_valid = 1'b0;
+        model_pending_valid = 1'b0;
+      end
       model_level = slice_perf_event.throttle;
     end
   end
 
-  // Drive random events each cycle
+  // Drive random events each cycle, with the events a test forces on top
+  zt_event_t forced_event = '0;
+
   always @(negedge clk) begin
     zt_event_t value;
-    value = '0;
+    value = forced_event;
     if (rst_n && event_rate > 0) begin
-      value.l1d_miss = ($urandom_range(99) < event_rate);
-      value.l1i_miss = ($urandom_range(99) < event_rate);
-      value.l2_miss = ($urandom_range(99) < event_rate);
-      value.demand_walk = ($urandom_range(99) < event_rate);
-      value.prefetch_walk = ($urandom_range(99) < event_rate);
-      value.demand_read = ($urandom_range(99) < event_rate);
-      value.prefetch_read = ($urandom_range(99) < event_rate);
-      value.fence_done = ($urandom_range(99) < event_rate);
-      value.walk_killed = ($urandom_range(99) < event_rate);
+      value.l1d_miss |= ($urandom_range(99) < event_rate);
+      value.l1i_miss |= ($urandom_range(99) < event_rate);
+      value.l2_miss |= ($urandom_range(99) < event_rate);
+      value.demand_walk |= ($urandom_range(99) < event_rate);
+      value.prefetch_walk |= ($urandom_range(99) < event_rate);
+      value.demand_read |= ($urandom_range(99) < event_rate);
+      value.prefetch_read |= ($urandom_range(99) < event_rate);
+      value.fence_done |= ($urandom_range(99) < event_rate);
+      value.walk_killed |= ($urandom_range(99) < event_rate);
       value.throttle = 2'($urandom_range(3));
       hub_perf_overflow = ($urandom_range(99) < event_rate);
     end else begin
@@ -280,12 +312,20 @@ module tb_perf;
     expect_read(REG_PREF_INTERVAL, INTERVAL_RESET);
     expect_read(REG_PREF_STATUS, '0);
 
-    $display("regs: read-only registers refuse writes");
-    for (int n = 0; n < COUNTERS; n++) begin
-      write(8'(8 * n), 32'hFFFF_FFFF);
-      write(8'(8 * n + 4), 32'hFFFF_FFFF);
+    $display("regs: counter writes with every strobe pattern");
+    for (int round = 0; round < 64; round++) begin
+      int index;
+      index = $urandom_range(COUNTERS - 1);
+      if ($urandom_range(3) != 0) write(8'(8 * index + 4), $urandom, 4'($urandom_range(15)));
+      if ($urandom_range(3) != 0) index = $urandom_range(COUNTERS - 1);
+      write(8'(8 * index), $urandom, 4'($urandom_range(15)));
+      read(8'(8 * index));
+      read(8'(8 * index + 4));
     end
+
+    $display("regs: read-only registers refuse writes");
     write(REG_PREF_STATUS, 32'hFFFF_FFFF);
+    if (!last_error) fail("write of PREF_STATUS answered without error");
 
     $display("regs: writes with every strobe pattern");
     for (int round = 0; round < 64; round++) begin
@@ -349,18 +389,10 @@ module tb_perf;
       logic [47:0] value;
       int index;
       index = $urandom_range(COUNTERS - 1);
-      @(negedge clk);
       for (int n = 0; n < COUNTERS; n++) begin
         preset[n] = {16'(round), 32'hFFFF_FFFF - 32'($urandom_range(60))};
+        preload(n, preset[n]);
       end
-      // The preset is a jump that the checker would flag
-      $assertoff(0, u_dut.u_perf_checker);
-      force u_dut.count_q = preset;
-      @(negedge clk);
-      release u_dut.count_q;
-      for (int n = 0; n < COUNTERS; n++) model_count[n] = preset[n];
-      @(negedge clk);
-      $asserton(0, u_dut.u_perf_checker);
       event_rate = 100;
       repeat ($urandom_range(0, 50)) @(negedge clk);
       read(8'(8 * index));
@@ -394,18 +426,105 @@ module tb_perf;
     read(8'(8 * 9 + 4));
   endtask
 
-  // Load every counter with one value behind the checker's back
+  // Load one counter with its upper half first, as software does
+  task automatic preload(input int index, input logic [PERF_W-1:0] value);
+    write(8'(8 * index + 4), 32'(value[47:32]));
+    write(8'(8 * index), value[31:0]);
+  endtask
+
   task automatic preset_all(input logic [PERF_W-1:0] value);
-    logic [COUNTERS-1:0][PERF_W-1:0] preset;
-    for (int n = 0; n < COUNTERS; n++) preset[n] = value;
+    for (int n = 0; n < COUNTERS; n++) preload(n, value);
+  endtask
+
+  // Read one counter as a pair, lower half first
+  task automatic read_pair(input int index, output logic [PERF_W-1:0] value);
+    logic [31:0] low;
+    read(8'(8 * index));
+    low = last_rdata;
+    read(8'(8 * index + 4));
+    value = {last_rdata[15:0], low};
+    if (last_rdata[31:16] != 0) fail("upper half of a counter has bits above 47 set");
+  endtask
+
+  // One write in a cycle with a demand walk event
+  task automatic write_with_event(input logic [7:0] offset, input logic [31:0] wdata);
+    @(posedge clk);
+    #1 forced_event.demand_walk = 1'b1;
     @(negedge clk);
-    $assertoff(0, u_dut.u_perf_checker);
-    force u_dut.count_q = preset;
+    hub_perf_req = '{valid: 1'b1, write: 1'b1, offset: offset, wdata: wdata, strb: 4'hF};
+    @(posedge clk);
+    #1 forced_event = '0;
     @(negedge clk);
-    release u_dut.count_q;
-    for (int n = 0; n < COUNTERS; n++) model_count[n] = value;
+    hub_perf_req = '0;
     @(negedge clk);
-    $asserton(0, u_dut.u_perf_checker);
+  endtask
+
+  // Counter writes: a preload below a carry, a write with an event, a read pair across a carry
+  task automatic test_load();
+    logic [PERF_W-1:0] value;
+    logic [31:0] low;
+
+    // LEVEL0_CYCLES counts every cycle at level 0, so its lower half wraps between the writes
+    $display("load: preload LEVEL0_CYCLES just below a carry across bit 32");
+    write(8'(8 * 4 + 4), 32'h0000_0012);
+    repeat (20) @(negedge clk);
+    write(8'(8 * 4), 32'hFFFF_FFF0);
+    repeat (40) @(negedge clk);
+    read_pair(4, value);
+    $display("load: LEVEL0_CYCLES reads %012h after the carry", value);
+    if (value[47:32] != 16'h0013 || value[31:0] > 32'd100)
+      fail($sformatf("LEVEL0_CYCLES preloaded to 0x0012_FFFF_FFF0 reads %012h after the carry",
+                     value));
+
+    // A lower-half write alone keeps the upper half
+    preload(0, 48'h0000_0000_0000);
+    write(8'h00, 32'hFFFF_FFFF);
+    read_pair(0, value);
+    if (value != 48'h0000_FFFF_FFFF) fail($sformatf("lower-half write alone gave %012h", value));
+
+    $display("load: write in the cycle of an event");
+    write(8'h04, 32'h0000_00AB);
+    write_with_event(8'h00, 32'h0000_1234);
+    read_pair(0, value);
+    if (value != 48'h00AB_0000_1235)
+      fail($sformatf("write of 0x00AB_0000_1234 with an event reads %012h, expected 00ab00001235",
+                     value));
+    write_with_event(8'h00, 32'hFFFF_FFFF);
+    read_pair(0, value);
+    if (value != 48'h00AC_0000_0000)
+      fail($sformatf("write of 0xFFFF_FFFF with an event reads %012h, expected 00ac00000000", value));
+
+    $display("load: read pair across a carry");
+    preload(0, 48'h0007_FFFF_FFFE);
+    read(8'h00);
+    low = last_rdata;
+    event_rate = 100;
+    repeat (8) @(negedge clk);
+    event_rate = 0;
+    repeat (2) @(negedge clk);
+    read(8'h04);
+    value = {last_rdata[15:0], low};
+    if (value != 48'h0007_FFFF_FFFE)
+      fail($sformatf("pair read across the carry gave %012h, expected 0007fffffffe", value));
+    read(8'h08);
+    read(8'h04);
+    if (last_rdata != 32'h0000_0008)
+      fail($sformatf("upper half after the carry reads %08h, expected 00000008", last_rdata));
+    read_pair(0, value);
+    if (value[47:32] != 16'h0008 || value[31:0] < 32'd2)
+      fail($sformatf("pair read after the carry gave %012h", value));
+
+    // A pending upper half survives a write of another counter and dies with a clear
+    write(8'h0C, 32'h0000_0055);
+    write(8'h00, 32'h0000_0001);
+    write(8'h08, 32'h0000_0002);
+    read_pair(1, value);
+    if (value != 48'h0055_0000_0002) fail($sformatf("counter 1 reads %012h, expected 005500000002", value));
+    write(8'h0C, 32'h0000_0066);
+    write(REG_CTRL, 32'h0000_0103);
+    write(8'h08, 32'h0000_0003);
+    read_pair(1, value);
+    if (value != 48'h0000_0000_0003) fail($sformatf("counter 1 reads %012h after a clear, expected 3", value));
   endtask
 
   // Reset in mid-traffic, with an access in the first cycle after reset
@@ -454,6 +573,7 @@ module tb_perf;
     else if (test_name == "counters") test_counters();
     else if (test_name == "tear") test_tear();
     else if (test_name == "reset") test_reset();
+    else if (test_name == "load") test_load();
     else $fatal(1, "unknown test %s", test_name);
 
     repeat (4) @(negedge clk);
