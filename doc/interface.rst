@@ -430,7 +430,9 @@ of the sleep queue. The three DTLB ports are looked up in the same cycle and do 
 each other. Hits update the pseudo-LRU state in port order. When a fetch hits in the last 64 bytes
 of its page, the ITLB may also ask the L2 for the next page. That request never answers at the
 port. A fault on it is dropped, and the same page is not asked for again until the next fence
-starts.
+starts. The request carries the ``hint`` flag to the L2. A hint fills the L2 and the ITLB like a
+demand miss and is walked as a demand walk, but it is not a demand miss for the prefetcher or the
+counters.
 
 A miss merges into an open miss-queue entry with the same key (4 KiB page, translation context,
 access class and privilege), including an entry opened in the same cycle by another port. The DTLB
@@ -856,10 +858,12 @@ merges into an MSHR. ``l2_pref_train`` is registered and carries at most one rep
    * - Bits set
      - Event
    * - ``demand_miss``
-     - A lookup from an L1 missed and took a new MSHR. A lookup that merges reports nothing.
+     - A lookup from an L1 missed and took a new MSHR. A lookup that merges reports nothing, and
+       neither does an ITLB next-page hint.
    * - ``pref_hit``, ``useful``
      - The first hit of a lookup from an L1 on a prefetched-unused entry. The bit is cleared, so later
-       hits on that entry report nothing.
+       hits on that entry report nothing. A next-page hint that hits such an entry clears the bit
+       without a report, so the entry counts as neither useful nor useless.
    * - ``useless``
      - A prefetched-unused entry was overwritten by a fill, cleared as a copy of a newer fill, or
        invalidated by a fence step or flash. Entries dropped in one cycle give one report, and the

@@ -79,10 +79,10 @@ Weaknesses
      - A synthesis of zt_ptw alone at 320 MHz, run by hand with its own constraints and not kept in
        the flow, met the clock with 99 ps of slack (34 ps by the synthesis tool's estimate of the
        layout). Its longest path runs from a walker context through the walk-cache compare.
-   * - ITLB next-page hints train the prefetcher as demand
-     - The L2 does not tell a hint from a demand miss, so a hint that misses reports
-       ``demand_miss`` and counts as an L2 miss, and a hint that hits a prefetched entry reports it
-       as useful. The specification does not say how hints train the prefetcher.
+   * - Fetch misses that merge into a sent hint
+     - A fetch that misses on the page of a next-page hint whose request has already left for the
+       L2 waits on the hint. The L2 saw only the hint, so that miss counts in neither ``L2_MISSES``
+       nor the prefetcher's training, although the fetch waits for the walk.
    * - Useless reports undercount flashes
      - A flash, or a fill that drops a prefetched entry and its copy together, gives one useless
        report however many prefetched-unused entries it drops, and the report does not name their

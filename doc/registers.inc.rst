@@ -244,10 +244,10 @@ write counts on top of the written value. The rules for the pending register are
      - DTLB miss-queue entries opened
    * - 10
      - ``ITLB_MISSES``
-     - ITLB miss-queue entries opened
+     - ITLB miss-queue entries opened for fetches, next-page hints excluded
    * - 11
      - ``L2_MISSES``
-     - L2 TLB demand misses that took an MSHR
+     - L2 TLB demand misses that took an MSHR, next-page hints excluded
    * - 12
      - ``FENCES``
      - fences executed by the slice, local and delivered
@@ -261,6 +261,11 @@ registered in the slice and again in the always-on region. While a slice is in r
 its events read 0, so it counts nothing except cycles at level 0, which you can use as the time the
 prefetcher was off. A prefetch walk that a demand miss promotes after it started stays counted as
 a prefetch walk.
+
+An ITLB next-page hint is walked as a demand walk, so its walk and reads count in
+``DEMAND_WALKS`` and ``DEMAND_READS`` but it counts in neither ``ITLB_MISSES`` nor ``L2_MISSES``.
+A fetch that misses on the hinted page after the hint's request has left for the L2 merges into
+the hint. It counts in ``ITLB_MISSES`` only, and the prefetcher does not see it.
 
 .. list-table:: CTRL
    :header-rows: 1
