@@ -62,6 +62,7 @@ module zt_l2tlb_arb
     op.valid = 1'b1;
     op.kind = L2OP_LOOKUP;
     op.itlb = itlb;
+    op.hint = req.hint;
     op.tag = req.tag;
     op.access = req.access;
     op.priv = req.priv;

@@ -169,12 +169,13 @@ module zt_l2tlb_l3
             rsp.nofill = nofill_l3;
             hit_touch_l3 = !(hit_sp_l3 && (32'(hit_way_l3) == L2_SP_WAY_1G));
             hit_touch_sp_l3 = hit_sp_l3;
+            // A next-page hint takes the entry without a useful report
             if (hit_pref_l3) begin
               used_l3 = hit_sp_l3 ? '0 : first_l3;
               used_sp_l3 = hit_sp_l3 ? first_sp_l3 : '0;
-              train_d.valid = 1'b1;
-              train_d.pref_hit = 1'b1;
-              train_d.useful = 1'b1;
+              train_d.valid = !op_l3.hint;
+              train_d.pref_hit = !op_l3.hint;
+              train_d.useful = !op_l3.hint;
             end
           end else if (!nofill_l3 && (|open_l3) && mshr_answered[merge_id_l3]) begin
             // answer from a walk result whose fill has not landed yet
@@ -190,9 +191,9 @@ module zt_l2tlb_l3
               merge_l3 = 1'b1;
             end else begin
               alloc_l3 = 1'b1;
-              event_miss_d = 1'b1;
-              train_d.valid = 1'b1;
-              train_d.demand_miss = 1'b1;
+              event_miss_d = !op_l3.hint;
+              train_d.valid = !op_l3.hint;
+              train_d.demand_miss = !op_l3.hint;
             end
           end
           if (op_l3.itlb) itlb_rsp_d = rsp;

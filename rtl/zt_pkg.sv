@@ -349,6 +349,7 @@ package zt_pkg;
     logic valid;
     zt_l2_op_e kind;
     logic itlb;
+    logic hint;
     zt_mq_tag_t tag;
     zt_access_e access;
     zt_priv_e priv;

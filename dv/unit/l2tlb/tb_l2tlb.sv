@@ -148,6 +148,7 @@ module tb_l2tlb
     zt_vpn_t vpn;
     zt_access_e access;
     logic nofill;
+    logic hint;
     int unsigned accept;
   } req_info_t;
 
@@ -182,11 +183,13 @@ module tb_l2tlb
     req.virt = ctx_virt[item.info.ctx_id];
     req.ctx = ctx_table[item.info.ctx_id];
     req.nofill = item.info.nofill;
+    req.hint = item.info.hint;
     return req;
   endfunction
 
   task automatic send(input int port, input int tag, input int ctx_id, input zt_vpn_t vpn,
-                      input zt_access_e access = ACC_LOAD, input logic nofill = 1'b0);
+                      input zt_access_e access = ACC_LOAD, input logic nofill = 1'b0,
+                      input logic hint = 1'b0);
     req_item_t item;
     while (busy[port][tag]) @(posedge clk);
     busy[port][tag] = 1'b1;
@@ -196,6 +199,7 @@ module tb_l2tlb
     item.info.vpn = vpn;
     item.info.access = access;
     item.info.nofill = nofill;
+    item.info.hint = hint;
     item.info.accept = 0;
     outstanding[port][tag] = item.info;
     req_queue[port].push_back(item);
@@ -1413,6 +1417,52 @@ module tb_l2tlb
     expect_walk(0, vpn_of(101, 730));
   endtask
 
+  // An ITLB next-page hint fills like a demand miss, but it is not a demand miss for the
+  // prefetcher or the counters, and it takes a prefetched entry without a useful report
+  task automatic test_pref_hint();
+    int unsigned useful_before;
+    int unsigned misses_before;
+    int unsigned events_before;
+    int unsigned walks_before;
+    int unsigned hits_before;
+    $display("pref_hint: a hint that misses walks and fills without a demand-miss report");
+    misses_before = train_miss;
+    events_before = event_misses;
+    walks_before = walk_count;
+    send(1, 1, 0, vpn_of(110, 760), ACC_FETCH, 1'b0, 1'b1);
+    wait_quiet();
+    if (walk_count != walks_before + 1) fail("pref_hint: the hint did not walk");
+    if (busy[1][1]) fail("pref_hint: the hint got no answer");
+    if (train_miss != misses_before) fail("pref_hint: the hint reported a demand miss");
+    if (event_misses != events_before) fail("pref_hint: the hint counted as an L2 miss");
+    expect_hit(0, vpn_of(110, 760));
+
+    $display("pref_hint: the same page as a demand miss reports one");
+    send(1, 0, 0, vpn_of(111, 760), ACC_FETCH);
+    wait_quiet();
+    if (train_miss != misses_before + 1) fail("pref_hint: demand fetch miss not reported");
+    if (event_misses != events_before + 1) fail("pref_hint: demand fetch miss not counted");
+
+    $display("pref_hint: a hint that hits a prefetched entry is not a useful report");
+    prefetch(0, vpn_of(112, 760));
+    wait_quiet();
+    if (pref_unused() != 1) fail($sformatf("pref_hint: %0d prefetched entries", pref_unused()));
+    useful_before = train_useful;
+    hits_before = train_pref_hit;
+    walks_before = walk_count;
+    send(1, 1, 0, vpn_of(112, 760), ACC_FETCH, 1'b0, 1'b1);
+    wait_quiet();
+    if (walk_count != walks_before) fail("pref_hint: the hint walked over a prefetched entry");
+    if (train_useful != useful_before || train_pref_hit != hits_before)
+      fail("pref_hint: the hint reported a prefetched entry as useful");
+    if (pref_unused() != 0) fail("pref_hint: the hint left the prefetched bit set");
+    expect_hit(0, vpn_of(112, 760));
+    if (train_useful != useful_before) fail("pref_hint: a demand hit after the hint reported useful");
+    $display("pref_hint: %0d demand-miss reports, %0d useful reports, %0d L2 miss events",
+             train_miss - misses_before, train_useful - useful_before,
+             event_misses - events_before);
+  endtask
+
   task automatic test_pref_fence_cancel();
     zt_fence_t fence;
     $display("pref_fence_cancel: a fence start frees covered prefetch MSHRs before they walk");
@@ -1504,6 +1554,7 @@ module tb_l2tlb
       "pref_promote": test_pref_promote();
       "pref_train": test_pref_train();
       "pref_fence_cancel": test_pref_fence_cancel();
+      "pref_hint": test_pref_hint();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_quiet();
