@@ -94,27 +94,6 @@ module zt_wcache
     )) & mask) == '0));
   endfunction
 
-  function automatic logic [VS_INDEX_W-1:0] vs_first(input logic [VS_ENTRIES-1:0] bits);
-    logic [VS_INDEX_W-1:0] index;
-    index = '0;
-    for (int i = VS_ENTRIES - 1; i >= 0; i--) if (bits[i]) index = VS_INDEX_W'(i);
-    return index;
-  endfunction
-
-  function automatic logic [GNODE_INDEX_W-1:0] gnode_first(input logic [GNODE_ENTRIES-1:0] bits);
-    logic [GNODE_INDEX_W-1:0] index;
-    index = '0;
-    for (int i = GNODE_ENTRIES - 1; i >= 0; i--) if (bits[i]) index = GNODE_INDEX_W'(i);
-    return index;
-  endfunction
-
-  function automatic logic [GLEAF_INDEX_W-1:0] gleaf_first(input logic [GLEAF_ENTRIES-1:0] bits);
-    logic [GLEAF_INDEX_W-1:0] index;
-    index = '0;
-    for (int i = GLEAF_ENTRIES - 1; i >= 0; i--) if (bits[i]) index = GLEAF_INDEX_W'(i);
-    return index;
-  endfunction
-
   // Entries
   logic            [   VS_ENTRIES-1:0]                    vs_valid_q;
   logic            [   VS_ENTRIES-1:0]                    vs_valid_d;
@@ -162,9 +141,6 @@ module zt_wcache
   logic            [   VS_INDEX_W-1:0]                    vs_victim;
   logic            [GNODE_INDEX_W-1:0]                    gnode_victim;
   logic            [GLEAF_INDEX_W-1:0]                    gleaf_victim;
-  logic            [   VS_INDEX_W-1:0]                    vs_fill_index;
-  logic            [GNODE_INDEX_W-1:0]                    gnode_fill_index;
-  logic            [GLEAF_INDEX_W-1:0]                    gleaf_fill_index;
   logic            [              1:0][   VS_ENTRIES-1:0] vs_touch_q;
   logic            [              1:0][GNODE_ENTRIES-1:0] gnode_touch_q;
   logic            [              1:0][GLEAF_ENTRIES-1:0] gleaf_touch_q;
@@ -283,8 +259,7 @@ module zt_wcache
     end
   end
 
-  // Write a fill over the entry that holds its key, else over an invalid entry or the
-  // pseudo-LRU victim, and drop any other entry that overlaps it
+  // Find the entries a fill overlaps, which it overwrites or drops
   always_comb begin
     for (int e = 0; e < VS_ENTRIES; e++) begin
       vs_overlap[e] = vs_match_q[e] && (vs_entry_q[e].level == vs_fill_entry_q.level);
@@ -293,24 +268,54 @@ module zt_wcache
       gnode_overlap[e] = gnode_match_q[e] && (gnode_entry_q[e].level == gnode_fill_entry_q.level);
     end
     gleaf_overlap = gleaf_match_q;
-
-    if (|vs_overlap) vs_fill_index = vs_first(vs_overlap);
-    else if (!(&vs_valid_q)) vs_fill_index = vs_first(~vs_valid_q);
-    else vs_fill_index = vs_victim;
-    if (|gnode_overlap) gnode_fill_index = gnode_first(gnode_overlap);
-    else if (!(&gnode_valid_q)) gnode_fill_index = gnode_first(~gnode_valid_q);
-    else gnode_fill_index = gnode_victim;
-    if (|gleaf_overlap) gleaf_fill_index = gleaf_first(gleaf_overlap);
-    else if (!(&gleaf_valid_q)) gleaf_fill_index = gleaf_first(~gleaf_valid_q);
-    else gleaf_fill_index = gleaf_victim;
-
-    vs_write = '0;
-    gnode_write = '0;
-    gleaf_write = '0;
-    if (vs_fill_q && !fill_cancel) vs_write[vs_fill_index] = 1'b1;
-    if (gnode_fill_q && !fill_cancel) gnode_write[gnode_fill_index] = 1'b1;
-    if (gleaf_fill_q && !fill_cancel) gleaf_write[gleaf_fill_index] = 1'b1;
   end
+
+  // Store entries, each fill over the entry that holds its key, an invalid entry or the
+  // pseudo-LRU victim
+  zt_wcache_store #(
+      .ENTRIES(VS_ENTRIES),
+      .entry_t(wc_vs_entry_t)
+  ) u_vs_store (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fill      (vs_fill_q && !fill_cancel),
+      .fill_entry(vs_fill_entry_q),
+      .overlap   (vs_overlap),
+      .valid     (vs_valid_q),
+      .victim    (vs_victim),
+      .write     (vs_write),
+      .entry_q   (vs_entry_q)
+  );
+
+  zt_wcache_store #(
+      .ENTRIES(GNODE_ENTRIES),
+      .entry_t(wc_gnode_entry_t)
+  ) u_gnode_store (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fill      (gnode_fill_q && !fill_cancel),
+      .fill_entry(gnode_fill_entry_q),
+      .overlap   (gnode_overlap),
+      .valid     (gnode_valid_q),
+      .victim    (gnode_victim),
+      .write     (gnode_write),
+      .entry_q   (gnode_entry_q)
+  );
+
+  zt_wcache_store #(
+      .ENTRIES(GLEAF_ENTRIES),
+      .entry_t(wc_gleaf_entry_t)
+  ) u_gleaf_store (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fill      (gleaf_fill_q && !fill_cancel),
+      .fill_entry(gleaf_fill_entry_q),
+      .overlap   (gleaf_overlap),
+      .valid     (gleaf_valid_q),
+      .victim    (gleaf_victim),
+      .write     (gleaf_write),
+      .entry_q   (gleaf_entry_q)
+  );
 
   // Update valid bits; a fill wins over a fence in the same cycle, because a fence that
   // covers the fill's key also kills its walk and so cancels the fill
@@ -343,28 +348,6 @@ module zt_wcache
       vs_valid_q <= vs_valid_d;
       gnode_valid_q <= gnode_valid_d;
       gleaf_valid_q <= gleaf_valid_d;
-    end
-  end
-
-  // Store entries
-  for (genvar e = 0; e < VS_ENTRIES; e++) begin : g_vs_entry
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) vs_entry_q[e] <= '0;
-      else if (vs_write[e]) vs_entry_q[e] <= vs_fill_entry_q;
-    end
-  end
-
-  for (genvar e = 0; e < GNODE_ENTRIES; e++) begin : g_gnode_entry
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) gnode_entry_q[e] <= '0;
-      else if (gnode_write[e]) gnode_entry_q[e] <= gnode_fill_entry_q;
-    end
-  end
-
-  for (genvar e = 0; e < GLEAF_ENTRIES; e++) begin : g_gleaf_entry
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) gleaf_entry_q[e] <= '0;
-      else if (gleaf_write[e]) gleaf_entry_q[e] <= gleaf_fill_entry_q;
     end
   end
 
