@@ -200,8 +200,7 @@ module zt_perf
     for (int n = 0; n < COUNTERS; n++) begin
       count_en[n] = clear || load[n] || (count_enable_q && bump[n]);
       if (clear) count_d[n] = '0;
-      else count_d[n] = (load[n] ? load_value : count_q[n]) +
-          PERF_W'(count_enable_q && bump[n]);
+      else count_d[n] = (load[n] ? load_value : count_q[n]) + PERF_W'(count_enable_q && bump[n]);
     end
   end
 
@@ -218,7 +217,7 @@ module zt_perf
   // Pending upper half of a counter write
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_high_q <= '0;
+      pending_high_q  <= '0;
       pending_index_q <= '0;
       pending_valid_q <= 1'b0;
     end else begin

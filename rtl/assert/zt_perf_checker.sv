@@ -3,17 +3,17 @@
 module zt_perf_checker
   import zt_pkg::*;
 (
-    input logic                            clk,
-    input logic                            rst_n,
-    input zt_event_t                       slice_perf_event,
-    input logic                            hub_perf_overflow,
-    input zt_bank_req_t                    hub_perf_req,
-    input zt_bank_rsp_t                    perf_hub_rsp,
-    input zt_pref_cfg_t                    perf_slice_pref_cfg,
-    input logic                            clear,
-    input logic         [13:0]             load,
-    input logic         [PERF_W-1:0]       load_value,
-    input logic         [13:0][PERF_W-1:0] count_q
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input zt_event_t                             slice_perf_event,
+    input logic                                  hub_perf_overflow,
+    input zt_bank_req_t                          hub_perf_req,
+    input zt_bank_rsp_t                          perf_hub_rsp,
+    input zt_pref_cfg_t                          perf_slice_pref_cfg,
+    input logic                                  clear,
+    input logic         [      13:0]             load,
+    input logic         [PERF_W-1:0]             load_value,
+    input logic         [      13:0][PERF_W-1:0] count_q
 );
 
   logic reset_seen;
@@ -56,9 +56,9 @@ module zt_perf_checker
 
   // Only a lower-half write of a counter loads it
   a_load_by_write :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      load != '0 |-> $onehot(load) && hub_perf_req.valid && hub_perf_req.write &&
-      hub_perf_req.offset[2] == 1'b0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) load != '0 |-> $onehot(
+      load
+  ) && hub_perf_req.valid && hub_perf_req.write && hub_perf_req.offset[2] == 1'b0)
   else $error("zt_perf: counter load without a lower-half write");
 
   // Counters only move up by one, to zero on a clear, or to the loaded value plus its event
