@@ -79,10 +79,12 @@ Weaknesses
      - A synthesis of zt_ptw alone at 320 MHz, run by hand with its own constraints and not kept in
        the flow, met the clock with 99 ps of slack (34 ps by the synthesis tool's estimate of the
        layout). Its longest path runs from a walker context through the walk-cache compare.
-   * - Fetch misses that merge into a sent hint
+   * - Demand misses that merge into a hint
      - A fetch that misses on the page of a next-page hint whose request has already left for the
-       L2 waits on the hint. The L2 saw only the hint, so that miss counts in neither ``L2_MISSES``
-       nor the prefetcher's training, although the fetch waits for the walk.
+       ITLB waits on the hint, and a DTLB miss on that page merges into the hint's MSHR. Like every
+       merge, neither reports to the prefetcher or counts in ``L2_MISSES``, and because the hint
+       did not either, the demand use of that page is not seen although it waits for the walk.
+       Found by reasoning, not measured.
    * - Useless reports undercount flashes
      - A flash, or a fill that drops a prefetched entry and its copy together, gives one useless
        report however many prefetched-unused entries it drops, and the report does not name their

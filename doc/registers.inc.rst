@@ -1,7 +1,7 @@
 Registers
 ---------
 
-The hub decodes a 16-bit APB4 space with 32-bit registers. Every register is at a multiple of 4. The hub's own registers are read-only except the error status, and each core has a counter bank with read-write control registers. The hub samples the address and builds its answer during the setup phase, so a transfer to a hub register completes in its first access cycle with no wait state. A transfer to a counter bank takes one wait state, because the hub forwards it to the bank of that core and returns the bank's answer of the next cycle. PPROT is accepted and ignored.
+The hub decodes a 16-bit APB4 space with 32-bit registers. Every register is at a multiple of 4. The hub's own registers are read-only except the error status, and each core has a counter bank with writable counters and control registers. The hub samples the address and builds its answer during the setup phase, so a transfer to a hub register completes in its first access cycle with no wait state. A transfer to a counter bank takes one wait state, because the hub forwards it to the bank of that core and returns the bank's answer of the next cycle. PPROT is accepted and ignored.
 
 A write changes only the byte lanes whose PSTRB bit is 1, and the other lanes keep their value. A write with every PSTRB bit clear changes nothing, and it completes with the same wait states and PSLVERR as any other write to that offset. Bits that a register does not implement are ignored whatever their strobe.
 
