@@ -964,6 +964,7 @@ package zt_tb_pkg;
       bit write;
       logic [APB_ADDR_W-1:0] addr;
       logic [APB_DATA_W-1:0] data;
+      logic [APB_DATA_W/8-1:0] strb;
     } zt_apb_op_t;
 
     zt_apb_op_t queue[$];
@@ -972,22 +973,49 @@ package zt_tb_pkg;
     longint unsigned since;
     logic [APB_DATA_W-1:0] last_data;
     bit last_error;
+    longint unsigned last_start;
+    longint unsigned last_done;
     longint unsigned wait_states;
     longint unsigned transfers;
 
+    // Idle gaps and PPROT come from a generator of the driver's own, so that the other agents'
+    // random streams stay as they were
+    int unsigned gap_max = 3;
+    int unsigned gap;
+    logic [2:0] prot;
+    logic [31:0] state = 32'h2545_F491;
+
+    // A transfer in flight when rst_n asserts is abandoned, or held through the reset
+    bit hold_through_reset;
+    bit rst_n_before;
+    longint unsigned reset_end;
+
     function new(zt_vif_t vif, zt_tb_cfg cfg);
+      int unsigned seed;
       this.vif = vif;
       this.cfg = cfg;
+      if ($value$plusargs("seed=%d", seed)) state ^= seed * 32'h9E37_79B9;
+    endfunction
+
+    function logic [31:0] next_random();
+      state ^= state << 13;
+      state ^= state >> 17;
+      state ^= state << 5;
+      return state;
     endfunction
 
     function void sample();
-      if (!vif.rst_n) begin
+      if (!vif.rst_n && phase == 2 && vif.hub_apb_rsp.pready)
+        zt_error($sformatf("APB transfer to %h saw PREADY during the hub reset", op.addr));
+      if (!vif.rst_n && !hold_through_reset) begin
         phase = 0;
         return;
       end
       if (phase == 2 && vif.hub_apb_rsp.pready) begin
         last_data = vif.hub_apb_rsp.prdata;
         last_error = vif.hub_apb_rsp.pslverr;
+        last_start = since;
+        last_done = zt_cycle;
         wait_states = zt_cycle - since - 2;
         transfers++;
         phase = 0;
@@ -1001,11 +1029,23 @@ package zt_tb_pkg;
 
     function void drive();
       zt_apb_req_t req;
+      if (vif.rst_n && !rst_n_before) reset_end = zt_cycle;
+      rst_n_before = vif.rst_n;
+
+      // start the next transfer after its idle gap
       if (phase == 0 && queue.size() != 0 && vif.rst_n) begin
-        op = queue.pop_front();
-        phase = 1;
-        since = zt_cycle;
+        if (gap != 0) begin
+          gap--;
+        end else begin
+          op = queue.pop_front();
+          phase = 1;
+          since = zt_cycle;
+          prot = 3'(next_random());
+          gap = next_random() % (gap_max + 1);
+        end
       end
+
+      // hold every signal through the wait states
       req = '0;
       if (phase != 0) begin
         req.psel = 1'b1;
@@ -1013,7 +1053,8 @@ package zt_tb_pkg;
         req.pwrite = op.write;
         req.paddr = op.addr;
         req.pwdata = op.data;
-        req.pstrb = op.write ? '1 : '0;
+        req.pstrb = op.write ? op.strb : '0;
+        req.pprot = prot;
       end
       vif.apb_hub_req = req;
     endfunction
@@ -1023,15 +1064,22 @@ package zt_tb_pkg;
       read_op.write = 1'b0;
       read_op.addr = addr;
       read_op.data = '0;
+      read_op.strb = '0;
       queue.push_back(read_op);
     endfunction
 
-    function void write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);
+    function void write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data,
+                        logic [APB_DATA_W/8-1:0] strb = '1);
       zt_apb_op_t write_op;
       write_op.write = 1'b1;
       write_op.addr = addr;
       write_op.data = data;
+      write_op.strb = strb;
       queue.push_back(write_op);
+    endfunction
+
+    function logic [APB_DATA_W/8-1:0] random_strobe();
+      return (APB_DATA_W / 8)'(next_random());
     endfunction
 
     function bit idle();
@@ -1453,10 +1501,11 @@ package zt_tb_pkg;
       error = env.apb.last_error;
     endtask
 
-    task apb_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data, output bit error);
+    task apb_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data, output bit error,
+                   input logic [APB_DATA_W/8-1:0] strb = '1);
       longint unsigned count;
       count = env.apb.transfers;
-      env.apb.write(addr, data);
+      env.apb.write(addr, data, strb);
       while (env.apb.transfers == count) wait_cycles(1);
       error = env.apb.last_error;
     endtask
