@@ -236,8 +236,8 @@ package zt_dir_regs;
         for (int unsigned offset = 32'h90; offset < 32'h100; offset += 4)
           expect_read(bank_addr(c, 8'(offset)), 1'b1, 0, '1, 1);
         expect_read(bank_addr(c, BANK_CTRL) + 16'd2, 1'b1, 0, '1, 1);
-        expect_write(bank_addr(c, counter_offset(CNT_DEMAND_WALKS)), 32'hFFFF_FFFF, 1'b1, 1);
-        expect_write(bank_addr(c, counter_offset(CNT_FENCES) + 8'd4), 32'hFFFF_FFFF, 1'b1, 1);
+        expect_write(bank_addr(c, counter_offset(CNT_DEMAND_WALKS)), 32'h0, 1'b0, 1);
+        expect_write(bank_addr(c, counter_offset(CNT_FENCES) + 8'd4), 32'h0, 1'b0, 1);
         expect_write(bank_addr(c, BANK_PREF_STATUS), 32'h3, 1'b1, 1);
       end
       for (int c = cfg.cores; c < CORES_MAX; c++) begin
@@ -415,6 +415,226 @@ package zt_dir_regs;
                             (round % 2 == 0) ? "RET" : "OFF", counts_end[k]));
         end
       end
+    endtask
+  endclass
+
+  // Counter writes: a preload just below a carry across bit 32 read back after the carry, a write
+  // in the cycle of an event, and a read pair across a carry. LEVEL0_CYCLES counts every cycle
+  // with the prefetcher off, so it has an event in every cycle.
+  class zt_regs_counter_load extends zt_reg_test;
+    virtual function string name();
+      return "regs_counter_load";
+    endfunction
+
+    static function zt_test_base make();
+      zt_regs_counter_load test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    // Write the upper half, wait, then write the lower half
+    task preload(int unsigned core, zt_counter_e counter, logic [47:0] value, int unsigned gap);
+      bank_write(core, counter_offset(counter) + 8'd4, 32'(value[47:32]));
+      wait_cycles(gap);
+      bank_write(core, counter_offset(counter), value[31:0]);
+    endtask
+
+    virtual task run();
+      longint unsigned value;
+      longint unsigned write_start;
+      logic [31:0] low;
+      logic [31:0] high;
+      set_prefetch(1'b0);
+      wait_cycles(8);
+
+      for (int c = 0; c < cfg.cores; c++) begin
+        // the lower half wraps between the two writes of the preload
+        zt_info($sformatf("core %0d: preload LEVEL0_CYCLES to 0x0012_FFFF_FFF0 over 20 cycles", c));
+        preload(c, CNT_LEVEL0_CYCLES, 48'h0012_FFFF_FFF0, 20);
+        wait_cycles(40);
+        counter_read(c, CNT_LEVEL0_CYCLES, value);
+        zt_info($sformatf("core %0d: LEVEL0_CYCLES reads %h after the carry", c, value));
+        require(value[47:32] == 16'h0013 && value[31:0] < 32'd300,
+                $sformatf("core %0d LEVEL0_CYCLES preloaded to 0x0012_FFFF_FFF0 reads %h", c, value));
+
+        // the bank takes each transfer in its setup cycle, so the count read back is the written
+        // value plus one for every cycle from the write to the read, the write's own included
+        bank_write(c, counter_offset(CNT_LEVEL0_CYCLES), 32'h1000_0000);
+        write_start = env.apb.last_start;
+        bank_read(c, counter_offset(CNT_LEVEL0_CYCLES), low);
+        zt_info($sformatf("core %0d: write of 0x1000_0000 read back as %h %0d cycles later", c, low,
+                          env.apb.last_start - write_start));
+        require(low == 32'h1000_0000 + 32'(env.apb.last_start - write_start),
+                $sformatf("core %0d LEVEL0_CYCLES written 0x1000_0000 reads %h %0d cycles later, so the event of the write's cycle %s",
+                          c, low, env.apb.last_start - write_start,
+                          (low < 32'h1000_0000 + 32'(env.apb.last_start - write_start)) ?
+                          "was lost" : "counted twice"));
+
+        // the upper half read after the carry is the one held by the lower read
+        preload(c, CNT_LEVEL0_CYCLES, 48'h0007_FFFF_FFC0, 0);
+        bank_read(c, counter_offset(CNT_LEVEL0_CYCLES), low);
+        wait_cycles(100);
+        bank_read(c, counter_offset(CNT_LEVEL0_CYCLES) + 8'd4, high);
+        zt_info($sformatf("core %0d: pair read across the carry gives %h_%h", c, high, low));
+        require(low >= 32'hFFFF_FFC0 && high == 32'h7,
+                $sformatf("core %0d pair read across a carry gives %h_%h, expected 7_FFFFFFxx", c,
+                          high, low));
+        counter_read(c, CNT_LEVEL0_CYCLES, value);
+        require(value[47:32] == 16'h0008,
+                $sformatf("core %0d LEVEL0_CYCLES reads %h after the carry", c, value));
+      end
+    endtask
+  endclass
+
+  // Writes with random PSTRB on every writable register, PPROT and idle gaps at random, and
+  // transfers in flight when rst_n asserts and started in the first cycle after it rises
+  class zt_regs_apb extends zt_reg_test;
+    virtual function string name();
+      return "regs_apb";
+    endfunction
+
+    static function zt_test_base make();
+      zt_regs_apb test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    function logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
+      logic [31:0] value;
+      value = old;
+      for (int b = 0; b < 4; b++) if (strb[b]) value[8*b+:8] = data[8*b+:8];
+      return value;
+    endfunction
+
+    // One write with a random strobe and its read-back
+    task strobe_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] mask, logic [31:0] keep_zero);
+      logic [31:0] old;
+      logic [31:0] data;
+      logic [3:0] strb;
+      bit error;
+      apb_read(addr, old, error);
+      require(!error, $sformatf("read of %h answered PSLVERR", addr));
+      data = 32'($urandom) & ~keep_zero;
+      strb = env.apb.random_strobe();
+      apb_write(addr, data, error, strb);
+      transfers++;
+      require(!error, $sformatf("write of %h to %h with PSTRB %b answered PSLVERR", data, addr, strb));
+      expect_read(addr, 1'b0, merge(old, data, strb) & mask, '1, 1);
+    endtask
+
+    // One counter write pair with random strobes; the counter must not count meanwhile
+    task strobe_counter(int unsigned core, zt_counter_e counter);
+      longint unsigned old;
+      longint unsigned value;
+      logic [31:0] low;
+      logic [31:0] high;
+      logic [3:0] strb_high;
+      logic [3:0] strb_low;
+      logic [31:0] high_expected;
+      bit error;
+      counter_read(core, counter, old);
+      high = 32'($urandom);
+      low = 32'($urandom);
+      strb_high = env.apb.random_strobe();
+      strb_low = env.apb.random_strobe();
+      apb_write(bank_addr(core, counter_offset(counter) + 8'd4), high, error, strb_high);
+      require(!error, "counter upper-half write answered PSLVERR");
+      apb_write(bank_addr(core, counter_offset(counter)), low, error, strb_low);
+      require(!error, "counter lower-half write answered PSLVERR");
+      counter_read(core, counter, value);
+      high_expected = merge(32'(old[47:32]), high, strb_high);
+      require(value == {high_expected[15:0], merge(old[31:0], low, strb_low)},
+              $sformatf("core %0d %s was %h, written %h/%b then %h/%b, reads %h", core,
+                        counter.name(), old, high, strb_high, low, strb_low, value));
+      transfers += 2;
+    endtask
+
+    // Hold one transfer through a cluster reset, or start it in the first cycle after
+    task across_reset(bit in_flight, bit bank, logic [31:0] data);
+      longint unsigned count;
+      longint unsigned delay;
+      logic [APB_ADDR_W-1:0] addr;
+      int unsigned expected;
+      string kind;
+      string when;
+      // Count from the cycle rst_n rises: two synchronizer edges, the added wait state, the
+      // access cycle that completes, and the bank's own wait state
+      addr = bank ? bank_addr(0, BANK_PREF_INTERVAL) : REG_ID;
+      expected = bank ? 5 : 4;
+      kind = bank ? "write" : "read";
+      when = in_flight ? "held through the reset" : "started after the reset";
+      count = env.apb.transfers;
+      env.apb.gap = 0;
+      if (in_flight) begin
+        if (bank) env.apb.write(addr, data);
+        else env.apb.read(addr);
+        while (env.apb.phase != 2) wait_cycles(1);
+        zt_info($sformatf("rst_n asserts with the %s of %h in flight", kind, addr));
+        env.cluster_hold = 8;
+      end else begin
+        env.cluster_hold = 8;
+        wait_cycles(2);
+        if (bank) env.apb.write(addr, data);
+        else env.apb.read(addr);
+      end
+      while (env.apb.transfers == count) wait_cycles(1);
+      delay = env.apb.last_done - env.apb.reset_end;
+      zt_info($sformatf("%s of %h %s completed %0d cycles after rst_n rose (expected %0d)", kind,
+                        addr, when, delay, expected));
+      require(!env.apb.last_error, $sformatf("transfer to %h across the reset answered PSLVERR", addr));
+      require(delay == expected, $sformatf("transfer to %h completed %0d cycles after rst_n rose, expected %0d",
+                                          addr, delay, expected));
+      if (!in_flight)
+        require(env.apb.last_start == env.apb.reset_end,
+                $sformatf("transfer started %0d cycles after rst_n rose, not in the first",
+                          env.apb.last_start - env.apb.reset_end));
+      if (!bank)
+        require(env.apb.last_data == ID_VALUE,
+                $sformatf("ID read across the reset gave %h", env.apb.last_data));
+      wait_ready();
+      settle();
+      if (bank) expect_read(addr, 1'b0, {16'd0, data[15:0]}, '1, 1);
+    endtask
+
+    virtual task run();
+      logic [31:0] data;
+      bit error;
+      set_prefetch(1'b0);
+
+      // lanes with a clear strobe keep their value
+      zt_info("writes with random PSTRB");
+      for (int round = 0; round < 40; round++) begin
+        int unsigned core;
+        core = $urandom_range(cfg.cores - 1);
+        unique case ($urandom_range(3))
+          0: strobe_write(bank_addr(core, BANK_PREF_THRESHOLD), 32'h00FF_FFFF, '0);
+          1: strobe_write(bank_addr(core, BANK_PREF_INTERVAL), 32'h0000_FFFF, '0);
+          2: strobe_write(bank_addr(core, BANK_CTRL), 32'h0000_0101, ~CTRL_COUNT_ENABLE);
+          default: strobe_counter(core, ($urandom_range(1) == 0) ? CNT_WALKS_KILLED : CNT_SQ_OVERFLOWS);
+        endcase
+      end
+
+      // errors do not depend on the strobe
+      zt_info("writes with every PSTRB bit clear");
+      apb_write(REG_ID, 32'hFFFF_FFFF, error, 4'b0000);
+      require(error, "write of ID with PSTRB 0 answered without PSLVERR");
+      apb_write(bank_addr(0, BANK_PREF_STATUS), 32'hFFFF_FFFF, error, 4'b0000);
+      require(error, "write of PREF_STATUS with PSTRB 0 answered without PSLVERR");
+      apb_read(bank_addr(0, BANK_PREF_INTERVAL), data, error);
+      apb_write(bank_addr(0, BANK_PREF_INTERVAL), ~data, error, 4'b0000);
+      require(!error, "write of PREF_INTERVAL with PSTRB 0 answered PSLVERR");
+      expect_read(bank_addr(0, BANK_PREF_INTERVAL), 1'b0, data, '1, 1);
+      apb_write(REG_ERROR_STATUS, 32'hFFFF_FFFF, error, 4'b1110);
+      require(!error, "write of ERROR_STATUS with PSTRB 1110 answered PSLVERR");
+
+      // the hub reset
+      env.apb.hold_through_reset = 1'b1;
+      across_reset(1'b1, 1'b0, '0);
+      across_reset(1'b1, 1'b1, 32'h0000_0123);
+      across_reset(1'b0, 1'b0, '0);
+      across_reset(1'b0, 1'b1, 32'h0000_0321);
+      env.apb.hold_through_reset = 1'b0;
+      zt_info($sformatf("%0d register transfers", transfers));
     endtask
   endclass
 
