@@ -642,7 +642,7 @@ module tb_hub #(
     for (int bank = 0; bank < CORES; bank++) begin
       apb_expect(1'b0, REG_COUNTER_BANK + 16'(bank * 16'h100) + 16'h080, '0, 1'b0, 32'h101, 1);
       apb_expect(1'b0, REG_COUNTER_BANK + 16'(bank * 16'h100) + 16'h0FC, '0, 1'b1, '0, 1);
-      apb_expect(1'b1, REG_COUNTER_BANK + 16'(bank * 16'h100) + 16'h008, '1, 1'b1, '0, 1);
+      apb_expect(1'b1, REG_COUNTER_BANK + 16'(bank * 16'h100) + 16'h08C, '1, 1'b1, '0, 1);
       apb_expect(1'b1, REG_COUNTER_BANK + 16'(bank * 16'h100) + 16'h088, 32'(bank + 5), 1'b0, '0, 1);
     end
     for (int bank = 0; bank < CORES; bank++) begin
