@@ -50,8 +50,10 @@ test:
 	python3 scripts/run_tests.py --jobs $(JOBS) --out $(BUILD)/tests --tests "$(TESTS)"
 
 # Run the largest parameter set in the cluster testbench (outside CI, its build is long)
+LARGEST_BUILD_TIMEOUT ?= 7200
 test-largest:
-	python3 scripts/run_tests.py --jobs $(JOBS) --out $(BUILD)/largest --list dv/tb/largest.list
+	python3 scripts/run_tests.py --jobs $(JOBS) --out $(BUILD)/largest --list dv/tb/largest.list \
+	  --build-timeout $(LARGEST_BUILD_TIMEOUT)
 
 # Read the whole design with the rules on latches, loops and drivers
 elab: $(foreach set,$(PARAM_SETS),elab-$(set))
