@@ -116,10 +116,11 @@ Weaknesses
    * - Level-0 cycles include sleep
      - A slice in reset or asleep reports level 0, so ``LEVEL0_CYCLES`` also counts the time the
        slice was off.
-   * - Largest parameter set not simulated
-     - The set with 8 cores, 64 DTLB entries, 8 walker contexts and a queue depth of 32 is linted,
-       elaborated and synthesized, but no test build uses it. Each of its values is simulated in
-       another build (dv/README.rst, Parameter sets).
+   * - Largest parameter set simulated outside CI only
+     - The set with 8 cores, 64 DTLB entries, 8 walker contexts and a queue depth of 32 runs two
+       tests of 5,000 cycles in ``make test-largest``, which is not part of CI because its build
+       took 3,292 s on a loaded machine (see the README). CI simulates each of its values in another
+       build (dv/README.rst, Parameter sets).
 
 Simulator cross-check differences
 ---------------------------------

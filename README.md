@@ -83,9 +83,16 @@ gcc-riscv64-unknown-elf and device-tree-compiler, and installs Spike from the Py
 | `make ci` | lint, every test and the elaboration check; the test command of CI (.ci/run) |
 | `make lint` | Verilator -Wall and slang on the default, smallest and largest parameter sets |
 | `make test` | every test in the dv/ test lists; `make test TESTS=pattern` runs a subset |
+| `make test-largest` | a short random run and a power-cycling run in the largest parameter set, from dv/tb/largest.list (outside CI, because its build is long) |
 | `make elab` | reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | runs the planted-fault table dv/mutants/mutants.tsv |
 | `make iss` | runs the reference model's walks and faults in the Spike instruction-set simulator with the H extension and compares loaded tags and trap records (in CI) |
 | `make model` | model-checks the hub, fence and sleep protocol (rumur, outside CI) |
 | `make synth` | synthesizes the full-size cluster at 320 MHz and reports timing (outside CI) |
 | `make synth-large` | the same for the largest parameter set: 8 cores, 64 DTLB entries, 8 walker contexts, queue depth 32 (outside CI) |
+
+`make test-largest` was run once with `JOBS=2` at the lowest scheduling priority, on a machine of
+8 cores with a load average near 40. Both tests passed: random_largest (5,000 cycles of random
+traffic, 14.2 s) and pwr_random_largest (5,000 cycles with random power cycling, 11.2 s). The build
+took 3,292 s. On the same machine and load, and at normal priority, the default cluster build of
+the same commit took about 2,330 s. Neither was timed on an idle machine.
