@@ -24,7 +24,7 @@ define check
 	else echo fail > $(CHECKS)/$(1); echo "== $(1): FAILED"; exit 1; fi
 endef
 
-.PHONY: all ci ci-checks lint test elab mutants iss coverage coverage-report formal model synth clean
+.PHONY: all ci ci-checks lint test test-largest elab mutants iss coverage coverage-report formal model synth clean
 
 all: ci
 
@@ -57,6 +57,12 @@ coverage: test
 # Merge and check the coverage of the last test run without running the tests again
 coverage-report:
 	python3 scripts/coverage.py --tests $(BUILD)/tests --out $(BUILD)/coverage
+
+# Run the largest parameter set in the cluster testbench (outside CI, its build is long)
+LARGEST_BUILD_TIMEOUT ?= 7200
+test-largest:
+	python3 scripts/run_tests.py --jobs $(JOBS) --out $(BUILD)/largest --list dv/tb/largest.list \
+	  --build-timeout $(LARGEST_BUILD_TIMEOUT)
 
 # Read the whole design with the rules on latches, loops and drivers
 elab: $(foreach set,$(PARAM_SETS),elab-$(set))

@@ -161,10 +161,12 @@ Weaknesses
        compare missed by -77 ps, while the tool built slower logic throughout. The arbiter was
        then made shallower, and that path met the clock in the last run, but its margin is not
        reported because only failing endpoints are listed.
-   * - ITLB next-page hints train the prefetcher as demand
-     - The L2 does not tell a hint from a demand miss, so a hint that misses reports
-       ``demand_miss`` and counts as an L2 miss, and a hint that hits a prefetched entry reports it
-       as useful. The specification does not say how hints train the prefetcher.
+   * - Demand misses that merge into a hint
+     - A fetch that misses on the page of a next-page hint whose request has already left for the
+       ITLB waits on the hint, and a DTLB miss on that page merges into the hint's MSHR. Like every
+       merge, neither reports to the prefetcher or counts in ``L2_MISSES``, and because the hint
+       did not either, the demand use of that page is not seen although it waits for the walk.
+       Found by reasoning, not measured.
    * - Useless reports undercount flashes
      - A flash, or a fill that drops a prefetched entry and its copy together, gives one useless
        report however many prefetched-unused entries it drops, and the report does not name their
@@ -196,10 +198,11 @@ Weaknesses
    * - Level-0 cycles include sleep
      - A slice in reset or asleep reports level 0, so ``LEVEL0_CYCLES`` also counts the time the
        slice was off.
-   * - Largest parameter set not simulated
-     - The set with 8 cores, 64 DTLB entries, 8 walker contexts and a queue depth of 32 is linted,
-       elaborated and synthesized, but no test build uses it. Each of its values is simulated in
-       another build (dv/README.rst, Parameter sets).
+   * - Largest parameter set simulated outside CI only
+     - The set with 8 cores, 64 DTLB entries, 8 walker contexts and a queue depth of 32 runs two
+       tests of 5,000 cycles in ``make test-largest``, which is not part of CI because its build
+       took 3,292 s on a loaded machine (see the README). CI simulates each of its values in another
+       build (dv/README.rst, Parameter sets).
 
 Simulator cross-check differences
 ---------------------------------
@@ -241,13 +244,6 @@ Checks not run
 
    * - Item
      - Reason
-   * - Counter carry across bit 32
-     - No counter can be preloaded, and 2^32 events do not fit in a test, so ``regs_bank`` and
-       ``regs_keep`` only read every counter low word first and check that the high word has no
-       bit above 47. A carry between the two reads is not reached.
-   * - Writes with PSTRB bits clear, PPROT, a transfer across the end of the hub reset
-     - The testbench's APB driver drives PSTRB all ones on writes, PPROT 0, and starts no transfer
-       during a reset, so ``regs_hub`` and ``regs_bank`` do not reach these cases.
    * - Planted fault M035
      - Waived. The dropped term only matters for a miss-queue entry that is not valid, which the
        L2 never names in an answer. The equivalence check without that input constraint finds a
