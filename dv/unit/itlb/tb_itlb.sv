@@ -126,13 +126,19 @@ module tb_itlb
     return a.vpn == b.vpn && a.virt == b.virt && a.ctx == b.ctx && a.priv == b.priv;
   endfunction
 
+  // An address fence of SFENCE.VMA or HFENCE.VVMA covers a miss when the fenced page and the
+  // miss share the root page of the miss's mode (1 GiB for Sv39, 512 GiB for Sv48)
   function automatic bit covers(input zt_fence_t f, input zt_l2_req_t r);
     zt_asid_t asid;
+    bit addr_ok;
+    zt_vpn_t mask;
     asid = r.virt ? r.ctx.vsatp.asid : r.ctx.satp.asid;
+    mask = zt_size_mask(zt_ctx_root_size(r.ctx, r.virt));
+    addr_ok = !f.has_addr || ((r.vpn & mask) == (f.addr[49:12] & mask));
     case (f.kind)
-      FENCE_SFENCE_VMA: return !r.virt && (!f.has_asid || asid == f.asid);
+      FENCE_SFENCE_VMA: return !r.virt && (!f.has_asid || asid == f.asid) && addr_ok;
       FENCE_HFENCE_VVMA:
-      return r.virt && r.ctx.hgatp.vmid == f.vmid && (!f.has_asid || asid == f.asid);
+      return r.virt && r.ctx.hgatp.vmid == f.vmid && (!f.has_asid || asid == f.asid) && addr_ok;
       FENCE_HFENCE_GVMA: return r.virt && (!f.has_vmid || r.ctx.hgatp.vmid == f.vmid);
       default: return 1'b1;
     endcase
