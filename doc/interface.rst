@@ -1819,7 +1819,7 @@ table. A target is the specification's limit for that figure.
      - 40 cycles
      - bcast_latency (dv/tb)
    * - Single-address broadcast in the hub unit test, 4-cycle L2 drain
-     - 18 cycles
+     - 19 cycles
      - 40 cycles
      - shootdown_latency (dv/unit/hub)
    * - Full sleep queue of 16, RUN at the power agent to the first lookup, in the power unit

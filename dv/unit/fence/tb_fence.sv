@@ -89,6 +89,8 @@ module tb_fence;
   int wake_rate;
   int hold_rate;
   int holds_seen;
+  int grant_cycle;
+  logic probe_seen;
 
   // state followed by the monitor
   int cycle;
@@ -285,7 +287,7 @@ module tb_fence;
             fence_l2_req.fence != fence_l1_req.fence) begin
           fail("L2F_START missing at start");
         end
-        source = pick_source(cycle);
+        source = pick_source(grant_cycle + 1);
         if (source < 0) begin
           fail("fence started with nothing buffered");
         end else begin
@@ -306,6 +308,10 @@ module tb_fence;
       end else if (fence_ptw_kill.valid) begin
         check_wake_flush();
       end
+
+      // The source is chosen at the grant, the first cycle the walker sees the fence
+      if (fence_ptw_probe.valid && !probe_seen) grant_cycle = cycle;
+      probe_seen = fence_ptw_probe.valid;
 
       if (fence_l2_req.valid && !active && !(fence_ptw_kill.valid && !fence_l1_req.start)) begin
         fail("L2 request outside a fence and a wake");
@@ -763,6 +769,8 @@ module tb_fence;
     wake_rate = 0;
     hold_rate = 0;
     holds_seen = 0;
+    grant_cycle = 0;
+    probe_seen = 1'b0;
     replays_sent = 0;
     replay_acks = 0;
     wake_flushes = 0;
