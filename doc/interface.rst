@@ -1123,9 +1123,11 @@ Each covering fence marks the MSHR and the miss-queue entries no-merge, so a mis
 when its walk was first killed waits at most three walks (the first, and two restarts) plus the
 fences between them, however often fences arrive. A miss made later gets a walk of its own. A
 fence is delayed by at most the rest of one walk, which is up to 24 reads for a nested Sv48 over
-Sv48x4 walk. Prefetch walks are never protected, because a fence drops them. Replayed fences never
-wait, because a waking slice has no walk. An HFENCE.GVMA to a VMID whose guests walk can wait for
-their protected walks, since it kills every walk of the VMID whatever its address.
+Sv48x4 walk. In these bounds a walk includes its second pass without the walk caches after a
+fault that a walk-cache hit led to. Prefetch walks are never protected, because a fence drops
+them. Replayed fences never wait, because a waking slice has no walk. An HFENCE.GVMA to a VMID
+whose guests walk can wait for their protected walks, since it kills every walk of the VMID
+whatever its address.
 
 A fence applies to a walk accepted in the same cycle as its start. A walk whose last read beat
 arrives in the cycle of the fence start keeps its result for the misses waiting on it, but the
