@@ -1842,7 +1842,7 @@ table. A target is the specification's limit for that figure.
      - none set
      - dir_gvma_latency (dv/tb/tests)
    * - Walks completed during a burst of broadcasts, and without one
-     - 182 and 192 per 1,000 cycles
+     - 493 and 496 per 1,000 cycles
      - none set
      - dir_bcast_burst (dv/tb/tests)
    * - 16 replayed fences back to back, first fence on the fence unit's port to its last
