@@ -1136,9 +1136,11 @@ Each covering fence marks the MSHR and the miss-queue entries no-merge, so a mis
 when its walk was first killed waits at most three walks (the first, and two restarts) plus the
 fences between them, however often fences arrive. A miss made later gets a walk of its own. A
 fence is delayed by at most the rest of one walk, which is up to 24 reads for a nested Sv48 over
-Sv48x4 walk. Prefetch walks are never protected, because a fence drops them. Replayed fences never
-wait, because a waking slice has no walk. An HFENCE.GVMA to a VMID whose guests walk can wait for
-their protected walks, since it kills every walk of the VMID whatever its address.
+Sv48x4 walk. In these bounds a walk includes its second pass without the walk caches after a
+fault that a walk-cache hit led to. Prefetch walks are never protected, because a fence drops
+them. Replayed fences never wait, because a waking slice has no walk. An HFENCE.GVMA to a VMID
+whose guests walk can wait for their protected walks, since it kills every walk of the VMID
+whatever its address.
 
 A fence applies to a walk accepted in the same cycle as its start. A walk whose last read beat
 arrives in the cycle of the fence start keeps its result for the misses waiting on it, but the
@@ -1835,7 +1837,7 @@ table. A target is the specification's limit for that figure.
      - 40 cycles
      - bcast_latency (dv/tb)
    * - Single-address broadcast in the hub unit test, 4-cycle L2 drain
-     - 18 cycles
+     - 19 cycles
      - 40 cycles
      - shootdown_latency (dv/unit/hub)
    * - Full sleep queue of 16, RUN at the power agent to the first lookup, in the power unit
@@ -1856,7 +1858,7 @@ table. A target is the specification's limit for that figure.
      - none set
      - dir_gvma_latency (dv/tb/tests)
    * - Walks completed during a burst of broadcasts, and without one
-     - 182 and 192 per 1,000 cycles
+     - 493 and 496 per 1,000 cycles
      - none set
      - dir_bcast_burst (dv/tb/tests)
    * - 16 replayed fences back to back, first fence on the fence unit's port to its last
