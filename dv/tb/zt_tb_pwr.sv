@@ -88,6 +88,7 @@ package zt_tb_pwr;
     bit foreign_reset;
     bit foreign_ret_all;
     bit request_hit_by_reset;
+    bit run_kept;
 
     // results a test may read
     bit last_accept;
@@ -229,13 +230,25 @@ package zt_tb_pwr;
       if (zt_cycle - since - 1 < PWR_MIN_ANSWER)
         zt_error($sformatf("%s answered %0d cycles after req reached the port, expected %0d or more",
                            what, zt_cycle - since - 1, PWR_MIN_ANSWER));
-      if (current.wanted == 1 && !accept && !request_hit_by_reset)
+      if (current.wanted == 1 && !accept && !(request_hit_by_reset && !run_kept))
         zt_error($sformatf("%s denied, expected accept", what));
-      if (current.wanted == 0 && accept)
+      if (current.wanted == 0 && accept && !request_hit_by_reset)
         zt_error($sformatf("%s accepted, expected deny", what));
 
       if (state == PWR_RUN) begin
-        if (view == PV_AWAKE && accept) zt_error($sformatf("%s accepted while AWAKE", what));
+        if (run_kept && !accept)
+          zt_error($sformatf("%s raised before a reset without a handshake was denied", what));
+        if (view == PV_AWAKE && accept && !request_hit_by_reset)
+          zt_error($sformatf("%s accepted while AWAKE", what));
+
+        // A RUN raised before a reset without a handshake is kept through it and accepted
+        // when the core becomes AWAKE, which the model sees after the reset has ended
+        if (view == PV_AWAKE && accept && request_hit_by_reset) begin
+          run_accept_at = zt_cycle;
+          wakes++;
+          note($sformatf("RUN held through a reset accepted %0d cycles after RUN reached the port",
+                         zt_cycle - since));
+        end
         if (view == PV_WAKING) begin
           if (!accept && !request_hit_by_reset)
             zt_error($sformatf("%s denied after the resets were released", what));
@@ -296,7 +309,10 @@ package zt_tb_pwr;
         foreign_reset = 1'b1;
         foreign_ret_all = !vif.core_ret_rst_n[core];
         resets++;
-        if (phase == 1) request_hit_by_reset = 1'b1;
+        if (phase == 1) begin
+          request_hit_by_reset = 1'b1;
+          run_kept = (state == PWR_RUN) && (view == PV_WAKING);
+        end
         note($sformatf("reset without a handshake%s in %s", foreign_ret_all ? " (with retention)" : "",
                        view.name()));
         set_view(PV_RESET);
@@ -372,6 +388,7 @@ package zt_tb_pwr;
 
       current = actions.pop_front();
       request_hit_by_reset = 1'b0;
+      run_kept = 1'b0;
       unique case (current.act)
         ACT_SLEEP, ACT_REQUEST: begin
           state = current.state;
@@ -416,6 +433,8 @@ package zt_tb_pwr;
           state = PWR_RUN;
           phase = 1;
           since = zt_cycle;
+          request_hit_by_reset = 1'b0;
+          run_kept = 1'b0;
           run_at = zt_cycle + 1;
           wake_measured = 1'b0;
           ready_seen = 1'b0;

@@ -6,6 +6,7 @@ package zt_dir_regs;
   import zt_tb_pkg::*;
   import zt_dir_base::*;
   import zt_walk_base::*;
+  import zt_tb_pwr::*;
 
   localparam logic [APB_ADDR_W-1:0] REG_ID = 16'h0000;
   localparam logic [APB_ADDR_W-1:0] REG_CONFIG = 16'h0004;
@@ -350,19 +351,34 @@ package zt_dir_regs;
     endfunction
     static bit registered = zt_test_registry::add(make());
 
-    // Ask the power controller port for a state and wait for its answer
-    task power(int unsigned core, zt_pwr_state_e state, output bit accepted);
-      longint unsigned accepted_before;
-      longint unsigned denied_before;
-      accepted_before = env.pwr[core].accepted;
-      denied_before = env.pwr[core].denied;
-      env.pwr[core].queue.push_back(state);
-      while (env.pwr[core].accepted == accepted_before && env.pwr[core].denied == denied_before)
+    // Sleep through the power controller model, which holds the resets of the sleep, and wake
+    task sleep_cycle(int unsigned core, zt_pwr_state_e state);
+      zt_pwr_ctl ctl;
+      longint unsigned answers;
+      longint unsigned limit;
+      ctl = ctl_of(env, core);
+      ctl.auto_wake = 1'b0;
+      answers = ctl.answers;
+      ctl.sleep(state, 1);
+      limit = zt_cycle + cfg.watchdog;
+      while (ctl.answers == answers || ctl.phase != 0) begin
+        if (zt_cycle > limit) $fatal(1, "watchdog: core %0d %s request not answered", core, state.name());
         wait_cycles(1);
-      accepted = env.pwr[core].accepted != accepted_before;
-      while (!env.pwr[core].idle()) wait_cycles(1);
-      zt_info($sformatf("core %0d power request %s %s", core, state.name(),
-                        accepted ? "accepted" : "denied"));
+      end
+      require(ctl.last_accept, $sformatf("core %0d %s request was denied", core, state.name()));
+
+      // Keep the slice in reset for a while before the RUN request
+      wait_cycles(40);
+      require(!env.vif.core_rst_n[core], $sformatf("core %0d not in reset while asleep", core));
+      ctl.wake();
+      wait_cycles(1);
+      while (ctl.view != PV_AWAKE || ctl.phase != 0 || ctl.actions.size() != 0) begin
+        if (zt_cycle > limit) $fatal(1, "watchdog: core %0d did not wake", core);
+        wait_cycles(1);
+      end
+      ctl.auto_wake = 1'b1;
+      zt_info($sformatf("core %0d slept in %s and woke through the controller model", core,
+                        state.name()));
     endtask
 
     virtual task run();
@@ -373,7 +389,6 @@ package zt_dir_regs;
       zt_miss_rsp_t miss;
       zt_counter_e counter;
       bit handshake;
-      bit accepted;
       handshake = $test$plusargs("handshake");
       cfg.pwr_expect_deny = 1'b0;
       space = new_space(MODE_SV39, 16'h00A3);
@@ -394,12 +409,7 @@ package zt_dir_regs;
 
         // RET on even rounds, OFF on odd ones
         if (handshake) begin
-          power(0, (round % 2 == 0) ? PWR_RET : PWR_OFF, accepted);
-          require(accepted, $sformatf("core 0 %s request was denied",
-                                      (round % 2 == 0) ? "RET" : "OFF"));
-          reset_core(0, 30, round % 2 == 1);
-          power(0, PWR_RUN, accepted);
-          require(accepted, "core 0 RUN request was denied");
+          sleep_cycle(0, (round % 2 == 0) ? PWR_RET : PWR_OFF);
         end else begin
           reset_core(0, 30, round % 2 == 1);
         end
