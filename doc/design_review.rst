@@ -162,6 +162,31 @@ Architecture review
        overwrites a way that already holds the page.
      - dir_one_walk (dv/tb/tests). At unit level, the L2 checker asserts that no set holds a page
        twice, including while fills are written back to back (fill_rate, dv/unit/l2tlb).
+   * - DR-19
+     - The wake-done report was a slice output held at 0 by the clamp while the core slept, so a
+       wake never completed and the RUN request was never answered.
+     - high
+     - The clamp is released when the wake starts. The slice reports ``woken`` once the wake
+       invalidation has taken effect, with the request bit of that wake, and the power agent opens
+       the ports on that report only.
+     - RET and OFF wakes in the cluster with the reports in place: replay_latency,
+       replay_latency_pair and replay_latency_large, pwr_sleep_wake, pwr_off_ret_high, pwr_resets,
+       pwr_first_lookup and the pwr_random tests (dv/tb). The cluster checker
+       (rtl/assert/zt_cluster_checker.sv) asserts that no lookup or fence is taken between a wake
+       pulse or slice reset and the wake report, and that no sleep is accepted without the closed
+       report of its drain. The slice checker asserts that ``woken`` follows the invalidation.
+       pwr_random_wake and pwr_latency_wake (dv/unit/pwr) delay the report by 0 to 12 cycles.
+   * - DR-20
+     - During a drain a miss already accepted merged into a prefetch MSHR in the cycle the drain
+       released it. The miss was never answered, the slice never reported idle, and the power
+       request hung.
+     - high
+     - Release and merges are decided together at L3, and a merge in the release cycle keeps the
+       MSHR as a demand one. A released MSHR takes no later merge.
+     - drain_merge (dv/unit/l2tlb) presents a demand miss on a held prefetch MSHR at 11 offsets
+       around the drain's arrival at the L2, with the prefetch walk sent and not yet sent, so that
+       the merge falls in each cycle from before the release to after it. Every miss is answered,
+       the L2 returns to idle and no prefetch MSHR is left. Not yet run at the top level.
 
 Two limits were kept. Concurrent broadcasts still wait for each other in the hub, and a page-stride
 stream that saturates the walker with demand misses cannot be cut by prefetching. The

@@ -1153,29 +1153,62 @@ cleared anything.
 
 The invalidation takes effect at the end of its cycle, so a lookup that the slice takes in the
 cycle the pulse is on its port, or in the two cycles after, can still hit an entry that the
-invalidation removes. The power agent must keep the core's lookup ports closed until the third
-cycle after the pulse is on the slice port, and it must send the pulse only after the retention
-freeze of the reset has dropped, because a frozen L1 ignores the flush. The slice raises its own ready signals in the first cycle after its reset and invalidates
+invalidation removes. The slice therefore reports ``woken`` (see `Slice status`_) once the
+invalidation has taken effect in every array, and the power agent keeps the core's lookup and fence
+ports closed until that report of the current wake has reached it. The power agent must send the
+pulse only after the retention freeze of the reset has dropped, because a frozen L1 ignores the
+flush. The slice raises its own ready signals in the first cycle after its reset and invalidates
 nothing before a wake pulse asks for it. A wake pulse that finds the fence unit executing a fence
-is held until that fence is done. This cannot happen after a reset.
+is held until that fence is done, and ``woken`` waits with it. This cannot happen after a reset.
 
 Slice status
 ~~~~~~~~~~~~
 
-Each slice reports to its power agent on ``slice_pwr_status``. The three bits leave the slice
-through one register, so that a broadcast accepted in the cycle the drain request reaches the
-slice, or earlier, is reported no later than ``closed``. Cycles are counted from the cycle in
-which the signal named is on the slice's port.
+The power agent drives ``pwr_slice_ctl`` and the slice answers on ``slice_pwr_status``. Both are
+registered at both ends. Every drain and every wake that the power agent starts carries a new value
+of the request bit ``seq``, and the slice echoes the ``seq`` it last received in every report. A
+report of ``closed`` or ``woken`` answers the current request only when its ``seq`` equals the
+power agent's, so a report of an earlier drain or wake that is still in the registers is never
+taken for the current one. The power agent starts a drain only when the report echoes its
+current ``seq``, so that at most one request is unanswered and one bit is enough.
 
 .. list-table::
    :header-rows: 1
    :widths: 18 82
 
-   * - Bit
+   * - Field of ``pwr_slice_ctl``
+     - Meaning
+   * - ``drain``
+     - The core is not AWAKE. The slice cancels queued prefetch work and releases its prefetch
+       MSHRs while it is set.
+   * - ``wake_ret``, ``wake_off``
+     - One-cycle wake pulse (see `Wake invalidation`_).
+   * - ``seq``
+     - Request bit. It changes in the first cycle of every drain and with every wake pulse.
+
+The five fields of the report leave the slice through one register, so that a broadcast
+accepted in the cycle the drain request reaches the slice, or earlier, is reported no later than
+``closed``. Cycles are counted from the cycle in which the signal named is on the slice's port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field of ``slice_pwr_status``
      - Meaning and timing
    * - ``closed``
      - The slice has seen ``drain``. It rises 2 cycles after ``drain`` rises and falls 2 cycles
-       after it falls. Queued prefetch work is cancelled from 1 cycle after ``drain`` rises.
+       after it falls. The cluster closes the core's ports in the cycle in which ``drain`` rises
+       on the slice port, so ``idle`` and ``bcast_pending`` in the same report include every
+       transfer taken before the close. Queued prefetch work is cancelled and prefetch MSHRs are
+       released from 1 cycle after ``drain`` rises.
+   * - ``woken``
+     - The invalidation of the last wake pulse has taken effect in every array. It is 0 from 2
+       cycles after the pulse and rises 3 cycles after the pulse when the fence unit is idle, and
+       later when the pulse waits for a fence. It is 0 after a slice reset until the first wake.
+   * - ``seq``
+     - The ``seq`` of ``pwr_slice_ctl`` in the cycle the report was built, 2 cycles after it is
+       on the slice port.
    * - ``idle``
      - The DTLB and ITLB miss queues, the L2 MSHRs and fill queue, the walker contexts and the
        fence unit are empty, and no fence is buffered, executing, replaying or waiting for sync
@@ -1315,8 +1348,11 @@ covers its context, and it is discarded. A training event of a covered context i
 fence starts in the cycle the L2 reports the event or in the next cycle. A flush-all fence drops
 every stream, and a slice reset empties them. While the power agent drains the slice, and while
 ``PREF_ENABLE`` is 0, no prefetch is offered and every stream is dropped. A training event is also
-ignored if either of its two cycles falls in such a time. Prefetches already taken by the L2 are cancelled there by the fence rules of the L2 and
-the walker.
+ignored if either of its two cycles falls in such a time. Prefetches already taken by the L2 are
+cancelled there by the fence rules of the L2 and the walker, and by a drain (see `Power states`_).
+A drain frees a prefetch MSHR whose walk has not been sent at once. A sent walk is killed in the
+walker through ``l2_ptw_kill``, which names the released MSHRs, and the walk answers with the drop
+marker that frees its MSHR. A prefetch probe that reaches L3 during a drain takes no MSHR.
 
 Shootdown protocol
 ------------------
@@ -1412,12 +1448,14 @@ rises, when it leaves the synchronizer.
      - Outcome
    * - AWAKE
      - RET, OFF
-     - The core enters DRAINING once the slice reports its ports open (see below).
+     - The core enters DRAINING once the slice's report echoes the current request bit (see
+       `Slice status`_).
    * - DRAINING
      - the same
-     - Deny and return to AWAKE when the slice reports its ports closed with its broadcast-pending
-       flag set. Accept and enter ASLEEP_RET or ASLEEP_OFF when the slice reports its ports closed,
-       idle and no broadcast pending while the hub has no broadcast in service.
+     - Deny and return to AWAKE when the slice's closed report of this drain has its
+       broadcast-pending flag set. Accept and enter ASLEEP_RET or ASLEEP_OFF when the closed report
+       of this drain shows the slice idle and no broadcast pending while the hub has no broadcast
+       in service.
    * - ASLEEP_RET
      - RUN
      - Wait until the slice's resets are released, enter REPLAY, and accept in the first AWAKE
@@ -1446,19 +1484,24 @@ idle and its broadcast-pending flag through the same registers, so that no repor
 arrives ahead of the flag. Idle means that its miss queues, MSHRs, walker contexts, fill queue and
 fence unit are empty and no delivered fence is unacknowledged. The ports close in the first
 DRAINING cycle, so a broadcast taken in the last AWAKE cycle is covered by the pending flag when
-closed is reported. The power agent makes no decision in the 6 cycles after a change of state,
-so that the report it reads has seen the change, and in AWAKE it enters DRAINING only when the
-report shows the ports open. Otherwise the closed report of an earlier drain could still be in
-the registers after a deny.
+closed is reported. The power agent decides on the slice's reports of the current request only,
+told apart by the request bit (see `Slice status`_), and never on a count of cycles.
+
+In DRAINING the slice cancels its queued prefetches and releases every prefetch MSHR that no
+demand miss waits on, killing its walk. The release is decided at L3 together with the merges, so
+a demand miss that merges into a prefetch MSHR in the cycle of the release keeps that MSHR as a
+demand one, and a miss that arrives later opens its own MSHR. A prefetch whose walk result has
+already reached the L2 is not released and is written or dropped as usual.
 
 A RUN request is answered after the controller has released the slice's resets, that is after
 the reset sequence of `Resets`_ has ended. From ASLEEP_RET the power agent sends the slice a wake
 pulse on which it clears its L2 valid bits and walk caches in one cycle, without relying on a reset
 having cleared them, and the core enters REPLAY. From ASLEEP_OFF the queue and its marker have been
 discarded, and the wake pulse makes the slice invalidate its L1s, L2 and walk caches, so the TLBs
-are empty even when ``core_ret_rst_n`` stayed high through OFF. The core stays ASLEEP_OFF for 6
-cycles after that pulse and then becomes AWAKE. The slice must finish either invalidation within 3
-cycles of the pulse at its input.
+are empty even when ``core_ret_rst_n`` stayed high through OFF. The core stays ASLEEP_OFF until
+the slice reports ``woken`` for that pulse and then becomes AWAKE. The clamp on the slice's outputs
+is released when the wake starts, so that the wake report and the acknowledgments of the replay
+reach the power agent and the hub.
 
 Every change of state is a commit. The hub starts no broadcast in a cycle in which any core's
 power agent commits. A core does not become AWAKE while a broadcast that it issued before a slice
@@ -1474,14 +1517,14 @@ reset is still in service.
      - 2
    * - A commit to the first cycle in the new state, and to the ports opening or closing
      - 1
-   * - A change of state to the next decision of the power agent
-     - 6 or more
+   * - A drain or wake pulse on the slice port to its report at the power agent, slice idle
+     - 3 (closed), 4 (woken)
    * - RUN rising, resets released, to the first lookup taken after a wake from OFF or from RET
        with an empty queue
-     - 10
+     - 8
    * - RUN rising, resets released, to the first lookup taken with N fences queued, where R is
        the cycles from a replayed fence leaving the hub to its acknowledgment reaching the hub
-     - N + R + 4, and at least 10
+     - N + R + 4, and at least 8
 
 Sleep queue and replay
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1504,8 +1547,8 @@ pipelined at one a cycle, because the woken slice has no walk in flight and empt
 caches.
 
 The core leaves REPLAY and its lookups open when, in the queue's next state, the queue is empty,
-the marker is clear and every replayed fence is acknowledged, and at least 6 cycles after it
-entered REPLAY. Leaving REPLAY is a commit, so no broadcast starts in that cycle, and a broadcast
+the marker is clear and every replayed fence is acknowledged, and once the slice has reported
+``woken`` for its wake pulse. Leaving REPLAY is a commit, so no broadcast starts in that cycle, and a broadcast
 that starts in any earlier cycle is appended and replayed first. A full queue of 16 fences must
 replay within 64 cycles, counted from the cycle in which the RUN request reaches the power agent to
 the cycle in which the first lookup is taken.
@@ -1557,8 +1600,11 @@ it raises clamp and slice reset in the same cycle, which is harsher than the res
 Both models also hold a core out of AWAKE while a broadcast that it issued before a reset is in
 service, and the message model lets a core in a slice reset change from ASLEEP_RET to ASLEEP_OFF
 when the retention reset comes later in that reset. The cycle model cannot reach the hold on a wake
-from OFF, because it resets only with RET kind. The models leave out the 6-cycle settle time of the
-power agent. The hub acts on a start in the start cycle itself, where the cycle model takes one more
+from OFF, because it resets only with RET kind. The cycle model numbers every drain and wake with
+the request bit of `Slice status`_, carries it through the slice and edge registers, and starts a
+drain only on the echo of the last request. It leaves out the ``woken`` report, so its cores leave
+ASLEEP_OFF and REPLAY without waiting for the wake invalidation, which it does not model. The
+message model has no report registers. The hub acts on a start in the start cycle itself, where the cycle model takes one more
 cycle, and it counts the state change at a slice reset as a commit, which the cycle model does not.
 The last ``make model`` run took 48 s for the message model and 71 s for the cycle model.
 
@@ -1585,7 +1631,7 @@ tests at the top level are written separately from the RTL.
        reset slice.
    * - After a deny, a new sleep request read the previous drain's closed report and accepted with a
        broadcast accepted in the first DRAINING cycle.
-     - Enter DRAINING only when the closed report reads 0.
+     - Reports carry the request bit, and a drain starts only on the echo of the last request.
      - pwr_deny_retry raises a second RET request 1 to 4 cycles after a deny while the core
        presents a broadcast, and the power agent checker asserts that sleep is never accepted with
        the pending flag reported.
@@ -1667,6 +1713,9 @@ Where requests meet
      - It is withdrawn if the fence covers its context, and offered as usual otherwise.
    * - A training event in the cycle a fence starts
      - It is ignored if the fence covers its context.
+   * - A demand miss that merges into a prefetch MSHR in the cycle a drain releases it
+     - The merge wins, and the MSHR is kept as a demand one and answers the miss. A miss at L3 after
+       the release opens its own MSHR.
    * - A demand miss and a prefetch probe for the same page
      - The miss takes the L2 slot first. If the probe later finds the MSHR, it adds nothing, and a
        miss that finds the prefetch MSHR promotes it.

@@ -54,18 +54,9 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Power agent settle time assumed of the slice
-     - The power agent waits 6 cycles after each change of state. This assumes that the slice
-       finishes its wake invalidation within 3 cycles of the pulse at its input and that its closed
-       report returns within 6 cycles of ``drain``. The unit testbench models a slice that meets
-       this, and no assertion checks it in the cluster.
    * - Settle time not in the protocol models
      - The models leave out the 6-cycle settle time of the power agent, and the cycle model cannot
        reach the hold of a wake from OFF by the core's own broadcast from before a reset.
-   * - Lookups closed until the wake invalidation is not checked
-     - The slice checker asserts that a wake pulse comes after the retention freeze and that a
-       replayed fence reaches a slice no earlier than its wake pulse. No assertion checks that the
-       core's lookup ports stay closed until the wake invalidation has taken effect.
    * - Covering fences can starve demand walks
      - Every covering fence restarts the walks it covers, and the specification sets no bound on
        how often that may happen. With fences about 100 cycles apart and nested walks of about
@@ -88,9 +79,6 @@ Weaknesses
        report however many prefetched-unused entries it drops, and the report does not name their
        pages. The accuracy count of the prefetcher therefore sees fewer useless prefetches than
        there were.
-   * - Prefetch MSHRs are not cancelled when the slice drains for sleep
-     - The L2 has no drain input. Prefetch MSHRs already taken finish their walks, and the idle
-       report of a draining slice waits for them. Only a covering fence start cancels them.
    * - ``READS_HIGH`` reset value above small walkers
      - The reset value 7 cannot be reached by a walker with fewer than 7 contexts, so with
        ``WALK_CTX`` below 7 the walker's occupancy never lowers the prefetch level until software

@@ -21,6 +21,7 @@ module zt_fence
     output zt_fence_req_t    fence_ptw_kill,
     output logic             fence_idle,
     output logic             fence_bcast_pending,
+    output logic             fence_woken,
     output logic             fence_event_done
 );
 
@@ -77,6 +78,8 @@ module zt_fence
   logic wake_any;
   logic wake_now;
   logic wake_l1_now;
+  logic wake_pulse;
+  logic woken_d;
 
   // engine
   eng_state_e eng_state_q;
@@ -130,6 +133,11 @@ module zt_fence
   assign wake_any = pwr_fence_wake_ret || pwr_fence_wake_off || wake_ret_pend_q || wake_off_pend_q;
   assign wake_now = wake_any && (eng_state_q == ENG_IDLE);
   assign wake_l1_now = wake_now && (pwr_fence_wake_off || wake_off_pend_q);
+
+  // Report the wake done in the cycle its invalidation is on the L1, L2 and walker ports, and
+  // clear the report with the next wake pulse
+  assign wake_pulse = pwr_fence_wake_ret || pwr_fence_wake_off;
+  assign woken_d = wake_now || (fence_woken && !wake_pulse);
 
   // Give the L1 port to a replayed fence first, because replays are never held back
   assign l1_free = !replay_valid_q;
@@ -272,6 +280,7 @@ module zt_fence
       kill_valid_q <= 1'b0;
       fence_idle <= 1'b0;
       fence_bcast_pending <= 1'b0;
+      fence_woken <= 1'b0;
       fence_event_done <= 1'b0;
     end else begin
       eng_state_q <= eng_state_d;
@@ -298,6 +307,7 @@ module zt_fence
       kill_valid_q <= ptw_kill_d.valid;
       fence_idle <= idle_d;
       fence_bcast_pending <= bcast_wait_d;
+      fence_woken <= woken_d;
       fence_event_done <= event_done_d;
     end
   end

@@ -24,7 +24,11 @@ module zt_l2tlb
     input  logic             ptw_l2_ready,
     input  logic             ptw_l2_pref_ready,
     output zt_walk_promote_t l2_ptw_promote,
+    output logic [L2_MSHRS-1:0] l2_ptw_kill,
     input  zt_walk_rsp_t     ptw_l2_rsp,
+
+    // power agent
+    input logic pwr_l2_drain,
 
     // fence unit
     input  zt_l2_fence_req_t fence_l2_req,
@@ -126,6 +130,8 @@ module zt_l2tlb
   logic [ITLB_MQ_DEPTH-1:0] wait_itlb_l3;
   logic answer_l3;
   logic retire_l3;
+  logic [L2_MSHRS-1:0] release_l3;
+  logic [L2_MSHRS-1:0] mshr_releasable;
   logic fill_pending;
   zt_mshr_id_t fill_id;
   logic [L2_MSHRS-1:0] mshr_valid;
@@ -312,6 +318,8 @@ module zt_l2tlb
       .written_id_l0    (write_q.mshr),
       .fence_start      (fence_start),
       .fence            (fence_l2_req.fence),
+      .release_l3       (release_l3),
+      .mshr_releasable  (mshr_releasable),
       .fill_pending     (fill_pending),
       .fill_id          (fill_id),
       .fill_pop         (grant_fill),
@@ -336,6 +344,7 @@ module zt_l2tlb
       .ptw_l2_ready     (ptw_l2_ready),
       .ptw_l2_pref_ready(ptw_l2_pref_ready),
       .l2_ptw_promote   (l2_ptw_promote),
+      .l2_ptw_kill      (l2_ptw_kill),
       .ptw_l2_rsp       (ptw_l2_rsp)
   );
 
@@ -370,6 +379,7 @@ module zt_l2tlb
       .mshr_match_l3  (mshr_match_l3),
       .fence_start    (fence_start),
       .fence          (fence_l2_req.fence),
+      .drain          (pwr_l2_drain),
       .mshr_open      (mshr_open),
       .mshr_answered  (mshr_answered),
       .mshr_pref      (mshr_pref),
@@ -377,6 +387,7 @@ module zt_l2tlb
       .mshr_wait_dtlb (mshr_wait_dtlb),
       .mshr_wait_itlb (mshr_wait_itlb),
       .mshr_result    (mshr_result),
+      .mshr_releasable(mshr_releasable),
       .nofill_l3      (nofill_l3),
       .alloc_l3       (alloc_l3),
       .alloc_pref_l3  (alloc_pref_l3),
@@ -386,6 +397,7 @@ module zt_l2tlb
       .wait_itlb_l3   (wait_itlb_l3),
       .answer_l3      (answer_l3),
       .retire_l3      (retire_l3),
+      .release_l3     (release_l3),
       .fill_l3        (fill_l3),
       .fill_entry_l3  (fill_entry_l3),
       .fill_pref_l3   (fill_pref_l3),

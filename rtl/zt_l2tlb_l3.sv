@@ -22,6 +22,9 @@ module zt_l2tlb_l3
     input logic      fence_start,
     input zt_fence_t fence,
 
+    // drain for sleep
+    input logic drain,
+
     // MSHR state
     input logic         [L2_MSHRS-1:0]                    mshr_open,
     input logic         [L2_MSHRS-1:0]                    mshr_answered,
@@ -30,6 +33,7 @@ module zt_l2tlb_l3
     input logic         [L2_MSHRS-1:0][DTLB_MQ_DEPTH-1:0] mshr_wait_dtlb,
     input logic         [L2_MSHRS-1:0][ITLB_MQ_DEPTH-1:0] mshr_wait_itlb,
     input zt_walk_rsp_t [L2_MSHRS-1:0]                    mshr_result,
+    input logic         [L2_MSHRS-1:0]                    mshr_releasable,
 
     // MSHR actions
     output logic                            nofill_l3,
@@ -41,6 +45,7 @@ module zt_l2tlb_l3
     output logic        [ITLB_MQ_DEPTH-1:0] wait_itlb_l3,
     output logic                            answer_l3,
     output logic                            retire_l3,
+    output logic        [      L2_MSHRS-1:0] release_l3,
 
     // array actions
     output logic                       fill_l3,
@@ -200,7 +205,7 @@ module zt_l2tlb_l3
         end
 
         L2OP_PREF: begin
-          if (!nofill_l3 && !hit_l3 && !(|open_l3)) begin
+          if (!drain && !nofill_l3 && !hit_l3 && !(|open_l3)) begin
             alloc_l3 = 1'b1;
             alloc_pref_l3 = 1'b1;
           end
@@ -243,6 +248,13 @@ module zt_l2tlb_l3
     train_d.virt = op_l3.virt;
     train_d.vmid = op_l3.vmid;
     train_d.asid = op_l3.asid;
+  end
+
+  // Release every prefetch MSHR while the slice drains, except one that a demand miss merges
+  // into in this cycle, which the merge makes a demand MSHR
+  always_comb begin
+    release_l3 = drain ? mshr_releasable : '0;
+    if (merge_l3) release_l3[merge_id_l3] = 1'b0;
   end
 
 endmodule

@@ -39,6 +39,10 @@ module zt_l2tlb_mshr
     input logic      fence_start,
     input zt_fence_t fence,
 
+    // prefetch release of a drain
+    input  logic [L2_MSHRS-1:0] release_l3,
+    output logic [L2_MSHRS-1:0] mshr_releasable,
+
     // fill queue
     output logic        fill_pending,
     output zt_mshr_id_t fill_id,
@@ -68,6 +72,7 @@ module zt_l2tlb_mshr
     input  logic             ptw_l2_ready,
     input  logic             ptw_l2_pref_ready,
     output zt_walk_promote_t l2_ptw_promote,
+    output logic [L2_MSHRS-1:0] l2_ptw_kill,
     input  zt_walk_rsp_t     ptw_l2_rsp
 );
 
@@ -85,6 +90,7 @@ module zt_l2tlb_mshr
   logic [L2_MSHRS-1:0] result_q;
   logic [L2_MSHRS-1:0] answered_q;
   logic [L2_MSHRS-1:0] retiring_q;
+  logic [L2_MSHRS-1:0] released_q;
   logic [L2_MSHRS-1:0][1:0] retire_count_q;
   logic [L2_MSHRS-1:0][DTLB_MQ_DEPTH-1:0] wait_dtlb_q;
   logic [L2_MSHRS-1:0][ITLB_MQ_DEPTH-1:0] wait_itlb_q;
@@ -113,6 +119,7 @@ module zt_l2tlb_mshr
   zt_mshr_id_t walk_id;
   logic [L2_MSHRS-1:0] covered;
   logic [L2_MSHRS-1:0] cancel;
+  logic [L2_MSHRS-1:0] release_free;
   logic [L2_MSHRS-1:0] need_walk;
   logic [L2_MSHRS-1:0] walk_demand;
   logic [L2_MSHRS-1:0] walk_pref;
@@ -240,6 +247,18 @@ module zt_l2tlb_mshr
     end
   end
 
+  // Free a released prefetch at once if its walk has not been sent, and kill it in the walker
+  // otherwise, where it answers with the drop marker
+  always_comb begin
+    for (int i = 0; i < L2_MSHRS; i++) begin
+      release_free[i] = release_l3[i] && !sent_q[i] &&
+          !(walk_load && (walk_id == zt_mshr_id_t'(i)));
+    end
+  end
+
+  assign mshr_releasable = valid_q & pref_q & ~result_q & ~retiring_q & ~released_q;
+  assign l2_ptw_kill = released_q & valid_q & ~result_q;
+
   // Update the entries
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,6 +271,7 @@ module zt_l2tlb_mshr
       result_q <= '0;
       answered_q <= '0;
       retiring_q <= '0;
+      released_q <= '0;
       retire_count_q <= '0;
       wait_dtlb_q <= '0;
       wait_itlb_q <= '0;
@@ -268,8 +288,9 @@ module zt_l2tlb_mshr
       end
 
       // mark entries covered by a fence start
-      nomerge_q <= nomerge_q | covered;
-      nofill_q  <= nofill_q | covered;
+      nomerge_q <= nomerge_q | covered | release_l3;
+      nofill_q  <= nofill_q | covered | release_l3;
+      released_q <= released_q | release_l3;
 
       // record a merge and promote a prefetch
       if (merge_l3) begin
@@ -289,6 +310,7 @@ module zt_l2tlb_mshr
         result_q[free_id] <= 1'b0;
         answered_q[free_id] <= 1'b0;
         retiring_q[free_id] <= 1'b0;
+        released_q[free_id] <= 1'b0;
         wait_dtlb_q[free_id] <= wait_dtlb_l3;
         wait_itlb_q[free_id] <= wait_itlb_l3;
       end
@@ -304,7 +326,7 @@ module zt_l2tlb_mshr
       end
       if (rsp_drop) valid_q[ptw_l2_rsp.mshr] <= 1'b0;
       for (int i = 0; i < L2_MSHRS; i++) begin
-        if (cancel[i]) valid_q[i] <= 1'b0;
+        if (cancel[i] || release_free[i]) valid_q[i] <= 1'b0;
       end
       if (rsp_store) result_q[ptw_l2_rsp.mshr] <= 1'b1;
 

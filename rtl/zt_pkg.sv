@@ -441,16 +441,20 @@ package zt_pkg;
     CS_REPLAY = 3'd4
   } zt_core_state_e;
 
-  // Power agent to slice, registered at both ends
+  // Power agent to slice, registered at both ends. seq changes with every drain and every wake.
   typedef struct packed {
     logic drain;
     logic wake_ret;
     logic wake_off;
+    logic seq;
   } zt_pwr_slice_t;
 
-  // Slice to power agent, registered at both ends
+  // Slice to power agent, registered at both ends. seq echoes the request that closed and woken
+  // answer.
   typedef struct packed {
     logic closed;
+    logic woken;
+    logic seq;
     logic idle;
     logic bcast_pending;
   } zt_slice_pwr_t;

@@ -15,6 +15,7 @@ module zt_ptw
     output logic             ptw_l2_ready,
     output logic             ptw_l2_pref_ready,
     input  zt_walk_promote_t l2_ptw_promote,
+    input  logic [L2_MSHRS-1:0] l2_ptw_kill,
     output zt_walk_rsp_t     ptw_l2_rsp,
     input  zt_fence_req_t    fence_ptw_kill,
 
@@ -143,6 +144,10 @@ module zt_ptw
       );
       promote_hit[i] = l2_ptw_promote.valid && !ctx_idle[i] &&
           (ctx_q[i].mshr == l2_ptw_promote.mshr);
+
+      // Kill a prefetch that the L2 released, once
+      kill_hit[i] |= l2_ptw_kill[ctx_q[i].mshr] && !ctx_idle[i] && ctx_q[i].prefetch &&
+          !ctx_q[i].drop;
     end
   end
 
@@ -150,7 +155,7 @@ module zt_ptw
   assign req_accept = l2_ptw_req.valid && (l2_ptw_req.prefetch ? pref_ready_q : ready_q);
   assign req_prefetch = l2_ptw_req.prefetch &&
       !(l2_ptw_promote.valid && (l2_ptw_promote.mshr == l2_ptw_req.mshr));
-  assign req_killed = fence_ptw_kill.valid && zt_fence_hits_ctx(
+  assign req_killed = (fence_ptw_kill.valid && zt_fence_hits_ctx(
       fence_ptw_kill.fence,
       l2_ptw_req.virt,
       zt_ctx_vmid(
@@ -158,7 +163,7 @@ module zt_ptw
       ),
       zt_ctx_asid(
           l2_ptw_req.ctx, l2_ptw_req.virt)
-  );
+  )) || (l2_ptw_kill[l2_ptw_req.mshr] && req_prefetch);
 
   always_comb begin
     alloc_index = '0;

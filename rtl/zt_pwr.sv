@@ -21,12 +21,6 @@ module zt_pwr
     input  logic           hub_pwr_hold
 );
 
-  // Cycles to wait after every change of state before the next decision. They cover the
-  // registers from here to the slice and back, so that a closed report always belongs to the
-  // current drain, and the slice's wake invalidation before the first lookup.
-  localparam int unsigned SETTLE_CYCLES = 6;
-  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
-
   zt_core_state_e state_q;
   zt_core_state_e state_d;
   logic target_off_q;
@@ -35,15 +29,18 @@ module zt_pwr
   logic auto_wake_d;
   logic waking_q;
   logic waking_d;
-  logic [SETTLE_W-1:0] settle_q;
-  logic [SETTLE_W-1:0] settle_d;
+  logic seq_q;
+  logic seq_d;
   logic req_sync;
   logic answered;
   logic request;
   logic want_run;
   logic want_sleep;
   logic want_other;
-  logic settled;
+  logic report_current;
+  logic closed_report;
+  logic woken_report;
+  logic drain_start;
   logic accept;
   logic deny;
   logic wake_ret;
@@ -65,7 +62,11 @@ module zt_pwr
   assign want_run = request && (pctl_pwr_req.state == PWR_RUN);
   assign want_sleep = request && (pctl_pwr_req.state == PWR_RET || pctl_pwr_req.state == PWR_OFF);
   assign want_other = request && !want_run && !want_sleep;
-  assign settled = (settle_q == '0);
+
+  // Read the slice's reports only when they echo the current request
+  assign report_current = (slice_pwr_status.seq == seq_q);
+  assign closed_report = slice_pwr_status.closed && report_current;
+  assign woken_report = slice_pwr_status.woken && report_current;
   assign reset_state = rst_pwr_ret_reset ? CS_ASLEEP_OFF : CS_ASLEEP_RET;
 
   // Step the core state
@@ -87,7 +88,7 @@ module zt_pwr
           deny = request;
         end else if (want_run || want_other) begin
           deny = 1'b1;
-        end else if (want_sleep && settled && !slice_pwr_status.closed) begin
+        end else if (want_sleep && report_current) begin
           state_d = CS_DRAINING;
           target_off_d = (pctl_pwr_req.state == PWR_OFF);
         end
@@ -100,7 +101,7 @@ module zt_pwr
           deny = request;
         end else if (!req_sync) begin
           state_d = CS_AWAKE;
-        end else if (settled && slice_pwr_status.closed) begin
+        end else if (closed_report) begin
           if (slice_pwr_status.bcast_pending) begin
             state_d = CS_AWAKE;
             deny = 1'b1;
@@ -118,7 +119,7 @@ module zt_pwr
           auto_wake_d = auto_wake_q || waking_q;
           if (rst_pwr_ret_reset) state_d = CS_ASLEEP_OFF;
         end else if (waking_q) begin
-          if (settled) begin
+          if (woken_report) begin
             state_d = CS_AWAKE;
             waking_d = 1'b0;
             accept = want_run;
@@ -143,7 +144,7 @@ module zt_pwr
           deny = want_sleep || want_other;
         end else if (want_sleep || want_other) begin
           deny = 1'b1;
-        end else if (hub_pwr_replay_done && settled && !hub_pwr_hold) begin
+        end else if (hub_pwr_replay_done && woken_report && !hub_pwr_hold) begin
           state_d = CS_AWAKE;
           accept = want_run;
         end
@@ -159,13 +160,13 @@ module zt_pwr
   // Every change of state is a commit, and the hub starts no broadcast in its cycle
   assign pwr_hub_commit = (state_d != state_q);
 
-  // Restart the settle count on every commit and at the start of a wake from OFF
-  always_comb begin
-    if (pwr_hub_commit || wake_off) settle_d = SETTLE_W'(SETTLE_CYCLES);
-    else if (!settled) settle_d = settle_q - 1'b1;
-    else settle_d = settle_q;
-  end
+  // Number each drain and each wake. A new drain waits above for the echo of the previous
+  // request, so one bit tells the current report from any report still in the registers.
+  assign drain_start = (state_q == CS_AWAKE) && (state_d == CS_DRAINING);
+  assign seq_d = seq_q ^ (drain_start || wake_ret || wake_off);
 
+  // Release the clamp as a wake starts, because the wake report and the acknowledgments of the
+  // replay come through it
   assign asleep_d = (state_d == CS_ASLEEP_RET || state_d == CS_ASLEEP_OFF) && !waking_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -174,20 +175,25 @@ module zt_pwr
       target_off_q <= 1'b0;
       auto_wake_q <= 1'b1;
       waking_q <= 1'b0;
-      settle_q <= '0;
+      seq_q <= 1'b0;
       pwr_pctl_rsp <= '0;
-      pwr_slice_ctl <= '{drain: 1'b1, wake_ret: 1'b0, wake_off: 1'b0};
+      pwr_slice_ctl <= '{drain: 1'b1, wake_ret: 1'b0, wake_off: 1'b0, seq: 1'b0};
       pwr_slice_clamp <= 1'b1;
     end else begin
       state_q <= state_d;
       target_off_q <= target_off_d;
       auto_wake_q <= auto_wake_d;
       waking_q <= waking_d;
-      settle_q <= settle_d;
+      seq_q <= seq_d;
       if (!req_sync) pwr_pctl_rsp <= '0;
       else if (accept) pwr_pctl_rsp.accept <= 1'b1;
       else if (deny) pwr_pctl_rsp.deny <= 1'b1;
-      pwr_slice_ctl <= '{drain: (state_d != CS_AWAKE), wake_ret: wake_ret, wake_off: wake_off};
+      pwr_slice_ctl <= '{
+          drain: (state_d != CS_AWAKE),
+          wake_ret: wake_ret,
+          wake_off: wake_off,
+          seq: seq_d
+      };
       pwr_slice_clamp <= asleep_d;
     end
   end

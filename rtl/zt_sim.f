@@ -25,3 +25,4 @@ rtl/assert/zt_slice_rst_checker.sv
 rtl/assert/zt_slice_checker.sv
 rtl/assert/zt_pref_checker.sv
 rtl/assert/zt_perf_checker.sv
+rtl/assert/zt_cluster_checker.sv

@@ -59,6 +59,7 @@ module zt_slice
   logic ptw_l2_ready;
   logic ptw_l2_pref_ready;
   zt_walk_promote_t l2_ptw_promote;
+  logic [L2_MSHRS-1:0] l2_ptw_kill;
   zt_walk_rsp_t ptw_l2_rsp;
 
   // prefetcher
@@ -86,6 +87,7 @@ module zt_slice
   logic ptw_idle;
   logic fence_idle;
   logic fence_bcast_pending;
+  logic fence_woken;
   zt_slice_pwr_t slice_pwr_status_d;
   logic dtlb_event_miss;
   logic itlb_event_miss;
@@ -109,7 +111,7 @@ module zt_slice
     end
   end
 
-  // Cancel queued prefetch work while the slice drains
+  // Cancel queued prefetch work while the slice drains, and release prefetch MSHRs in the L2
   assign pwr_pref_cancel = pwr_ctl_q.drain;
 
   zt_dtlb #(
@@ -168,7 +170,9 @@ module zt_slice
       .ptw_l2_ready     (ptw_l2_ready),
       .ptw_l2_pref_ready(ptw_l2_pref_ready),
       .l2_ptw_promote   (l2_ptw_promote),
+      .l2_ptw_kill      (l2_ptw_kill),
       .ptw_l2_rsp       (ptw_l2_rsp),
+      .pwr_l2_drain     (pwr_ctl_q.drain),
       .fence_l2_req     (fence_l2_req),
       .l2_fence_ready   (l2_fence_ready),
       .l2_idle          (l2_idle),
@@ -184,6 +188,7 @@ module zt_slice
       .ptw_l2_ready           (ptw_l2_ready),
       .ptw_l2_pref_ready      (ptw_l2_pref_ready),
       .l2_ptw_promote         (l2_ptw_promote),
+      .l2_ptw_kill            (l2_ptw_kill),
       .ptw_l2_rsp             (ptw_l2_rsp),
       .fence_ptw_kill         (fence_ptw_kill),
       .ptw_pmp_req            (ptw_pmp_req),
@@ -221,6 +226,7 @@ module zt_slice
       .fence_ptw_kill     (fence_ptw_kill),
       .fence_idle         (fence_idle),
       .fence_bcast_pending(fence_bcast_pending),
+      .fence_woken        (fence_woken),
       .fence_event_done   (fence_event_done)
   );
 
@@ -243,10 +249,15 @@ module zt_slice
       .pref_throttle  (pref_throttle)
   );
 
-  // Report closed, idle and broadcast pending through one register, so that closed never
-  // reaches the power agent ahead of a broadcast taken before the drain
+  // Report closed, woken, idle and broadcast pending through one register with the number of
+  // the request, so that closed never reaches the power agent ahead of a broadcast taken before
+  // the drain. The cluster closes the ports in the cycle drain reaches this port, so every
+  // transfer taken before the close is in the flags one cycle later. A wake pulse clears woken
+  // in its own cycle, because it renumbers the report.
   always_comb begin
     slice_pwr_status_d.closed = pwr_ctl_q.drain;
+    slice_pwr_status_d.woken = fence_woken && !(pwr_ctl_q.wake_ret || pwr_ctl_q.wake_off);
+    slice_pwr_status_d.seq = pwr_ctl_q.seq;
     slice_pwr_status_d.idle = dtlb_idle && itlb_idle && l2_idle && ptw_idle && fence_idle;
     slice_pwr_status_d.bcast_pending = fence_bcast_pending;
   end

@@ -15,6 +15,7 @@ module zt_pwr_checker
     input logic           pwr_ports_open,
     input zt_core_state_e state_q,
     input zt_core_state_e state_d,
+    input logic           seq_q,
     input logic           pwr_hub_commit,
     input logic           hub_pwr_busy,
     input logic           hub_pwr_replay_done,
@@ -78,9 +79,28 @@ module zt_pwr_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       state_q == CS_DRAINING && (state_d == CS_ASLEEP_RET || state_d == CS_ASLEEP_OFF) &&
       !rst_pwr_reset |->
-      slice_pwr_status.closed && slice_pwr_status.idle && !slice_pwr_status.bcast_pending &&
-      !hub_pwr_busy)
+      slice_pwr_status.closed && slice_pwr_status.seq == seq_q && slice_pwr_status.idle &&
+      !slice_pwr_status.bcast_pending && !hub_pwr_busy)
   else $error("sleep accepted with the slice busy, open or with a broadcast pending");
+
+  // Open the ports after a wake only on the slice's report of that wake
+  a_wake_report :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      state_q != CS_AWAKE && state_q != CS_DRAINING && state_d == CS_AWAKE |->
+      slice_pwr_status.woken && slice_pwr_status.seq == seq_q)
+  else $error("AWAKE entered without the wake report");
+
+  // Number every drain and wake, and send the number with the request
+  a_seq_sent :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      pwr_slice_ctl.seq == seq_q)
+  else $error("request number on the slice port differs from the agent's");
+
+  a_seq_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $rose(pwr_slice_ctl.wake_ret) || $rose(pwr_slice_ctl.wake_off) ||
+      ($past(state_q) == CS_AWAKE && state_q == CS_DRAINING) |-> seq_q != $past(seq_q))
+  else $error("drain or wake sent without a new request number");
 
   // Leave REPLAY only when the hub reports the queue drained
   a_replay_exit :

@@ -68,6 +68,7 @@ module tb_fence;
       .fence_ptw_kill     (fence_ptw_kill),
       .fence_idle         (fence_idle),
       .fence_bcast_pending(fence_bcast_pending),
+      .fence_woken        (),
       .fence_event_done   (fence_event_done)
   );
 

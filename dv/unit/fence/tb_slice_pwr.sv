@@ -135,8 +135,11 @@ module tb_slice_pwr;
     closed_at = -1;
     cancel_at = -1;
     pwr_slice_ctl.drain = 1'b1;
+    pwr_slice_ctl.seq = !pwr_slice_ctl.seq;
     for (int count = 0; count < 6; count++) begin
       step(1);
+      if (slice_pwr_status.closed != (slice_pwr_status.seq == pwr_slice_ctl.seq))
+        fail("closed report does not carry the request bit of its drain");
       if (slice_pwr_status.closed && closed_at < 0) closed_at = cycle - start;
       if (u_slice.pwr_pref_cancel && cancel_at < 0) cancel_at = cycle - start;
     end
@@ -225,8 +228,11 @@ module tb_slice_pwr;
   task automatic check_wake(input logic off);
     int start;
     int seen;
+    int woken_at;
     start = cycle;
     seen  = -1;
+    woken_at = -1;
+    pwr_slice_ctl.seq = !pwr_slice_ctl.seq;
     if (off) pwr_slice_ctl.wake_off = 1'b1;
     else pwr_slice_ctl.wake_ret = 1'b1;
     step(1);
@@ -247,11 +253,17 @@ module tb_slice_pwr;
         fail("fence port activity outside the wake cycle");
       end
       step(1);
+      if (slice_pwr_status.woken && slice_pwr_status.seq == pwr_slice_ctl.seq && woken_at < 0) begin
+        woken_at = cycle - start;
+        if (seen < 0) fail("wake reported before its flush");
+      end
     end
     if (seen != 2) fail($sformatf("wake flush after %0d cycles, expected 2", seen));
+    if (woken_at != 3) fail($sformatf("wake reported after %0d cycles, expected 3", woken_at));
     if (off) $display("wake OFF: L2, walk caches and L1s flushed %0d cycles after the pulse", seen);
     else
       $display("wake RET: L2 and walk caches flushed %0d cycles after the pulse, L1s kept", seen);
+    $display("wake: reported %0d cycles after the pulse", woken_at);
   endtask
 
   // Replay fences through the slice ports and measure to the last ack

@@ -60,6 +60,7 @@ module tb_shootdown #(
         .fence_ptw_kill  (fence_ptw_kill[core]),
         .fence_idle      (fence_idle[core]),
         .fence_bcast_pending(),
+        .fence_woken        (),
         .fence_event_done(fence_event_done[core])
     );
 

@@ -25,7 +25,9 @@ module tb_l2tlb
   logic ptw_l2_ready;
   logic ptw_l2_pref_ready;
   zt_walk_promote_t l2_ptw_promote;
+  logic [L2_MSHRS-1:0] l2_ptw_kill;
   zt_walk_rsp_t ptw_l2_rsp;
+  logic pwr_l2_drain = 1'b0;
   zt_l2_fence_req_t fence_l2_req;
   logic l2_fence_ready;
   logic l2_idle;
@@ -355,7 +357,7 @@ module tb_l2tlb
         int ctx_id;
         walk.req = l2_ptw_req;
         walk.due = cycle + walk_min_delay + ($urandom % (walk_max_delay - walk_min_delay + 1));
-        walk.killed = kill_prefetch && l2_ptw_req.prefetch;
+        walk.killed = (kill_prefetch || l2_ptw_kill[l2_ptw_req.mshr]) && l2_ptw_req.prefetch;
         walks.push_back(walk);
         walk_log.push_back(l2_ptw_req);
         walk_log_cycle.push_back(cycle);
@@ -365,6 +367,13 @@ module tb_l2tlb
         ctx_id = ctx_of(l2_ptw_req.ctx, l2_ptw_req.virt);
         if (ctx_id < 0) fail("walk request with an unknown context");
         else walks_per_page[page_key(ctx_id, l2_ptw_req.vpn)]++;
+      end
+      // kill released prefetches, which answer soon with the drop marker
+      foreach (walks[i]) begin
+        if (l2_ptw_kill[walks[i].req.mshr] && walks[i].req.prefetch && !walks[i].killed) begin
+          walks[i].killed = 1'b1;
+          if (walks[i].due > cycle + 2) walks[i].due = cycle + 2;
+        end
       end
       if (l2_ptw_promote.valid) begin
         promotes++;
@@ -1464,6 +1473,89 @@ module tb_l2tlb
     end
   endtask
 
+  // A demand miss that merges into a prefetch MSHR at each cycle around the drain's arrival
+  int drain_first;
+  int merge_cycle;
+  int release_cycle;
+  int unsigned killed_walks;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (pwr_l2_drain && drain_first < 0) drain_first = cycle;
+      if (dut.merge_l3 && merge_cycle < 0) merge_cycle = cycle;
+      if ((|dut.release_l3) && release_cycle < 0) release_cycle = cycle;
+      if (ptw_l2_rsp.valid && ptw_l2_rsp.nofill && ptw_l2_rsp.fault.exc == EXC_ACCESS &&
+          ptw_l2_rsp.fault.reason == RSN_NONE)
+        killed_walks++;
+    end
+  end
+
+  task automatic test_drain_merge();
+    zt_vpn_t vpn;
+    int unsigned walks_before;
+    int unsigned guard;
+    bit offsets[int];
+    walk_min_delay = 30;
+    walk_max_delay = 30;
+    for (int sent = 0; sent < 2; sent++) begin
+      for (int k = -7; k <= 3; k++) begin
+        vpn = vpn_of(100 + k + 7, 730 + sent);
+        pref_gate = !sent;
+        prefetch(0, vpn);
+        while (dut.pref_count == 0) @(posedge clk);
+        if (sent) while (walks.size() == 0) @(posedge clk);
+        wait_cycles(2);
+        drain_first = -1;
+        merge_cycle = -1;
+        release_cycle = -1;
+        walks_before = walk_count;
+
+        // Present the demand miss k cycles after the drain reaches the L2
+        if (k < 0) begin
+          send(0, 5, 0, vpn);
+          repeat (-k) @(negedge clk);
+          pwr_l2_drain = 1'b1;
+        end else begin
+          @(negedge clk);
+          pwr_l2_drain = 1'b1;
+          repeat (k) @(negedge clk);
+          send(0, 5, 0, vpn);
+        end
+        wait_cycles(12);
+        pref_gate = 1'b0;
+
+        guard = 0;
+        while ((busy[0][5] || walks.size() != 0 || !l2_idle) && guard < 2000) begin
+          @(posedge clk);
+          guard++;
+        end
+        if (busy[0][5] || !l2_idle) begin
+          fail($sformatf("drain_merge: walk %s, offset %0d: the demand miss or the L2 hung",
+                         sent ? "sent" : "waiting", k));
+        end
+        if (dut.pref_count != 0) begin
+          fail($sformatf("drain_merge: %0d prefetch MSHRs left in the drain", dut.pref_count));
+        end
+        if (merge_cycle >= 0) offsets[merge_cycle - drain_first] = 1'b1;
+        $display("drain_merge: walk %s, miss presented at %0d: merge at %0s, first release at %0s, %0d walks",
+                 sent ? "sent" : "waiting", k,
+                 (merge_cycle >= 0) ? $sformatf("%0d", merge_cycle - drain_first) : "none",
+                 (release_cycle >= 0) ? $sformatf("%0d", release_cycle - drain_first) : "none",
+                 walk_count - walks_before);
+        @(negedge clk);
+        pwr_l2_drain = 1'b0;
+        wait_quiet();
+      end
+    end
+    for (int offset = -2; offset <= 1; offset++) begin
+      if (!offsets.exists(offset)) begin
+        fail($sformatf("drain_merge: no merge at offset %0d from the drain's arrival", offset));
+      end
+    end
+    $display("drain_merge: %0d prefetch walks killed", killed_walks);
+    if (killed_walks == 0) fail("drain_merge: no prefetch walk was killed by the drain");
+  endtask
+
   // Run the test named by +test=
   initial begin
     errors = 0;
@@ -1504,6 +1596,7 @@ module tb_l2tlb
       "pref_promote": test_pref_promote();
       "pref_train": test_pref_train();
       "pref_fence_cancel": test_pref_fence_cancel();
+      "drain_merge": test_drain_merge();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_quiet();

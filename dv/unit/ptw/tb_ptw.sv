@@ -112,6 +112,7 @@ module tb_ptw;
       .ptw_l2_ready           (ptw_l2_ready),
       .ptw_l2_pref_ready      (ptw_l2_pref_ready),
       .l2_ptw_promote         (l2_ptw_promote),
+      .l2_ptw_kill            ('0),
       .ptw_l2_rsp             (ptw_l2_rsp),
       .fence_ptw_kill         (fence_ptw_kill),
       .ptw_pmp_req            (ptw_pmp_req),

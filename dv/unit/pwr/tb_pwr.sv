@@ -149,6 +149,7 @@ module tb_pwr #(
   int lookup_rate;
   int exec_min;
   int exec_max;
+  int wake_max;
 
   // testbench state
   int cycle;
@@ -187,6 +188,10 @@ module tb_pwr #(
   int pending_id[CORES];
   int work_left[CORES];
   logic [CORES-1:0] bcast_inject;
+  logic woken[CORES];
+  logic wake_busy[CORES];
+  logic wake_flush[CORES];
+  int wake_left[CORES];
 
   // power controller model
   logic [CORES-1:0] run_requested;
@@ -283,6 +288,8 @@ module tb_pwr #(
         fence_in[core] = '0;
         sync_in[core] = 1'b0;
         ctl_in[core] = '0;
+        woken[core] = 1'b0;
+        wake_busy[core] = 1'b0;
         exec_valid[core] = 1'b0;
         replay_ack_pipe[core] = '0;
         pending[core] = 1'b0;
@@ -297,7 +304,22 @@ module tb_pwr #(
       fence_now = fence_in[core];
       ack_now = replay_ack_pipe[core][0];
       replay_ack_pipe[core] = replay_ack_pipe[core] >> 1;
-      if (ctl_in[core].wake_off) flush_all(core);
+
+      // Finish a wake invalidation after a random delay, which the power agent must wait for
+      if (ctl_in[core].wake_ret || ctl_in[core].wake_off) begin
+        woken[core] = 1'b0;
+        wake_busy[core] = 1'b1;
+        wake_flush[core] = ctl_in[core].wake_off;
+        wake_left[core] = $urandom_range(wake_max);
+      end else if (wake_busy[core]) begin
+        if (wake_left[core] == 0) begin
+          if (wake_flush[core]) flush_all(core);
+          woken[core] = 1'b1;
+          wake_busy[core] = 1'b0;
+        end else begin
+          wake_left[core]--;
+        end
+      end
       if (fence_now.valid) begin
         if (fence_now.fence.replay) begin
           execute(core, fence_now.fence);
@@ -361,6 +383,8 @@ module tb_pwr #(
       slice_hub_ack[core] <= ack_now;
       slice_pwr_status[core] <= '{
           closed: ctl_in[core].drain,
+          woken: woken[core],
+          seq: ctl_in[core].seq,
           idle: !exec_valid[core] && !fence_in[core].valid && replay_ack_pipe[core] == '0 &&
                 !ack_now && work_left[core] == 0,
           bcast_pending: pending[core]
@@ -521,16 +545,14 @@ module tb_pwr #(
         repeat ($urandom_range(8)) @(negedge clk);
         set_resets(core, 1'b1, $urandom_range(1));
         while (!pwr_pctl_rsp[core].accept && !pwr_pctl_rsp[core].deny) @(negedge clk);
+        accepted = pwr_pctl_rsp[core].accept;
         pctl_pwr_req[core].req = 1'b0;
         repeat ($urandom_range(40, 1)) @(negedge clk);
         set_resets(core, 1'b0, 1'b0);
-        if (pwr_hub_state[core] == CS_ASLEEP_RET || pwr_hub_state[core] == CS_ASLEEP_OFF) begin
-          while (slice_clamp[core]) @(negedge clk);
-          repeat (2) @(negedge clk);
-        end
-        if (pwr_hub_state[core] == CS_ASLEEP_RET || pwr_hub_state[core] == CS_ASLEEP_OFF) begin
-          wake_core(core, 1'b0);
-        end
+
+        // A sleep accepted ahead of the reset keeps the core asleep, and a denied one lets the
+        // core wake by itself
+        if (accepted) wake_core(core, 1'b0);
         wait_state(core, CS_AWAKE, 5000);
       end else begin
         // Reset without a handshake
@@ -670,6 +692,7 @@ module tb_pwr #(
     end
     exec_min = 2;
     exec_max = 12;
+    if (!$value$plusargs("wake_max=%d", wake_max)) wake_max = 0;
   endtask
 
   // OFF without the retention reset: the wake must still empty the L1s
@@ -787,6 +810,9 @@ module tb_pwr #(
     for (int offset = 0; offset < 12; offset++) begin
       work_rate = 1000;
       @(negedge clk);
+
+      // Keep the slice busy past the reset, so that only the reset can end the drain
+      work_left[1] = 100;
       pctl_pwr_req[1] = '{req: 1'b1, state: ((offset % 2) == 1) ? PWR_OFF : PWR_RET};
       repeat (offset) @(negedge clk);
       core_rst_n[1] = 1'b0;
