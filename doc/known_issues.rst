@@ -147,6 +147,11 @@ Checks not run
 
    * - Item
      - Reason
+   * - Drain release of prefetch MSHRs at the top level
+     - drain_merge (dv/unit/l2tlb) sweeps a demand miss into a prefetch MSHR around the drain's
+       arrival at the L2. No cluster test does the same sweep through a sleep request. The cluster
+       power tests drain with the prefetcher enabled, but how often a drain finds a prefetch MSHR
+       held there was not measured.
    * - Counter carry across bit 32
      - No counter can be preloaded, and 2^32 events do not fit in a test, so ``regs_bank`` and
        ``regs_keep`` only read every counter low word first and check that the high word has no

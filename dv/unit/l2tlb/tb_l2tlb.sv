@@ -1477,12 +1477,14 @@ module tb_l2tlb
   int drain_first;
   int merge_cycle;
   int release_cycle;
+  int miss_cycle;
   int unsigned killed_walks;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (pwr_l2_drain && drain_first < 0) drain_first = cycle;
       if (dut.merge_l3 && merge_cycle < 0) merge_cycle = cycle;
+      if ((dut.merge_l3 || (dut.alloc_l3 && !dut.alloc_pref_l3)) && miss_cycle < 0) miss_cycle = cycle;
       if ((|dut.release_l3) && release_cycle < 0) release_cycle = cycle;
       if (ptw_l2_rsp.valid && ptw_l2_rsp.nofill && ptw_l2_rsp.fault.exc == EXC_ACCESS &&
           ptw_l2_rsp.fault.reason == RSN_NONE)
@@ -1508,6 +1510,7 @@ module tb_l2tlb
         drain_first = -1;
         merge_cycle = -1;
         release_cycle = -1;
+        miss_cycle = -1;
         walks_before = walk_count;
 
         // Present the demand miss k cycles after the drain reaches the L2
@@ -1536,10 +1539,20 @@ module tb_l2tlb
         if (dut.pref_count != 0) begin
           fail($sformatf("drain_merge: %0d prefetch MSHRs left in the drain", dut.pref_count));
         end
-        if (merge_cycle >= 0) offsets[merge_cycle - drain_first] = 1'b1;
-        $display("drain_merge: walk %s, miss presented at %0d: merge at %0s, first release at %0s, %0d walks",
-                 sent ? "sent" : "waiting", k,
-                 (merge_cycle >= 0) ? $sformatf("%0d", merge_cycle - drain_first) : "none",
+        if (miss_cycle < 0) fail("drain_merge: the demand miss never reached L3");
+        offsets[miss_cycle - drain_first] = 1'b1;
+
+        // A miss at L3 up to the release cycle merges, and a later one opens its own MSHR
+        if ((miss_cycle <= drain_first) != (merge_cycle >= 0)) begin
+          fail($sformatf("drain_merge: miss at L3 at offset %0d %s", miss_cycle - drain_first,
+                         (merge_cycle >= 0) ? "merged after the release" : "did not merge"));
+        end
+        if (merge_cycle >= 0 && release_cycle >= 0 && release_cycle <= merge_cycle) begin
+          fail("drain_merge: the MSHR was released before or in the cycle of its merge");
+        end
+        $display("drain_merge: walk %s, miss at L3 at %0d from the drain's arrival: %s, release at %0s, %0d walks",
+                 sent ? "sent" : "waiting", miss_cycle - drain_first,
+                 (merge_cycle >= 0) ? "merged" : "own MSHR",
                  (release_cycle >= 0) ? $sformatf("%0d", release_cycle - drain_first) : "none",
                  walk_count - walks_before);
         @(negedge clk);
@@ -1547,9 +1560,9 @@ module tb_l2tlb
         wait_quiet();
       end
     end
-    for (int offset = -2; offset <= 1; offset++) begin
+    for (int offset = -2; offset <= 2; offset++) begin
       if (!offsets.exists(offset)) begin
-        fail($sformatf("drain_merge: no merge at offset %0d from the drain's arrival", offset));
+        fail($sformatf("drain_merge: no miss at L3 at offset %0d from the drain's arrival", offset));
       end
     end
     $display("drain_merge: %0d prefetch walks killed", killed_walks);
