@@ -183,10 +183,12 @@ Architecture review
      - high
      - Release and merges are decided together at L3, and a merge in the release cycle keeps the
        MSHR as a demand one. A released MSHR takes no later merge.
-     - drain_merge (dv/unit/l2tlb) presents a demand miss on a held prefetch MSHR at 11 offsets
-       around the drain's arrival at the L2, with the prefetch walk sent and not yet sent, so that
-       the merge falls in each cycle from before the release to after it. Every miss is answered,
-       the L2 returns to idle and no prefetch MSHR is left. Not yet run at the top level.
+     - drain_merge (dv/unit/l2tlb) brings a demand miss to L3 in each cycle from 3 before the
+       drain's arrival at the L2 to 6 after it, onto a held prefetch MSHR whose walk is sent or
+       not yet sent. Misses up to the release cycle merge and keep the MSHR as a demand one, later
+       ones open their own MSHR, every miss is answered, the L2 returns to idle with no prefetch
+       MSHR left, and the released walks are killed. Not run at the top level (see the known
+       issues).
 
 Two limits were kept. Concurrent broadcasts still wait for each other in the hub, and a page-stride
 stream that saturates the walker with demand misses cannot be cut by prefetching. The

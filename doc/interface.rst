@@ -1606,7 +1606,10 @@ drain only on the echo of the last request. It leaves out the ``woken`` report, 
 ASLEEP_OFF and REPLAY without waiting for the wake invalidation, which it does not model. The
 message model has no report registers. The hub acts on a start in the start cycle itself, where the cycle model takes one more
 cycle, and it counts the state change at a slice reset as a commit, which the cycle model does not.
-The last ``make model`` run took 48 s for the message model and 71 s for the cycle model.
+The last ``make model`` run took 48 s for the message model and 71 s for the cycle model. After
+the request bit was added, the cycle model alone was checked with the same rumur options and one
+verifier thread: 1,359,379 states in 222 s, no error, every cover hit. The message model did not
+change and was not run again.
 
 The rules below were decided by the models. The tests named are unit tests (``make test``), and
 tests at the top level are written separately from the RTL.

@@ -54,9 +54,12 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Settle time not in the protocol models
-     - The models leave out the 6-cycle settle time of the power agent, and the cycle model cannot
-       reach the hold of a wake from OFF by the core's own broadcast from before a reset.
+   * - Wake report not in the protocol models
+     - The cycle model numbers drains and wakes with the request bit and decides on echoed reports,
+       but its cores leave ASLEEP_OFF and REPLAY without the slice's ``woken`` report, because it
+       does not model the wake invalidation. The message model has no report registers. The cycle
+       model cannot reach the hold of a wake from OFF by the core's own broadcast from before a
+       reset.
    * - Covering fences can starve demand walks
      - Every covering fence restarts the walks it covers, and the specification sets no bound on
        how often that may happen. With fences about 100 cycles apart and nested walks of about

@@ -28,6 +28,7 @@ type
     pending: boolean;
     closed: boolean;
     idle: boolean;
+    seq: boolean;
   end;
 
   -- Registers of one core in the slice, the cluster edge, zt_pwr and the hub
@@ -37,9 +38,11 @@ type
     in_reset: boolean;
     wake_pending: boolean;
     sleep_request: boolean;
+    seq: boolean;
 
     pending: boolean;
     closed: boolean;
+    seq_slice: boolean;
     bcast_slice: fence_t;
     bcast_edge: fence_t;
     fence_in: fence_t;
@@ -150,8 +153,10 @@ begin
     now.core[c].in_reset := false;
     now.core[c].wake_pending := false;
     now.core[c].sleep_request := false;
+    now.core[c].seq := false;
     now.core[c].pending := false;
     now.core[c].closed := false;
+    now.core[c].seq_slice := false;
     undefine now.core[c].bcast_slice;
     undefine now.core[c].bcast_edge;
     undefine now.core[c].fence_in;
@@ -163,6 +168,7 @@ begin
     now.core[c].report_slice.pending := false;
     now.core[c].report_slice.closed := false;
     now.core[c].report_slice.idle := true;
+    now.core[c].report_slice.seq := false;
     now.core[c].report_edge := now.core[c].report_slice;
     undefine now.core[c].request;
     now.core[c].action := A_NONE;
@@ -285,14 +291,17 @@ begin
       -- Close the ports a cycle after the core leaves AWAKE, and report to
       -- the power agent through two registers
       n.closed := r.state != AWAKE;
+      n.seq_slice := r.seq;
       n.report_slice.pending := r.pending;
       n.report_slice.closed := r.closed;
+      n.report_slice.seq := r.seq_slice;
       n.report_slice.idle := isundefined(r.executing) & isundefined(r.fence_in) & !r.ack_slice;
 
       -- Hold the slice flops in reset and keep the L1 entries
       if r.in_reset | i.env = E_RESET then
         n.pending := false;
         n.closed := false;
+        n.seq_slice := false;
         undefine n.bcast_slice;
         undefine n.fence_in;
         undefine n.executing;
@@ -302,6 +311,7 @@ begin
         n.report_slice.pending := false;
         n.report_slice.closed := false;
         n.report_slice.idle := false;
+        n.report_slice.seq := false;
       end;
 
       -- Register at the cluster edge, clamped in reset
@@ -311,6 +321,7 @@ begin
         n.report_edge.pending := false;
         n.report_edge.closed := false;
         n.report_edge.idle := false;
+        n.report_edge.seq := false;
       else
         if isundefined(r.bcast_slice) then
           undefine n.bcast_edge;
@@ -446,18 +457,20 @@ begin
       else
       end;
 
-      -- Enter DRAINING only once the ports read open again after a deny,
-      -- because the closed report of the last drain is still in its registers
+      -- Number every drain and wake, and start a drain only once the report
+      -- echoes the number of the last request
       if r.state = AWAKE & r.sleep_request & !r.in_reset & i.env != E_RESET then
-        if r.report_edge.closed then
-          cover "sleep request waits for the ports to reopen" true;
+        if r.report_edge.seq != r.seq then
+          cover "sleep request waits for the echo of the last request" true;
         else
           n.state := DRAINING;
+          n.seq := !r.seq;
           n.sleep_request := false;
         end;
       end;
 
-      if r.state = DRAINING & !r.in_reset & i.env != E_RESET & r.report_edge.closed then
+      if r.state = DRAINING & !r.in_reset & i.env != E_RESET & r.report_edge.closed &
+         r.report_edge.seq = r.seq then
         if r.report_edge.pending then
           cover "sleep denied with a broadcast pending" true;
           n.state := AWAKE;
@@ -473,10 +486,12 @@ begin
         n.wake_pending := false;
         if r.state = ASLEEP_RET then
           n.state := REPLAY;
+          n.seq := !r.seq;
         elsif (now.serving | now.starting) & now.issuer = c & now.orphan then
           n.wake_pending := true;
         else
           n.state := AWAKE;
+          n.seq := !r.seq;
           flush_all(n);
           for e: 0..SQ_DEPTH-1 do
             undefine n.queue.entry[e];
