@@ -1832,6 +1832,11 @@ table. A target is the specification's limit for that figure.
      - 40 cycles
      - none set
      - pwr_latency_sq32_c8 (dv/unit/pwr)
+   * - RUN at the power agent to the first lookup with an empty queue, and after a wake from OFF,
+       in the power unit testbench
+     - 8 cycles
+     - none set
+     - pwr_latency (dv/unit/pwr)
    * - Address fence, unfiltered fence and ASID sweep under full demand hits
      - 20, 15 and 306 cycles
      - none set

@@ -123,23 +123,7 @@ under Instruction-set simulator cross-check.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Reason
-   * - ``pwr_resets``
-     - The power controller model of the cluster testbench expects a deny for a RUN request that
-       was raised before a slice reset without a handshake and is still held when the core becomes
-       AWAKE. The specification (Slice reset without a handshake) keeps that request and accepts
-       it, and the cluster does so, so the test's model is to be corrected.
-   * - ``regs_keep_handshake``
-     - The test drives its own RET and OFF handshakes and resets on the power port, beside the
-       power controller model that every cluster test installs. The model does not see the test's
-       handshake, takes the following reset for one without a handshake, and then expects a deny
-       for the test's RUN request, which the cluster accepts. The test is to be moved onto the
-       controller model. ``regs_keep`` checks the same counters across slice resets and passes.
+No test with status ``known`` fails at present.
 
 Checks not run
 --------------
