@@ -36,7 +36,8 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
 - Shootdown hub that serializes broadcasts in one global order and returns one sync done to the
   issuer, with APB4 identification, status and error registers (sw/zt_regs.h).
 - Per-core power agent with a four-phase RUN, RET and OFF handshake that drains the slice before
-  it accepts sleep. Broadcasts for a sleeping core wait in its sleep queue (4 to 32 fences, 16 by
+  it accepts sleep and decides on the slice's closed and wake reports, each tagged with the
+  request it answers. A drain releases the slice's prefetch MSHRs and kills their walks. Broadcasts for a sleeping core wait in its sleep queue (4 to 32 fences, 16 by
   default, collapsing to a flush-all marker on overflow) and are replayed at one a cycle before
   its first lookup after waking.
 - Per-slice reset sequencing that closes the core's ports at once, clamps the slice's outputs and
@@ -63,6 +64,8 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
 | DTLB hits per cycle per core | 3, no bubble | 3.00 | make test (dtlb_hit_rate, dtlb_three_hits) |
 | Single-address broadcast to sync done, four cores awake | 40 cycles | SFENCE.VMA 20, HFENCE.VVMA 20, HFENCE.GVMA 17 | make test (bcast_latency) |
 | Full sleep queue replay (16 fences), RUN at the power port to the first lookup | 64 cycles | 29 | make test (replay_latency) |
+| The same at queue depth 32 (2 cores) | none set | 45 | make test (replay_latency_pair) |
+| The same at queue depth 4 (8 cores) | none set | not measured in the cluster (build not finished in the time available); 12 in the power unit testbench | make test (replay_latency_large; pwr_latency_sq4) |
 | Demand walks per 100 cycles per slice, warm walk caches | 8 | 8.38 on the slowest of four slices, 1.56 to 1.60 reads per walk | make test (walk_throughput) |
 | Prefetch cut of demand walks, page-stride stream | at least 50% | 94% to 95% | make test (pref_stride) |
 | Prefetch cost in demand walk throughput, random stream | at most 5% | none (8.51 to 8.65 walks per 100 cycles off, 8.56 to 8.85 on) | make test (pref_random_rate) |
