@@ -169,7 +169,8 @@ Architecture review
      - The clamp is released when the wake starts. The slice reports ``woken`` once the wake
        invalidation has taken effect, with the request bit of that wake, and the power agent opens
        the ports on that report only.
-     - RET and OFF wakes in the cluster with the reports in place: replay_latency, pwr_sleep_wake,
+     - RET and OFF wakes in the cluster with the reports in place: replay_latency,
+       replay_latency_pair, replay_latency_large, pwr_sleep_wake,
        pwr_off_ret_high, pwr_resets, pwr_first_lookup, pwr_replay_sweep and pwr_random_1 (dv/tb).
        The cluster checker
        (rtl/assert/zt_cluster_checker.sv) asserts that no lookup or fence is taken between a wake

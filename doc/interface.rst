@@ -1833,10 +1833,10 @@ table. A target is the specification's limit for that figure.
      - none set
      - pwr_latency_sq32_c8 (dv/unit/pwr)
    * - Full sleep queue in the cluster, RUN at the power port to the first lookup, at queue depth
-       16 (4 cores) and 32 (2 cores)
-     - 29 and 45 cycles
+       16 (4 cores), 4 (8 cores) and 32 (2 cores)
+     - 29, 17 and 45 cycles
      - 64 cycles at depth 16
-     - replay_latency and replay_latency_pair (dv/tb)
+     - replay_latency, replay_latency_large and replay_latency_pair (dv/tb)
    * - RUN at the power agent to the first lookup with an empty queue, and after a wake from OFF,
        in the power unit testbench
      - 8 cycles

@@ -139,10 +139,6 @@ Checks not run
        arrival at the L2. No cluster test does the same sweep through a sleep request. The cluster
        power tests drain with the prefetcher enabled, but how often a drain finds a prefetch MSHR
        held there was not measured.
-   * - Replay time at queue depth 4 in the cluster
-     - ``replay_latency_large`` (8 cores, queue depth 4) was not run after the power reports were
-       changed, because its testbench build did not finish in the time available. The power unit
-       testbench measures 12 cycles for a full queue of 4 (``pwr_latency_sq4``).
    * - Counter carry across bit 32
      - No counter can be preloaded, and 2^32 events do not fit in a test, so ``regs_bank`` and
        ``regs_keep`` only read every counter low word first and check that the high word has no

@@ -64,8 +64,7 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
 | DTLB hits per cycle per core | 3, no bubble | 3.00 | make test (dtlb_hit_rate, dtlb_three_hits) |
 | Single-address broadcast to sync done, four cores awake | 40 cycles | SFENCE.VMA 20, HFENCE.VVMA 20, HFENCE.GVMA 17 | make test (bcast_latency) |
 | Full sleep queue replay (16 fences), RUN at the power port to the first lookup | 64 cycles | 29 | make test (replay_latency) |
-| The same at queue depth 32 (2 cores) | none set | 45 | make test (replay_latency_pair) |
-| The same at queue depth 4 (8 cores) | none set | not measured in the cluster (build not finished in the time available); 12 in the power unit testbench | make test (replay_latency_large; pwr_latency_sq4) |
+| The same at queue depth 4 (8 cores) and 32 (2 cores) | none set | 17 and 45 | make test (replay_latency_large, replay_latency_pair) |
 | Demand walks per 100 cycles per slice, warm walk caches | 8 | 8.38 on the slowest of four slices, 1.56 to 1.60 reads per walk | make test (walk_throughput) |
 | Prefetch cut of demand walks, page-stride stream | at least 50% | 94% to 95% | make test (pref_stride) |
 | Prefetch cost in demand walk throughput, random stream | at most 5% | none (8.51 to 8.65 walks per 100 cycles off, 8.56 to 8.85 on) | make test (pref_random_rate) |
