@@ -167,30 +167,6 @@ Architecture review
        overwrites a way that already holds the page.
      - dir_one_walk (dv/tb/tests). At unit level, the L2 checker asserts that no set holds a page
        twice, including while fills are written back to back (fill_rate, dv/unit/l2tlb).
-   * - DR-18
-     - A fence killed a walk in the cycle its PMP/PMA answer arrived. An allowed read went out on
-       the killed context, and its beat could be taken as the root PTE of the restarted walk. A
-       denial ended the killed walk with an access fault instead of restarting it.
-     - high
-     - A kill in the cycle of the answer takes precedence. The read is not issued, no fault is
-       reported, and the walk restarts. The issue checker asserts that no read is loaded for a
-       context that is killed in that cycle or marked for restart.
-     - ptw_pmp_kill and ptw_ctx2_pmp_kill (dv/unit/ptw) start a covering fence at each cycle from
-       10 before to 4 after the answer of a walk's second read, allowed and denied, and check that
-       no AR is loaded for the killed walk, that it answers only after a restart, and that each
-       miss is answered once. dir_pmp_kill (dv/tb/tests) sends the fence from a core at each cycle
-       from 16 before to 4 after the same check, where the issue checker and the scoreboard
-       judge it. It does not measure at which of those cycles the kill meets the answer.
-   * - DR-21
-     - Software preloaded a counter that counts every cycle with two 32-bit writes. The lower half
-       wrapped between them, and the write of the upper half lost the carry.
-     - medium
-     - The write of ``COUNTER_HI`` is held in the bank and loads with the write of ``COUNTER_LO``,
-       so all 48 bits load in one cycle, and an event in that cycle counts on top.
-     - regs_counter_load (dv/tb/tests) preloads ``LEVEL0_CYCLES`` below a carry across bit 32 with
-       a gap between the two writes and reads it back after the carry, writes in the cycle of an
-       event and reads a pair across a carry. At unit level, perf_load (dv/unit/perf) does the
-       same with exact values.
 
 Two limits were kept. Concurrent broadcasts still wait for each other in the hub, and a page-stride
 stream that saturates the walker with demand misses cannot be cut by prefetching. The
@@ -301,6 +277,58 @@ progress of walks that fences kill.
        protected walk neither fills nor is killed, that no walk becomes protected while a fence
        is held, and that a held fence is released once the walks it waited on have answered
        (rtl/assert/zt_ptw_checker.sv).
+   * - DR-18
+     - A fence killed a walk in the cycle its PMP/PMA answer arrived. An allowed read went out on
+       the killed context, and its beat could be taken as the root PTE of the restarted walk. A
+       denial ended the killed walk with an access fault instead of restarting it.
+     - high
+     - A kill in the cycle of the answer takes precedence. The read is not issued, no fault is
+       reported, and the walk restarts. The issue checker asserts that no read is loaded for a
+       context that is killed in that cycle or marked for restart.
+     - ptw_pmp_kill and ptw_ctx2_pmp_kill (dv/unit/ptw) start a covering fence at each cycle from
+       10 before to 4 after the answer of a walk's second read, allowed and denied, and check that
+       no AR is loaded for the killed walk, that it answers only after a restart, and that each
+       miss is answered once. dir_pmp_kill (dv/tb/tests) sends the fence from a core at each cycle
+       from 16 before to 4 after the same check, where the issue checker and the scoreboard
+       judge it. It does not measure at which of those cycles the kill meets the answer.
+   * - DR-19
+     - The wake-done report was a slice output held at 0 by the clamp while the core slept, so a
+       wake never completed and the RUN request was never answered.
+     - high
+     - The clamp is released when the wake starts. The slice reports ``woken`` once the wake
+       invalidation has taken effect, with the request bit of that wake, and the power agent opens
+       the ports on that report only.
+     - RET and OFF wakes in the cluster with the reports in place: replay_latency,
+       replay_latency_pair, replay_latency_large, pwr_sleep_wake,
+       pwr_off_ret_high, pwr_resets, pwr_first_lookup, pwr_replay_sweep and pwr_random_1 (dv/tb).
+       The cluster checker
+       (rtl/assert/zt_cluster_pwr_checker.sv) asserts that no lookup or fence is taken between a wake
+       pulse or slice reset and the wake report, and that no sleep is accepted without the closed
+       report of its drain. The slice checker asserts that ``woken`` follows the invalidation.
+       pwr_random_wake and pwr_latency_wake (dv/unit/pwr) delay the report by 0 to 12 cycles.
+   * - DR-20
+     - During a drain a miss already accepted merged into a prefetch MSHR in the cycle the drain
+       released it. The miss was never answered, the slice never reported idle, and the power
+       request hung.
+     - high
+     - Release and merges are decided together at L3, and a merge in the release cycle keeps the
+       MSHR as a demand one. A released MSHR takes no later merge.
+     - drain_merge (dv/unit/l2tlb) brings a demand miss to L3 in each cycle from 3 before the
+       drain's arrival at the L2 to 6 after it, onto a held prefetch MSHR whose walk is sent or
+       not yet sent. Misses up to the release cycle merge and keep the MSHR as a demand one, later
+       ones open their own MSHR, every miss is answered, the L2 returns to idle with no prefetch
+       MSHR left, and the released walks are killed. Not run at the top level (see the known
+       issues).
+   * - DR-21
+     - Software preloaded a counter that counts every cycle with two 32-bit writes. The lower half
+       wrapped between them, and the write of the upper half lost the carry.
+     - medium
+     - The write of ``COUNTER_HI`` is held in the bank and loads with the write of ``COUNTER_LO``,
+       so all 48 bits load in one cycle, and an event in that cycle counts on top.
+     - regs_counter_load (dv/tb/tests) preloads ``LEVEL0_CYCLES`` below a carry across bit 32 with
+       a gap between the two writes and reads it back after the carry, writes in the cycle of an
+       event and reads a pair across a carry. At unit level, perf_load (dv/unit/perf) does the
+       same with exact values.
 
 An HFENCE.GVMA still kills every V=1 walk of its VMIDs, because combined entries and nested walks
 are not indexed by guest-physical address, so it can wait for a protected guest walk. The

@@ -105,30 +105,15 @@ Weaknesses
        replays, as the handshakes show it. The completed wake is the accepted RUN, not the
        slice's wake-done report. The G-stage leaf hit excludes pages the core was answered
        since its last fence, but not pages the prefetcher put in the L2.
-   * - Failing runs leave no coverage
-     - A run that ends in ``$fatal`` writes no coverage file, so the known failing tests
-       ``pwr_resets`` and ``regs_keep_handshake`` add nothing to the figures.
-   * - Power agent settle time assumed of the slice
-     - The power agent waits 6 cycles after each change of state. This assumes that the slice
-       finishes its wake invalidation within 3 cycles of the pulse at its input and that its closed
-       report returns within 6 cycles of ``drain``. The unit testbench models a slice that meets
-       this, and no assertion checks it in the cluster.
-   * - Settle time not in the protocol models
-     - The models leave out the 6-cycle settle time of the power agent, and the cycle model cannot
-       reach the hold of a wake from OFF by the core's own broadcast from before a reset.
-   * - Lookups closed until the wake invalidation is not checked
-     - The slice checker asserts that a wake pulse comes after the retention freeze and that a
-       replayed fence reaches a slice no earlier than its wake pulse. No assertion checks that the
-       core's lookup ports stay closed until the wake invalidation has taken effect.
-   * - Covering fences can starve demand walks
-     - Every covering fence restarts the walks it covers, and the specification sets no bound on
-       how often that may happen. With fences about 100 cycles apart and nested walks of about
-       700 cycles, a miss went unanswered for 20,000 cycles in an early run of
-       ``pref_invariants``. The random walk-cache and prefetch tests now leave at least 1,500
-       cycles between their page-table edits.
+   * - Wake report not in the protocol models
+     - The cycle model numbers drains and wakes with the request bit and decides on echoed reports,
+       but its cores leave ASLEEP_OFF and REPLAY without the slice's ``woken`` report, because it
+       does not model the wake invalidation. The message model has no report registers. The cycle
+       model cannot reach the hold of a wake from OFF by the core's own broadcast from before a
+       reset.
    * - Commits of the power agents delay broadcasts without a proved bound
      - The hub starts no broadcast in a cycle in which any power agent commits, and withdrawn
-       sleep requests and slice resets commit without the settle time. In a trace of the hub
+       sleep requests and slice resets also commit. In a trace of the hub
        harness (``dv/formal/zt_hub_formal.sv``) a broadcast waited 21 cycles from its acceptance
        to its sync done, six of them in a row of commits by the two cores. No proof bounds this
        wait, so that every broadcast gets its sync done rests on the limits on commits.
@@ -172,9 +157,6 @@ Weaknesses
        report however many prefetched-unused entries it drops, and the report does not name their
        pages. The accuracy count of the prefetcher therefore sees fewer useless prefetches than
        there were.
-   * - Prefetch MSHRs are not cancelled when the slice drains for sleep
-     - The L2 has no drain input. Prefetch MSHRs already taken finish their walks, and the idle
-       report of a draining slice waits for them. Only a covering fence start cancels them.
    * - ``READS_HIGH`` reset value above small walkers
      - The reset value 7 cannot be reached by a walker with fewer than 7 contexts, so with
        ``WALK_CTX`` below 7 the walker's occupancy never lowers the prefetch level until software
@@ -217,23 +199,7 @@ under Instruction-set simulator cross-check.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Reason
-   * - ``pwr_resets``
-     - The power controller model of the cluster testbench expects a deny for a RUN request that
-       was raised before a slice reset without a handshake and is still held when the core becomes
-       AWAKE. The specification (Slice reset without a handshake) keeps that request and accepts
-       it, and the cluster does so, so the test's model is to be corrected.
-   * - ``regs_keep_handshake``
-     - The test drives its own RET and OFF handshakes and resets on the power port, beside the
-       power controller model that every cluster test installs. The model does not see the test's
-       handshake, takes the following reset for one without a handshake, and then expects a deny
-       for the test's RUN request, which the cluster accepts. The test is to be moved onto the
-       controller model. ``regs_keep`` checks the same counters across slice resets and passes.
+No test with status ``known`` fails at present.
 
 Checks not run
 --------------
@@ -244,6 +210,11 @@ Checks not run
 
    * - Item
      - Reason
+   * - Drain release of prefetch MSHRs at the top level
+     - drain_merge (dv/unit/l2tlb) sweeps a demand miss into a prefetch MSHR around the drain's
+       arrival at the L2. No cluster test does the same sweep through a sleep request. The cluster
+       power tests drain with the prefetcher enabled, but how often a drain finds a prefetch MSHR
+       held there was not measured.
    * - Planted fault M035
      - Waived. The dropped term only matters for a miss-queue entry that is not valid, which the
        L2 never names in an answer. The equivalence check without that input constraint finds a

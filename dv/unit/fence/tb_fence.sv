@@ -72,6 +72,7 @@ module tb_fence;
       .ptw_fence_hold     (ptw_fence_hold),
       .fence_idle         (fence_idle),
       .fence_bcast_pending(fence_bcast_pending),
+      .fence_woken        (),
       .fence_event_done   (fence_event_done)
   );
 

@@ -62,6 +62,7 @@ module tb_shootdown #(
         .ptw_fence_hold  (1'b0),
         .fence_idle      (fence_idle[core]),
         .fence_bcast_pending(),
+        .fence_woken        (),
         .fence_event_done(fence_event_done[core])
     );
 
