@@ -51,6 +51,7 @@ module zt_hub_formal
   logic           [CORES-1:0] slice_pending_q;
   logic           [CORES-1:0] slice_idle_q;
   logic           [CORES-1:0] slice_idle_d;
+  logic           [CORES-1:0] slice_woken_q;
   logic           [CORES-1:0][OPEN_W-1:0] slice_open_q;
   zt_fence_req_t  [CORES-1:0] slice_bcast_q;
 
@@ -78,7 +79,7 @@ module zt_hub_formal
     assign pwr_hub_reset[core] = rst_pwr_reset[core];
     assign pwr_hub_commit[core] = (state_d != state_q);
     assign pwr_ports_open[core] = (state_q == CS_AWAKE);
-    assign pwr_slice_ctl[core] = '{drain: (state_q != CS_AWAKE), wake_ret: 1'b0, wake_off: 1'b0};
+    assign pwr_slice_ctl[core] = '{drain: (state_q != CS_AWAKE), wake_ret: 1'b0, wake_off: 1'b0, seq: 1'b0};
 
     always_ff @(posedge clk) begin
       if (!rst_n) state_q <= CS_ASLEEP_OFF;
@@ -154,6 +155,7 @@ module zt_hub_formal
         slice_open_q[core] <= '0;
         slice_bcast_q[core] <= '0;
         slice_pwr_status[core] <= '0;
+        slice_woken_q[core] <= 1'b0;
       end else begin
         slice_ctl_q[core] <= pwr_slice_ctl[core];
         slice_wait_q[core] <= slice_wait_d[core];
@@ -170,6 +172,11 @@ module zt_hub_formal
         slice_pwr_status[core].closed <= slice_ctl_q[core].drain;
         slice_pwr_status[core].idle <= slice_idle_q[core];
         slice_pwr_status[core].bcast_pending <= slice_pending_q[core];
+        // Finish the wake invalidation in the cycle after the wake pulse, and echo the request bit
+        slice_woken_q[core] <= !(slice_ctl_q[core].wake_ret || slice_ctl_q[core].wake_off);
+        slice_pwr_status[core].woken <= slice_woken_q[core] &&
+            !(slice_ctl_q[core].wake_ret || slice_ctl_q[core].wake_off);
+        slice_pwr_status[core].seq <= slice_ctl_q[core].seq;
       end
     end
 
