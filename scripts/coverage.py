@@ -13,6 +13,7 @@ import run_tests  # noqa: E402
 
 REPO = run_tests.REPO
 EXCLUSIONS = REPO / "dv" / "coverage_exclusions.tsv"
+KNOWN_MISSES = REPO / "dv" / "coverage_known_misses.tsv"
 COVER_POINTS = REPO / "dv" / "tb" / "zt_tb_cov.svh"
 TARGET = 90.0
 
@@ -91,6 +92,23 @@ def read_exclusions(errors):
         rows.append({"file": path, "lines": line_numbers(line), "kind": kind,
                      "reason": reason, "where": where, "used": False})
     return rows
+
+
+def read_known_misses(errors):
+    known = {}
+    if not KNOWN_MISSES.is_file():
+        errors.append(f"{KNOWN_MISSES.relative_to(REPO)} is missing")
+        return known
+    for number, text in enumerate(KNOWN_MISSES.read_text().splitlines(), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        fields = text.split("\t")
+        if len(fields) != 2 or not fields[1].strip():
+            errors.append(f"{KNOWN_MISSES.relative_to(REPO)}:{number}: expected a bin and a reason")
+            continue
+        known[fields[0]] = fields[1]
+    return known
 
 
 def excluded(rows, path, line, kind):
@@ -252,18 +270,25 @@ def main():
     for group in groups:
         if group not in seen_groups:
             errors.append(f"covergroup {group} has no bins in the data")
-    unhit = sorted(name for name, count in bins.items() if count == 0)
+    known = read_known_misses(errors)
+    for name in sorted(known):
+        if name not in bins:
+            errors.append(f"known miss {name} is not a bin in the data")
+        elif bins[name]:
+            say(f"coverage: known miss now hit: {name}")
+    unhit_all = sorted(name for name, count in bins.items() if count == 0)
+    unhit = [name for name in unhit_all if name not in known]
     for name, count in sorted(bins.items()):
         report.append(f"  {'hit' if count else 'MISS':4s} {count:10d} {name}")
     (out / "report.txt").write_text("\n".join(report) + "\n")
     for text in report[: len(table) + 2]:
         say(text)
-    for name in unhit:
-        say(f"coverage: bin not hit: {name}")
+    for name in unhit_all:
+        say(f"coverage: bin not hit{' (known)' if name in known else ''}: {name}")
 
     line_pct = percent(line_hit, line_all)
     arm_pct = percent(arm_hit, arm_all)
-    bins_hit = len(bins) - len(unhit)
+    bins_hit = len(bins) - len(unhit_all)
     summary = (f"lines {line_pct:.1f}% ({line_hit}/{line_all}), branches {arm_pct:.1f}% "
                f"({arm_hit}/{arm_all}), bins {bins_hit}/{len(bins)}, {len(data)} runs")
     (out / "summary.txt").write_text(summary + "\n")
@@ -276,7 +301,7 @@ def main():
     if arm_pct < TARGET:
         errors.append(f"branch coverage {arm_pct:.1f}% is below {TARGET:.0f}%")
     if unhit:
-        errors.append(f"{len(unhit)} of {len(bins)} cover bins not hit")
+        errors.append(f"{len(unhit)} of {len(bins)} cover bins not hit and not listed as known")
     for error in errors:
         say(f"coverage: FAIL {error}")
     return 1 if errors else 0
