@@ -221,6 +221,21 @@ def candidates(units=None):
     return control, anywhere
 
 
+def added_lines(revision):
+    # Lines that the RTL gained since the revision, as file:number of the current tree
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", "rtl"], cwd=REPO, check=True,
+                          capture_output=True, text=True).stdout
+    added, file = set(), None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            file = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and file:
+            match = re.search(r"\+(\d+)(?:,(\d+))?", line)
+            first, count = int(match.group(1)), int(match.group(2) or 1)
+            added.update(f"{file}:{number}" for number in range(first, first + count))
+    return added
+
+
 def random_source(seed, folder):
     path = folder / f"random-{seed}.bin"
     with open(path, "wb") as handle:
@@ -268,6 +283,10 @@ def draw(args):
     if unknown:
         sys.exit(f"mutants: unknown unit {unknown[0]}")
     control, anywhere = candidates(units)
+    if args.since:
+        added = added_lines(args.since)
+        control = [item for item in control if item in added]
+        anywhere = [item for item in anywhere if item in added]
     work = REPO / "build" / "mutants" / "draw"
     work.mkdir(parents=True, exist_ok=True)
 
@@ -481,6 +500,8 @@ def main():
     draw_parser = commands.add_parser("draw", help="append rows drawn from the unit RTL")
     draw_parser.add_argument("count", type=int)
     draw_parser.add_argument("--seed", default="1")
+    draw_parser.add_argument("--since", default="",
+                             help="draw only from RTL lines added since this revision")
     draw_parser.add_argument("--units", default="",
                              help="comma-separated units to draw from, for a unit's first share")
     run_parser = commands.add_parser("run", help="run the rows of the enabled units")
