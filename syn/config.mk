@@ -6,9 +6,12 @@ export PLATFORM = asap7
 export DESIGN_NAME = zt_cluster
 export DESIGN_NICKNAME = zt_cluster
 
+# Reduced build laid out by make pnr (see the README)
+export ZT_PNR_SET ?= small
+
 # Synthesized netlist and constraints
 export VERILOG_FILES = $(addprefix $(ZT_ROOT)/,$(shell sed -e 's#//.*##' $(ZT_ROOT)/rtl/zt_cluster.f))
-export SYNTH_NETLIST_FILES = $(ZT_ROOT)/build/synth-default/zt_cluster.v
+export SYNTH_NETLIST_FILES = $(ZT_ROOT)/build/synth-$(ZT_PNR_SET)/zt_cluster.v
 export SDC_FILE = $(ZT_ROOT)/syn/zt_cluster.sdc
 
 # Macros of the L2 TLB arrays
@@ -27,6 +30,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Time data pins only until the reset nets are buffered at placement
+export PRE_FLOORPLAN_TCL = $(ZT_ROOT)/syn/data_pins_only.tcl
+export PRE_MACRO_PLACE_TCL = $(ZT_ROOT)/syn/data_pins_only.tcl
+
+# Slack at each corner and routing figures for syn/check_layout.py
+export POST_FINAL_REPORT_TCL = $(ZT_ROOT)/syn/corner_report.tcl
 
 # The fakeram macros have no GDS
 export GDS_ALLOW_EMPTY = fake.*
