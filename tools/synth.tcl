@@ -36,8 +36,14 @@ set_design_rules -same_polarity -no_loops
 set_thread_count $threads
 read_sdc $sdc_file
 
+# Write the inner stages for the equivalence checker when ZT_STAGES names a folder
+set stage_options {}
+if {[info exists ::env(ZT_STAGES)] && $::env(ZT_STAGES) ne ""} {
+  lappend stage_options -stages $::env(ZT_STAGES)
+}
+
 puts "synth: building zt_cluster ($parameter_options) on $threads threads"
-synthesize
+synthesize {*}$stage_options
 
 puts "synth: reports"
 report_design_area

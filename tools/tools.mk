@@ -39,7 +39,7 @@ synth-%:
 	@$(call need,gatesyn)
 	@test -d $(ASAP7) || { echo "ASAP7 platform not found at $(ASAP7)"; exit 1; }
 	mkdir -p $(BUILD)/synth-$*
-	set -o pipefail; TMPDIR=/tmp ZT_PARAMS="$(PARAMS_$*)" gatesyn tools/synth.tcl $(BUILD)/synth-$* $(CLUSTER_F) \
+	set -o pipefail; TMPDIR=/tmp ZT_PARAMS="$(PARAMS_$*)" ZT_STAGES="$(SYNTH_STAGES)" gatesyn tools/synth.tcl $(BUILD)/synth-$* $(CLUSTER_F) \
 	  syn/zt_cluster.sdc $(SYNTH_THREADS) $(ASAP7_LIBS) 2>&1 | tee $(BUILD)/synth-$*/synth.log
 	@! grep -q 'SDC-002' $(BUILD)/synth-$*/synth.log || \
 	  { echo "synth: a constraint was not applied (SDC-002), so the timing report is not valid"; exit 1; }
@@ -54,3 +54,62 @@ equiv-mutant:
 	@test -d $(ASAP7) || { echo "ASAP7 platform not found at $(ASAP7)"; exit 1; }
 	tools/equiv_mutant.sh $(ID) $(BUILD) $(SYNTH_THREADS) \
 	  $(filter-out %fakeram_256x128.lib %fakeram7_64x256.lib,$(ASAP7_LIBS))
+
+# Place and route the reduced build with the stock flow on laypnr (make pnr). The netlist and
+# SDC are copied into the flow's results, and make takes them as old (-o), so that the flow
+# neither reads the RTL nor synthesizes again.
+PNR_SET ?= small
+PNR_CORES ?= 4
+PNR_WORK = $(abspath $(BUILD))/pnr
+PNR_RESULTS = $(PNR_WORK)/results/asap7/zt_cluster/base
+PNR_REPORTS = $(PNR_WORK)/reports/asap7/zt_cluster/base
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(PNR_WORK) ZT_PNR_SET=$(PNR_SET) NUM_CORES=$(PNR_CORES) \
+  OPENROAD_EXE=$$(command -v laypnr) \
+  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+.PHONY: pnr pnr-layout pnr-report pnr-equiv pnr-reset-x pnr-netlist-test
+pnr: pnr-layout
+	$(MAKE) --no-print-directory pnr-report
+	$(MAKE) --no-print-directory pnr-equiv
+	$(MAKE) --no-print-directory pnr-reset-x
+	$(MAKE) --no-print-directory pnr-netlist-test
+
+pnr-layout:
+	@$(call need,laypnr)
+	@test -d $(FLOW_HOME)/platforms/asap7 || { echo "pnr: OpenROAD-flow-scripts not found at FLOW_HOME"; exit 1; }
+	$(MAKE) --no-print-directory synth-$(PNR_SET) SYNTH_THREADS=$(PNR_CORES) \
+	  SYNTH_STAGES=$(abspath $(BUILD))/synth-$(PNR_SET)/stages
+	rm -rf $(PNR_WORK)/results $(PNR_WORK)/logs $(PNR_WORK)/reports $(PNR_WORK)/objects
+	mkdir -p $(PNR_RESULTS)
+	cp $(BUILD)/synth-$(PNR_SET)/zt_cluster.v $(PNR_RESULTS)/1_2_yosys.v
+	cp syn/zt_cluster.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	set -o pipefail; start=$$(date +%s); \
+	  $(PNR_FLOW) finish 2>&1 | tee $(PNR_WORK)/flow.log; status=$$?; \
+	  echo "layout_seconds $$(( $$(date +%s) - start ))" | tee $(PNR_WORK)/runtime.txt; exit $$status
+
+# Check the flow's reports against the pass criteria
+pnr-report:
+	python3 syn/check_layout.py $(PNR_REPORTS)
+
+# Prove the routed netlist equal to the RTL at the layout's parameters, macros at their pins.
+# Only exit 0 is a proof.
+pnr-equiv:
+	@$(call need,gatesyn) && $(call need,eqcheck)
+	tools/netlist_equiv.sh $(PNR_RESULTS)/6_final.v $(BUILD)/synth-$(PNR_SET)/stages \
+	  $(BUILD)/pnr-equiv $(PNR_CORES) "$(PARAMS_$(PNR_SET))" \
+	  $(filter-out %fakeram_256x128.lib %fakeram7_64x256.lib,$(ASAP7_LIBS))
+
+# Four-state simulation of the synthesized netlist with the kit's cell models and no timing
+ASAP7_CELL_MODELS ?= $(ASAP7)/verilog/stdcell
+PNR_TEST ?= +test=random,+seed=1
+
+pnr-reset-x:
+	@$(call need,poppy)
+	tools/netlist_sim.sh reset_x $(BUILD)/synth-$(PNR_SET)/zt_cluster.v $(BUILD)/netlist-sim \
+	  $(ASAP7_CELL_MODELS) "$(PARAMS_$(PNR_SET))"
+
+pnr-netlist-test:
+	@$(call need,poppy)
+	tools/netlist_sim.sh cluster $(BUILD)/synth-$(PNR_SET)/zt_cluster.v $(BUILD)/netlist-sim \
+	  $(ASAP7_CELL_MODELS) "$(PARAMS_$(PNR_SET))" "$(PNR_TEST)"
