@@ -40,17 +40,28 @@ gatesyn ref --top zt_cluster "${param_flags[@]}" "${box_flags[@]}" --threads "$t
 echo "netlist-equiv: findings of the reference by kind"
 awk '{ print $1 }' "$work/in/ref.findings" | sort | uniq -c
 
+# An x of the RTL (such as a read past the end of an array) may take any value in the netlist,
+# so such a reference is compared with golden_x dont_care, and the x findings are printed
+golden_x=free
+if grep -q '^x ' "$work/in/ref.findings"; then
+  golden_x=dont_care
+  echo "netlist-equiv: the reference holds x, so golden_x is dont_care:"
+  grep '^x \|^warning ' "$work/in/ref.findings"
+fi
+
 # The inputs sit one folder below the folder where the check runs, with no symbolic link
 cp "$netlist" "$work/in/net.v"
 cp -r "$(cd "$stages" && pwd -P)" "$work/in/stages"
 
 {
-  echo "input_paths: [[in/ref.v, in/ref.v.boxes], [in/net.v, in/ref.v.boxes]]"
+  echo "input_paths:"
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"
   echo "verilog_design1_top: zt_cluster"
   echo "verilog_design2_top: zt_cluster"
   printf 'liberty_files: [%s]\n' "$(IFS=,; echo "${libs[*]}" | sed 's/,/, /g')"
   echo "mode: replace"
-  echo "golden_x: free"
+  echo "golden_x: $golden_x"
   echo "coarse_cells: true"
   echo "clock: [clk]"
   echo "hints: [in/stages]"

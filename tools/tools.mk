@@ -102,7 +102,7 @@ pnr-equiv:
 
 # Four-state simulation of the synthesized netlist with the kit's cell models and no timing
 ASAP7_CELL_MODELS ?= $(ASAP7)/verilog/stdcell
-PNR_TEST ?= +test=random,+seed=1
+PNR_TEST ?= +test=pwr_drain,+seed=23
 
 pnr-reset-x:
 	@$(call need,poppy)
