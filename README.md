@@ -89,3 +89,34 @@ gcc-riscv64-unknown-elf and device-tree-compiler, and installs Spike from the Py
 | `make model` | model-checks the hub, fence and sleep protocol (rumur, outside CI) |
 | `make synth` | synthesizes the full-size cluster at 320 MHz and reports timing (outside CI) |
 | `make synth-large` | the same for the largest parameter set: 8 cores, 64 DTLB entries, 8 walker contexts, queue depth 32 (outside CI) |
+| `make pnr` | synthesizes, places and routes the small build, checks the layout reports, proves the routed netlist equal to the RTL and simulates the synthesized netlist (outside CI) |
+
+## Layout
+
+`make pnr` lays out the small build (1 core, 16 DTLB entries, 2 walker contexts, queue depth 4)
+on ASAP7 with OpenROAD-flow-scripts, from the settings in syn/config.mk and the constraints in
+syn/zt_cluster.sdc. The full-size design has about 1.5 million cells, and even the small build has
+319,106 after synthesis, far more than the 40,000 above which the requirements allow a reduced
+build. The small build was chosen over a unit-by-unit layout because it still holds every unit,
+the always-on region and all twelve L2 macros (eight of 256 x 128 bits and four of 64 x 256), so
+the paths between units and into the macros are timed as they are in the product. The L2 arrays
+do not change with these parameters. The flow needs `FLOW_HOME` set to the OpenROAD-flow-scripts
+folder and writes everything to build/pnr/.
+
+The target runs these steps in order and stops at the first failure:
+
+1. Synthesis of the small build at the slow corner.
+2. Place and route at the slow and fast corners (WC and BC). Recovery and removal checks are off
+   before placement (syn/data_pins_only.tcl), because the reset nets are only buffered there.
+3. syn/check_layout.py reads the flow's reports and fails on a missing report or section, an
+   unparsed line, an unrouted net, a router DRC violation or a negative setup or hold slack at
+   either corner. The figures it reads come from syn/corner_report.tcl.
+4. The equivalence check of the routed netlist against the RTL, with the L2 macros compared at
+   their pins. Only a proof passes.
+5. dv/gate/tb_reset_x.sv on the synthesized netlist in the four-state simulator. Every register
+   starts unknown and every input but the clock is unknown during reset. After reset the
+   testbench reads the 19 control outputs it lists (ready, valid, done, accept, deny, PREADY and
+   PSLVERR) for 200 cycles and fails on any unknown bit.
+6. The cluster test `pwr_drain` (seed 23) on the synthesized netlist in the same simulator.
+
+The tools behind each step and their versions are in tools/README.rst.
