@@ -5,6 +5,7 @@ set -euo pipefail
 
 if [ $# -lt 6 ]; then
   echo "usage: tools/netlist_equiv.sh NETLIST STAGES WORK THREADS PARAMS LIBERTY..." >&2
+  echo "(the macros' Liberty files among the others)" >&2
   exit 4
 fi
 netlist=$1
@@ -23,7 +24,8 @@ rm -rf "$work"
 mkdir -p "$work/in"
 work=$(cd "$work" && pwd -P)
 
-# Reference of the RTL at the netlist's parameters, the macros kept as boxes
+# Reference of the RTL at the netlist's parameters, the macros kept as boxes. Their Liberty
+# models, which have no function, make them boxes in the netlist and the synthesis stages too.
 param_flags=()
 for word in $params; do
   param_flags+=("-G$word")
@@ -54,9 +56,7 @@ cp "$netlist" "$work/in/net.v"
 cp -r "$(cd "$stages" && pwd -P)" "$work/in/stages"
 
 {
-  echo "input_paths:"
-  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-  echo "  - ['in/net.v', 'in/ref.v.boxes']"
+  echo "input_paths: [in/ref.v, in/net.v]"
   echo "verilog_design1_top: zt_cluster"
   echo "verilog_design2_top: zt_cluster"
   printf 'liberty_files: [%s]\n' "$(IFS=,; echo "${libs[*]}" | sed 's/,/, /g')"

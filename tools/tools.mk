@@ -98,7 +98,7 @@ pnr-equiv:
 	@$(call need,gatesyn) && $(call need,eqcheck)
 	tools/netlist_equiv.sh $(PNR_RESULTS)/6_final.v $(BUILD)/synth-$(PNR_SET)/stages \
 	  $(BUILD)/pnr-equiv $(PNR_CORES) "$(PARAMS_$(PNR_SET))" \
-	  $(filter-out %fakeram_256x128.lib %fakeram7_64x256.lib,$(ASAP7_LIBS))
+	  $(ASAP7_LIBS)
 
 # Four-state simulation of the synthesized netlist with the kit's cell models and no timing
 ASAP7_CELL_MODELS ?= $(ASAP7)/verilog/stdcell
