@@ -26,9 +26,27 @@ Rules and figures not met
        ``make synth-large`` (8 cores, 64 DTLB entries, 8 contexts, depth 32) was run before the
        prefetcher change and missed by -247.9 ps in the prefetcher (3,281,305 cells). It has not
        been run since.
-   * - Layout flow not run
-     - ``make pnr`` has not been run, so there are no placed and routed results, no timing after
-       routing, no equivalence proof of a routed netlist and no GDS.
+   * - Layout sign-off not shown
+     - The first run of ``make pnr-layout`` on the small build had not finished detailed routing
+       when this was written, so the check of its reports (``make pnr-report``) has not run and
+       the routed figures at each corner, the routing and the router DRC count are not known.
+       After global routing the worst slack over both corners was +488.7 ps for setup and +1.6
+       ps for hold, with no violating end, 0 antenna violations and 71,591 um2 (43.7% of the
+       core). At the clock tree the hold repair met 4,157 failing ends (worst -480 ps, from the
+       lookup ports into the L1 response registers) with about 20,000 buffers. These are inputs
+       whose minimum delay of 20 ps is taken from the clock port, while the registers see the
+       tree's 490 to 515 ps. The fix is a clock latency for the port delays in the constraints,
+       which has not been tried. The run took over 95 minutes to detailed routing on 4 threads
+       of a machine with a load of about 40.
+   * - Routed netlist not proved equal to the RTL
+     - ``make pnr-equiv`` has not run on a routed netlist, because the layout had not ended. Two
+       attempts were made on the synthesized netlist of the small build (319,106 cells). The
+       first ended with no answer when its 3,600 s budget ran out (exit 2), because the
+       synthesis stages name the L2 macros, which the check could not find, so it searched
+       without hints. The second gives the check the macros' Liberty models, so that the stages
+       are read. Its result is given in the report of this change, not here. The equivalence
+       guide advises a design this size to be checked unit by unit, which needs a layout that
+       keeps the units' hierarchy.
    * - CI run time over the ten-minute aim
      - ``.ci/run`` (``make ci``: lint, every test, elaboration, the planted-fault table and the
        instruction-set simulator cross-check) took 873 s on a clean clone on 8 cores, against the
