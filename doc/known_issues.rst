@@ -27,17 +27,20 @@ Rules and figures not met
        prefetcher change and missed by -247.9 ps in the prefetcher (3,281,305 cells). It has not
        been run since.
    * - Layout sign-off not shown
-     - The first run of ``make pnr-layout`` on the small build had not finished detailed routing
-       when this was written, so the check of its reports (``make pnr-report``) has not run and
-       the routed figures at each corner, the routing and the router DRC count are not known.
+     - The first run of ``make pnr-layout`` on the small build was stopped in detailed routing
+       after 5,840 s, when the machine ran out of memory (the router had reached 5.6 GB, on a
+       machine of 23 GB without swap that 8 workers share). Routing was then resumed from the
+       global route with a deadline, so the check of the reports (``make pnr-report``) has not
+       passed on a complete run, and the routed figures at each corner, the routing and the
+       router DRC count are not shown here.
        After global routing the worst slack over both corners was +488.7 ps for setup and +1.6
        ps for hold, with no violating end, 0 antenna violations and 71,591 um2 (43.7% of the
        core). At the clock tree the hold repair met 4,157 failing ends (worst -480 ps, from the
        lookup ports into the L1 response registers) with about 20,000 buffers. These are inputs
        whose minimum delay of 20 ps is taken from the clock port, while the registers see the
        tree's 490 to 515 ps. The fix is a clock latency for the port delays in the constraints,
-       which has not been tried. The run took over 95 minutes to detailed routing on 4 threads
-       of a machine with a load of about 40.
+       which has not been tried. The run took 97 minutes to detailed routing on 4 threads of a
+       machine with a load of about 40.
    * - Routed netlist not proved equal to the RTL
      - ``make pnr-equiv`` has not run on a routed netlist, because the layout had not ended. Two
        attempts were made on the synthesized netlist of the small build (319,106 cells). The
