@@ -46,8 +46,8 @@ Rules and figures not met
        attempts were made on the synthesized netlist of the small build (319,106 cells). The
        first ended with no answer when its 3,600 s budget ran out (exit 2), because the
        synthesis stages name the L2 macros, which the check could not find, so it searched
-       without hints. The second gives the check the macros' Liberty models, so that the stages
-       are read. Its result is given in the report of this change, not here. The equivalence
+       without hints. The second gave the check the macros' Liberty models, so that the stages
+       were read, and was stopped with no answer after 920 s to leave memory for the router. The equivalence
        guide advises a design this size to be checked unit by unit, which needs a layout that
        keeps the units' hierarchy.
    * - CI run time over the ten-minute aim
