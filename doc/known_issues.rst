@@ -26,30 +26,28 @@ Rules and figures not met
        ``make synth-large`` (8 cores, 64 DTLB entries, 8 contexts, depth 32) was run before the
        prefetcher change and missed by -247.9 ps in the prefetcher (3,281,305 cells). It has not
        been run since.
-   * - Layout sign-off not shown
-     - The first run of ``make pnr-layout`` on the small build was stopped in detailed routing
-       after 5,840 s, when the machine ran out of memory (the router had reached 5.6 GB, on a
-       machine of 23 GB without swap that 8 workers share). Routing was then resumed from the
-       global route with a deadline, so the check of the reports (``make pnr-report``) has not
-       passed on a complete run, and the routed figures at each corner, the routing and the
-       router DRC count are not shown here.
-       After global routing the worst slack over both corners was +488.7 ps for setup and +1.6
-       ps for hold, with no violating end, 0 antenna violations and 71,591 um2 (43.7% of the
-       core). At the clock tree the hold repair met 4,157 failing ends (worst -480 ps, from the
-       lookup ports into the L1 response registers) with about 20,000 buffers. These are inputs
-       whose minimum delay of 20 ps is taken from the clock port, while the registers see the
-       tree's 490 to 515 ps. The fix is a clock latency for the port delays in the constraints,
-       which has not been tried. The run took 97 minutes to detailed routing on 4 threads of a
-       machine with a load of about 40.
+   * - Layout run resumed
+     - The layout of the small build passes ``make pnr-report`` at 320 MHz at both corners, but
+       not from one uninterrupted ``make pnr-layout``. The first run was stopped in detailed
+       routing after 5,840 s, when the machine ran out of memory (the router had reached 5.6 GB
+       on a machine of 23 GB without swap that 8 workers share). Detailed routing and the final
+       reports were then resumed from the global route with the same settings. The router needs
+       about 6 GB at this size, so ``make pnr`` should run where that much memory is free.
+   * - Hold buffers on the lookup inputs
+     - At the clock tree the hold repair met 4,157 failing ends (worst -480 ps, from the lookup
+       ports into the L1 response registers) with about 20,000 buffers. These inputs have a
+       minimum delay of 20 ps from the clock port, while the registers see the tree's 490 to
+       515 ps. A clock latency for the port delays in the constraints would model the core's
+       own tree and save most of these buffers. It has not been tried.
    * - Routed netlist not proved equal to the RTL
-     - ``make pnr-equiv`` has not run on a routed netlist, because the layout had not ended. Two
-       attempts were made on the synthesized netlist of the small build (319,106 cells). The
-       first ended with no answer when its 3,600 s budget ran out (exit 2), because the
-       synthesis stages name the L2 macros, which the check could not find, so it searched
-       without hints. The second gave the check the macros' Liberty models, so that the stages
-       were read, and was stopped with no answer after 920 s to leave memory for the router. The equivalence
-       guide advises a design this size to be checked unit by unit, which needs a layout that
-       keeps the units' hierarchy.
+     - ``make pnr-equiv`` on the routed netlist of the small build was started but had no answer
+       when this was written, so no proof is shown. Two attempts were made before on the
+       synthesized netlist (319,106 cells). The first ended with no answer when its 3,600 s
+       budget ran out (exit 2), because the synthesis stages name the L2 macros, which the check
+       could not find, so it searched without hints. The second gave the check the macros'
+       Liberty models, so that the stages were read, and was stopped with no answer after 920 s
+       to leave memory for the router. The equivalence guide advises a design this size to be
+       checked unit by unit, which needs a layout that keeps the units' hierarchy.
    * - CI run time over the ten-minute aim
      - ``.ci/run`` (``make ci``: lint, every test, elaboration, the planted-fault table and the
        instruction-set simulator cross-check) took 873 s on a clean clone on 8 cores, against the
