@@ -71,7 +71,7 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
 | Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met: worst slack -155.5 ps (1,545,956 cells), from the PMP/PMA answer port into the walker's context registers | make synth |
 | The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | not met: worst slack -247.9 ps (3,281,305 cells), in the prefetcher, run before the prefetcher's training was pipelined | make synth-large |
 | Layout of the small build (1 core, 16 DTLB entries, 2 contexts, depth 4) at 320 MHz, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | met. Worst setup slack +410.5 ps (WC) and +1,358.6 ps (BC), worst hold slack +35.0 ps (WC) and +6.7 ps (BC), 387,727 signal nets all routed, 0 router DRC violations. 385,453 cells and 12 macros, 71,192.5 um2, 43.4% of the core | make pnr-layout, make pnr-report |
-| Run time of the layout | none | about 6,950 s on 4 threads of a machine shared by 8 workers (load about 40): 5,840 s until the first run was stopped in detailed routing for lack of memory, and about 1,110 s for detailed routing, resumed from the global route, and the final reports. Synthesis of the small build took 67 s | make pnr-layout |
+| Run time of the layout | none | 7,295 s on 4 threads of a machine shared by 8 workers (load about 40): 5,840 s until the first run was stopped in detailed routing for lack of memory, and 1,455 s for detailed routing, resumed from the global route, the final reports and the GDS merge. Synthesis of the small build took 67 s | make pnr-layout |
 | Synthesized small build leaves reset from X | every control output known | all 19 control outputs known in each of the 200 cycles after reset | make pnr-reset-x |
 | One cluster test on the synthesized netlist | passes | pwr_drain (seed 23) passes in 7,151 cycles, as on the RTL | make pnr-netlist-test |
 | Routed netlist equal to the RTL | proved | not proved (see doc/known_issues.rst) | make pnr-equiv |
