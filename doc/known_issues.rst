@@ -40,8 +40,9 @@ Rules and figures not met
        515 ps. A clock latency for the port delays in the constraints would model the core's
        own tree and save most of these buffers. It has not been tried.
    * - Routed netlist not proved equal to the RTL
-     - ``make pnr-equiv`` on the routed netlist of the small build was started but had no answer
-       when this was written, so no proof is shown. Two attempts were made before on the
+     - ``make pnr-equiv`` on the routed netlist of the small build (385,453 cells) ran for
+       1,740 s with no answer and was stopped at the end of the working session, so no proof is
+       shown. Two attempts were made before on the
        synthesized netlist (319,106 cells). The first ended with no answer when its 3,600 s
        budget ran out (exit 2), because the synthesis stages name the L2 macros, which the check
        could not find, so it searched without hints. The second gave the check the macros'
