@@ -32,9 +32,29 @@ Rules and figures not met
        on the design before the fixes of those two paths. A second run on the final design was
        killed when the machine, shared with other jobs, ran out of its 23 GB of memory, so the
        largest set has no figure for the final design.
-   * - Layout flow not run
-     - ``make pnr`` has not been run, so there are no placed and routed results, no timing after
-       routing, no equivalence proof of a routed netlist and no GDS.
+   * - Layout run resumed
+     - The layout of the small build passes ``make pnr-report`` at 320 MHz at both corners, but
+       not from one uninterrupted ``make pnr-layout``. The first run was stopped in detailed
+       routing after 5,840 s, when the machine ran out of memory (the router had reached 5.6 GB
+       on a machine of 23 GB without swap that 8 workers share). Detailed routing and the final
+       reports were then resumed from the global route with the same settings. The router needs
+       about 6 GB at this size, so ``make pnr`` should run where that much memory is free.
+   * - Hold buffers on the lookup inputs
+     - At the clock tree the hold repair met 4,157 failing ends (worst -480 ps, from the lookup
+       ports into the L1 response registers) with about 20,000 buffers. These inputs have a
+       minimum delay of 20 ps from the clock port, while the registers see the tree's 490 to
+       515 ps. A clock latency for the port delays in the constraints would model the core's
+       own tree and save most of these buffers. It has not been tried.
+   * - Routed netlist not proved equal to the RTL
+     - ``make pnr-equiv`` on the routed netlist of the small build (385,453 cells) ran for
+       1,740 s with no answer and was stopped at the end of the working session, so no proof is
+       shown. Two attempts were made before on the
+       synthesized netlist (319,106 cells). The first ended with no answer when its 3,600 s
+       budget ran out (exit 2), because the synthesis stages name the L2 macros, which the check
+       could not find, so it searched without hints. The second gave the check the macros'
+       Liberty models, so that the stages were read, and was stopped with no answer after 920 s
+       to leave memory for the router. The equivalence guide advises a design this size to be
+       checked unit by unit, which needs a layout that keeps the units' hierarchy.
    * - CI run time over the ten-minute aim
      - ``.ci/run`` (``make ci``: lint, every test, elaboration, the planted-fault table and the
        instruction-set simulator cross-check) took 873 s on a clean clone on 8 cores, against the
@@ -184,6 +204,19 @@ Weaknesses
        tests of 5,000 cycles in ``make test-largest``, which is not part of CI because its build
        took 3,292 s on a loaded machine (see the README). CI simulates each of its values in another
        build (dv/README.rst, Parameter sets).
+   * - Cluster testbench not clean in four states
+     - The fetch stream of the cluster testbench starts from a fetch address that is never set
+       (``fetch_pc`` in the testbench package). Verilator starts it at a random value, but a
+       four-state simulator starts it unknown, so the ITLB is sent unknown addresses until the
+       stream jumps. ``random_small_1`` (seed 1) and ``reset_core_small`` (seed 3) fail in the
+       four-state simulator on the RTL for this reason, with ``va=xxxxxxxxxxxxxxxx`` in their
+       miss-response mismatches, and ``random_small_1`` hangs on the synthesized netlist. The
+       netlist test of ``make pnr`` is therefore ``pwr_drain``, which has no such fetch stream.
+   * - Hub reads past its arrays at one core
+     - With ``CORES`` at 1 the hub indexes ``core_request_fence`` and ``core_asleep`` with an
+       issuer number that can name a core beyond the array, which simulation reads as x. No such
+       core can issue, but synthesis warns of it and the equivalence check of ``make pnr``
+       compares those x values as don't-care.
 
 Simulator cross-check differences
 ---------------------------------

@@ -78,6 +78,11 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
 | Cover points of the test plan | every bin hit | not met: 166 of 187 bins | make coverage, run in parts |
 | Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met: worst slack -26.9 ps (1,551,143 cells, area 301,728 µm²), in the prefetcher, from a stream's stride through the adder that steps its next VPN at issue | make synth |
 | The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | not met: worst slack -79.6 ps (3,274,423 cells, area 631,238 µm²), in the prefetcher's training adder, run before the last two timing fixes (a run on the final design ran out of memory) | make synth-large |
+| Layout of the small build (1 core, 16 DTLB entries, 2 contexts, depth 4) at 320 MHz, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | met. Worst setup slack +410.5 ps (WC) and +1,358.6 ps (BC), worst hold slack +35.0 ps (WC) and +6.7 ps (BC), 387,727 signal nets all routed, 0 router DRC violations. 385,453 cells and 12 macros, 71,192.5 um2, 43.4% of the core | make pnr-layout, make pnr-report |
+| Run time of the layout | none | 7,295 s on 4 threads of a machine shared by 8 workers (load about 40): 5,840 s until the first run was stopped in detailed routing for lack of memory, and 1,455 s for detailed routing, resumed from the global route, the final reports and the GDS merge. Synthesis of the small build took 67 s | make pnr-layout |
+| Synthesized small build leaves reset from X | every control output known | all 19 control outputs known in each of the 200 cycles after reset | make pnr-reset-x |
+| One cluster test on the synthesized netlist | passes | pwr_drain (seed 23) passes in 7,151 cycles, as on the RTL | make pnr-netlist-test |
+| Routed netlist equal to the RTL | proved | not proved (see doc/known_issues.rst) | make pnr-equiv |
 
 ## Running
 
@@ -103,9 +108,40 @@ gcc-riscv64-unknown-elf and device-tree-compiler, and installs Spike from the Py
 | `make model` | model-checks the hub, fence and sleep protocol (rumur, outside CI) |
 | `make synth` | synthesizes the full-size cluster at 320 MHz and reports timing (outside CI) |
 | `make synth-large` | the same for the largest parameter set: 8 cores, 64 DTLB entries, 8 walker contexts, queue depth 32 (outside CI) |
+| `make pnr` | synthesizes, places and routes the small build, checks the layout reports, proves the routed netlist equal to the RTL and simulates the synthesized netlist (outside CI) |
 
 `make test-largest` was run once with `JOBS=2` at the lowest scheduling priority, on a machine of
 8 cores with a load average near 40. Both tests passed: random_largest (5,000 cycles of random
 traffic, 14.2 s) and pwr_random_largest (5,000 cycles with random power cycling, 11.2 s). The build
 took 3,292 s. On the same machine and load, and at normal priority, the default cluster build of
 the same commit took about 2,330 s. Neither was timed on an idle machine.
+
+## Layout
+
+`make pnr` lays out the small build (1 core, 16 DTLB entries, 2 walker contexts, queue depth 4)
+on ASAP7 with OpenROAD-flow-scripts, from the settings in syn/config.mk and the constraints in
+syn/zt_cluster.sdc. The full-size design has about 1.5 million cells, and even the small build has
+319,106 after synthesis, far more than the 40,000 above which the requirements allow a reduced
+build. The small build was chosen over a unit-by-unit layout because it still holds every unit,
+the always-on region and all twelve L2 macros (eight of 256 x 128 bits and four of 64 x 256), so
+the paths between units and into the macros are timed as they are in the product. The L2 arrays
+do not change with these parameters. The flow needs `FLOW_HOME` set to the OpenROAD-flow-scripts
+folder and writes everything to build/pnr/.
+
+The target runs these steps in order and stops at the first failure:
+
+1. Synthesis of the small build at the slow corner.
+2. Place and route at the slow and fast corners (WC and BC). Recovery and removal checks are off
+   before placement (syn/data_pins_only.tcl), because the reset nets are only buffered there.
+3. syn/check_layout.py reads the flow's reports and fails on a missing report or section, an
+   unparsed line, an unrouted net, a router DRC violation or a negative setup or hold slack at
+   either corner. The figures it reads come from syn/corner_report.tcl.
+4. The equivalence check of the routed netlist against the RTL, with the L2 macros compared at
+   their pins. Only a proof passes.
+5. dv/gate/tb_reset_x.sv on the synthesized netlist in the four-state simulator. Every register
+   starts unknown and every input but the clock is unknown during reset. After reset the
+   testbench reads the 19 control outputs it lists (ready, valid, done, accept, deny, PREADY and
+   PSLVERR) for 200 cycles and fails on any unknown bit.
+6. The cluster test `pwr_drain` (seed 23) on the synthesized netlist in the same simulator.
+
+The tools behind each step and their versions are in tools/README.rst.
