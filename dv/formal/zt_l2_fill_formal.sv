@@ -15,6 +15,7 @@ module zt_l2_fill_formal
     input logic         [  L2_MSHRS-1:0]                  mshr_match_l3,
     input logic                                           fence_start,
     input zt_fence_t                                      fence,
+    input logic                                           drain,
     input logic         [  L2_MSHRS-1:0]                  mshr_open,
     input logic         [  L2_MSHRS-1:0]                  mshr_answered,
     input logic         [  L2_MSHRS-1:0]                  mshr_pref,
@@ -22,6 +23,7 @@ module zt_l2_fill_formal
     input logic         [  L2_MSHRS-1:0][DTLB_MQ_DEPTH-1:0] mshr_wait_dtlb,
     input logic         [  L2_MSHRS-1:0][ITLB_MQ_DEPTH-1:0] mshr_wait_itlb,
     input zt_walk_rsp_t [  L2_MSHRS-1:0]                  mshr_result,
+    input logic         [  L2_MSHRS-1:0]                  mshr_releasable,
     input logic                                           array_useless
 );
 
@@ -43,6 +45,7 @@ module zt_l2_fill_formal
   logic [L2_SP_WAYS-1:0] used_sp_l3;
   logic hit_touch_l3;
   logic hit_touch_sp_l3;
+  logic [L2_MSHRS-1:0] release_l3;
   logic [L2_WAY_W-1:0] hit_way_l3;
   zt_l2_rsp_t dtlb_rsp_d;
   zt_l2_rsp_t itlb_rsp_d;
@@ -64,6 +67,7 @@ module zt_l2_fill_formal
       .mshr_match_l3  (mshr_match_l3),
       .fence_start    (fence_start),
       .fence          (fence),
+      .drain          (drain),
       .mshr_open      (mshr_open),
       .mshr_answered  (mshr_answered),
       .mshr_pref      (mshr_pref),
@@ -71,6 +75,7 @@ module zt_l2_fill_formal
       .mshr_wait_dtlb (mshr_wait_dtlb),
       .mshr_wait_itlb (mshr_wait_itlb),
       .mshr_result    (mshr_result),
+      .mshr_releasable(mshr_releasable),
       .nofill_l3      (nofill_l3),
       .alloc_l3       (alloc_l3),
       .alloc_pref_l3  (alloc_pref_l3),
@@ -80,6 +85,7 @@ module zt_l2_fill_formal
       .wait_itlb_l3   (wait_itlb_l3),
       .answer_l3      (answer_l3),
       .retire_l3      (retire_l3),
+      .release_l3     (release_l3),
       .fill_l3        (fill_l3),
       .fill_entry_l3  (fill_entry_l3),
       .fill_pref_l3   (fill_pref_l3),
@@ -96,6 +102,9 @@ module zt_l2_fill_formal
       .train_d        (train_d),
       .event_miss_d   (event_miss_d)
   );
+
+  // Drain and the releasable MSHRs are left free, so fills are checked inside and outside a
+  // drain. A release only frees an MSHR, and its walk then answers nofill.
 
   // Kill a slot's walk by its own mark, its MSHR's, its result's or a fence starting now
   assign result = mshr_result[op_l3.mshr];
