@@ -9,7 +9,8 @@ cover: mode cover
 cover: depth 16
 
 [engines]
-smtbmc yices
+proof: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -G WALK_CTX=2 --top zt_ptw_formal zt_pkg.sv zt_ptw_pkg.sv zt_ptw_arb.sv zt_ptw_pte_decode.sv zt_ptw_beat.sv zt_ptw_step.sv zt_ptw_issue.sv zt_wcache_free.sv zt_ptw.sv zt_ptw_formal.sv zt_ptw_kill_formal.sv

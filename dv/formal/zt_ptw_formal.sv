@@ -10,7 +10,9 @@ module zt_ptw_formal
     input logic             rst_n,
     input zt_walk_req_t     l2_ptw_req,
     input zt_walk_promote_t l2_ptw_promote,
+    input logic [L2_MSHRS-1:0] l2_ptw_kill,
     input zt_fence_req_t    fence_ptw_kill,
+    input zt_fence_req_t    fence_ptw_probe,
     input zt_pmp_rsp_t      pmp_ptw_rsp,
     input logic             mem_ptw_arready,
     input logic             mem_ptw_rvalid,
@@ -37,11 +39,16 @@ module zt_ptw_formal
   logic             ptw_event_demand_read;
   logic             ptw_event_prefetch_read;
   logic             ptw_event_killed;
+  logic             ptw_fence_hold;
 
   logic [IDS-1:0] read_open_q;
   logic [MSHRS-1:0] walk_open_q;
   logic pmp_pending_q;
   logic req_accept;
+  logic probe_q;
+  logic probe_before_q;
+  logic hold_q;
+  zt_fence_t probe_fence_q;
   logic started_q = 1'b0;
 
   zt_ptw #(
@@ -53,8 +60,11 @@ module zt_ptw_formal
       .ptw_l2_ready           (ptw_l2_ready),
       .ptw_l2_pref_ready      (ptw_l2_pref_ready),
       .l2_ptw_promote         (l2_ptw_promote),
+      .l2_ptw_kill            (l2_ptw_kill),
       .ptw_l2_rsp             (ptw_l2_rsp),
       .fence_ptw_kill         (fence_ptw_kill),
+      .fence_ptw_probe        (fence_ptw_probe),
+      .ptw_fence_hold         (ptw_fence_hold),
       .ptw_pmp_req            (ptw_pmp_req),
       .pmp_ptw_rsp            (pmp_ptw_rsp),
       .ptw_mem_arvalid        (ptw_mem_arvalid),
@@ -90,10 +100,27 @@ module zt_ptw_formal
     end
   end
 
+  // Keep the last two probes and the hold they saw
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      probe_q <= 1'b0;
+      probe_before_q <= 1'b0;
+      hold_q <= 1'b0;
+    end else begin
+      probe_q <= fence_ptw_probe.valid;
+      probe_before_q <= probe_q;
+      hold_q <= ptw_fence_hold;
+    end
+    probe_fence_q <= fence_ptw_probe.fence;
+  end
+
   // Reset in the first cycle only
   always_comb begin
     assume (rst_n == started_q);
   end
+
+  // Drain releases (l2_ptw_kill) stay free. The walker acts on them for prefetch walks only, so
+  // every release pattern of the L2 is among the inputs.
 
   // Give each walk its own MSHR, from a few of them
   always_comb begin
@@ -102,6 +129,21 @@ module zt_ptw_formal
       assume ((l2_ptw_req.mshr >> MSHR_USED_W) == '0);
     end
     if (l2_ptw_promote.valid) assume (walk_open_q[l2_ptw_promote.mshr]);
+  end
+
+  // Sequence probe and kill as the fence unit does. The probe shows one fence from its grant
+  // through its check, and the kill follows in the cycle after the last check, which saw no
+  // hold. The flush of a wake comes from an idle engine, without a probe.
+  always_comb begin
+    if (fence_ptw_probe.valid) assume (fence_ptw_probe.fence.kind != FENCE_FLUSH_ALL);
+    if (probe_q && fence_ptw_probe.valid) assume (fence_ptw_probe.fence == probe_fence_q);
+    if (probe_q && !fence_ptw_probe.valid) assume (fence_ptw_kill.valid);
+    if (fence_ptw_kill.valid && (fence_ptw_kill.fence.kind == FENCE_FLUSH_ALL)) assume (!probe_q);
+    if (fence_ptw_kill.valid && (fence_ptw_kill.fence.kind != FENCE_FLUSH_ALL)) begin
+      assume (probe_q && probe_before_q && !hold_q);
+      assume (fence_ptw_kill.fence == probe_fence_q);
+      assume (!fence_ptw_probe.valid);
+    end
   end
 
   // Narrow the data that the rule does not depend on, to keep the solver fast: table roots,
