@@ -30,6 +30,7 @@ module zt_ptw_checker
     input logic [WALK_CTX-1:0] kill_hit,
     input logic [WALK_CTX-1:0] protect,
     input logic [WALK_CTX-1:0] ctx_idle,
+    input walk_ctx_t [WALK_CTX-1:0] ctx_q,
     input logic                rsp_grant_valid,
     input logic [WALK_CTX-1:0] rsp_onehot,
     input logic                rsp_nofill,
@@ -185,64 +186,61 @@ module zt_ptw_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !(ptw_event_demand_walk && ptw_event_prefetch_walk));
 
-  // Context of each walk as the fence filters see it, by walk context and by MSHR
-  typedef struct packed {
-    logic virt;
-    zt_vmid_t vmid;
-    zt_asid_t asid;
-  } walk_key_t;
-
-  walk_key_t req_key;
-  walk_key_t [WALK_CTX-1:0] slot_key_q;
+  // Walks covered by a kill, by context and, for an address fence, at the page size each walk can
+  // still produce. Protected walks count as covered.
+  logic req_covered;
+  logic [WALK_CTX-1:0] slot_covered;
   logic [WALK_CTX-1:0] slot_killed_q;
   logic [WALK_CTX-1:0] slot_killed_d;
-  walk_key_t [MSHRS-1:0] walk_key_q;
   logic [MSHRS-1:0] walk_killed_q;
   logic fill_q;
   logic [CTX_W-1:0] fill_index_q;
 
-  function automatic logic covers(input zt_fence_req_t kill, input walk_key_t key);
-    return kill.valid && zt_fence_hits_ctx(kill.fence, key.virt, key.vmid, key.asid);
-  endfunction
-
-  assign req_key = '{
-      virt: l2_ptw_req.virt,
-      vmid: zt_ctx_vmid(l2_ptw_req.ctx, l2_ptw_req.virt),
-      asid: zt_ctx_asid(l2_ptw_req.ctx, l2_ptw_req.virt)
-  };
+  assign req_covered = fence_ptw_kill.valid && zt_fence_hits_walk(
+      fence_ptw_kill.fence,
+      l2_ptw_req.virt,
+      zt_ctx_vmid(l2_ptw_req.ctx, l2_ptw_req.virt),
+      zt_ctx_asid(l2_ptw_req.ctx, l2_ptw_req.virt),
+      l2_ptw_req.vpn,
+      zt_ctx_root_size(l2_ptw_req.ctx, l2_ptw_req.virt)
+  );
 
   always_comb begin
     for (int i = 0; i < WALK_CTX; i++) begin
-      slot_killed_d[i] = slot_killed_q[i] || covers(fence_ptw_kill, slot_key_q[i]);
+      slot_covered[i] = fence_ptw_kill.valid && !ctx_idle[i] && zt_fence_hits_walk(
+          fence_ptw_kill.fence,
+          ctx_q[i].virt,
+          zt_ctx_vmid(ctx_q[i].ctx, ctx_q[i].virt),
+          zt_ctx_asid(ctx_q[i].ctx, ctx_q[i].virt),
+          ctx_q[i].vpn,
+          walk_reach(ctx_q[i])
+      );
+      slot_killed_d[i] = slot_killed_q[i] || slot_covered[i];
     end
   end
 
-  // Mark every walk that a kill covers, from its acceptance to its reuse
+  // Mark every covered walk, by walk context and by MSHR, from its acceptance to its reuse
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_key_q <= '0;
       slot_killed_q <= '0;
-      walk_key_q <= '0;
       walk_killed_q <= '0;
       fill_q <= 1'b0;
       fill_index_q <= '0;
     end else begin
       slot_killed_q <= slot_killed_d;
-      for (int m = 0; m < MSHRS; m++) begin
-        if (covers(fence_ptw_kill, walk_key_q[m])) walk_killed_q[m] <= 1'b1;
+      for (int i = 0; i < WALK_CTX; i++) begin
+        if (slot_covered[i]) walk_killed_q[ctx_q[i].mshr] <= 1'b1;
       end
       if (req_accept) begin
-        slot_key_q[alloc_index] <= req_key;
-        slot_killed_q[alloc_index] <= covers(fence_ptw_kill, req_key);
-        walk_key_q[l2_ptw_req.mshr] <= req_key;
-        walk_killed_q[l2_ptw_req.mshr] <= covers(fence_ptw_kill, req_key);
+        slot_killed_q[alloc_index] <= req_covered;
+        walk_killed_q[l2_ptw_req.mshr] <= req_covered;
       end
       fill_q <= vs_fill_valid || gnode_fill_valid || gleaf_fill_valid;
       fill_index_q <= beat_index;
     end
   end
 
-  // Walk-kill rule: no walk cache write and no fillable L2 result from a killed walk
+  // Walk-kill rule: no walk cache write and no fillable L2 result from a covered walk
   a_kill_no_walk_cache_fill :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       fill_q && slot_killed_d[fill_index_q] |-> fill_cancel)
@@ -280,6 +278,7 @@ bind zt_ptw zt_ptw_checker #(
     .kill_hit               (kill_hit),
     .protect                (protect),
     .ctx_idle               (ctx_idle),
+    .ctx_q                  (ctx_q),
     .rsp_grant_valid        (rsp_grant_valid),
     .rsp_onehot             (WALK_CTX'(1) << rsp_index),
     .rsp_nofill             (rsp_d.nofill),
