@@ -16,6 +16,7 @@ module zt_hub_formal
     input logic        [CORES-1:0][TAG_W-1:0] core_bcast_tag,
     input logic        [CORES-1:0] core_busy,
     input logic        [CORES-1:0] core_ack,
+    input logic        [CORES-1:0] slice_wake_done,
     input zt_core_state_e [CORES-1:0] core_state_next
 );
 
@@ -68,10 +69,11 @@ module zt_hub_formal
 
   for (genvar core = 0; core < CORES; core++) begin : g_core
 `ifdef ZT_PWR_CONTRACT
-    // Step the core state as the power agent may, without its handshake and settle timing
+    // Step the core state as the power agent may, without its handshake and report timing
     zt_core_state_e state_q;
     zt_core_state_e state_d;
     logic asleep;
+    logic wake_open_q;
 
     assign state_d = core_state_next[core];
     assign asleep = (state_q == CS_ASLEEP_RET) || (state_q == CS_ASLEEP_OFF);
@@ -84,6 +86,14 @@ module zt_hub_formal
     always_ff @(posedge clk) begin
       if (!rst_n) state_q <= CS_ASLEEP_OFF;
       else state_q <= state_d;
+    end
+
+    // Open a wake from OFF in any cycle without hold or reset. The agent checks the hold as the
+    // wake starts and not again when the woken report ends it, so the hold may rise in between.
+    always_ff @(posedge clk) begin
+      if (!rst_n) wake_open_q <= 1'b0;
+      else wake_open_q <= (state_q == CS_ASLEEP_OFF) && (state_d == CS_ASLEEP_OFF) &&
+          !rst_pwr_reset[core] && (wake_open_q || !hub_pwr_hold[core]);
     end
 
     always_comb begin
@@ -104,7 +114,7 @@ module zt_hub_formal
           CS_ASLEEP_RET: assume (state_d != CS_AWAKE && state_d != CS_DRAINING);
           CS_ASLEEP_OFF: begin
             assume ((state_d == CS_ASLEEP_OFF) || (state_d == CS_AWAKE));
-            if (state_d == CS_AWAKE) assume (!hub_pwr_hold[core]);
+            if (state_d == CS_AWAKE) assume (wake_open_q);
           end
           CS_REPLAY: begin
             assume ((state_d == CS_REPLAY) || (state_d == CS_AWAKE));
@@ -172,8 +182,10 @@ module zt_hub_formal
         slice_pwr_status[core].closed <= slice_ctl_q[core].drain;
         slice_pwr_status[core].idle <= slice_idle_q[core];
         slice_pwr_status[core].bcast_pending <= slice_pending_q[core];
-        // Finish the wake invalidation in the cycle after the wake pulse, and echo the request bit
-        slice_woken_q[core] <= !(slice_ctl_q[core].wake_ret || slice_ctl_q[core].wake_off);
+        // Finish the wake invalidation at any time from the cycle after the wake pulse, and echo
+        // the request bit. The fence unit may be busy with a fence when the pulse comes.
+        slice_woken_q[core] <= !(slice_ctl_q[core].wake_ret || slice_ctl_q[core].wake_off) &&
+            (slice_woken_q[core] || slice_wake_done[core]);
         slice_pwr_status[core].woken <= slice_woken_q[core] &&
             !(slice_ctl_q[core].wake_ret || slice_ctl_q[core].wake_off);
         slice_pwr_status[core].seq <= slice_ctl_q[core].seq;
@@ -213,12 +225,14 @@ module zt_hub_formal
       if (started_q && rst_n && hub_slice_sync[core]) assert (slice_wait_q[core]);
     end
 
-    // Reach a sync done and an accepted sleep
+    // Reach a sync done, an accepted sleep and both wakes on a woken report
     always_comb begin
       if (started_q && rst_n) begin
         cover (hub_slice_sync[core]);
         cover (!reset_prev_q[core] && (state_prev_q[core] == CS_DRAINING) &&
                (pwr_hub_state[core] == CS_ASLEEP_RET));
+        cover ((state_prev_q[core] == CS_ASLEEP_OFF) && (pwr_hub_state[core] == CS_AWAKE));
+        cover ((state_prev_q[core] == CS_REPLAY) && (pwr_hub_state[core] == CS_AWAKE));
       end
     end
 
