@@ -89,7 +89,7 @@ module zt_hub_formal
     end
 
     // Open a wake from OFF in any cycle without hold or reset. The agent checks the hold as the
-    // wake starts and not again when the woken report ends it, so the hold may rise in between.
+    // wake starts and not again when the woken report ends it.
     always_ff @(posedge clk) begin
       if (!rst_n) wake_open_q <= 1'b0;
       else wake_open_q <= (state_q == CS_ASLEEP_OFF) && (state_d == CS_ASLEEP_OFF) &&
