@@ -89,7 +89,8 @@ module zt_hub_formal
     end
 
     // Open a wake from OFF in any cycle without hold or reset. The agent checks the hold as the
-    // wake starts and not again when the woken report ends it.
+    // wake starts and not again when the woken report ends it. The rules leave out the report
+    // timing, so a wake may also start and end in one cycle.
     always_ff @(posedge clk) begin
       if (!rst_n) wake_open_q <= 1'b0;
       else wake_open_q <= (state_q == CS_ASLEEP_OFF) && (state_d == CS_ASLEEP_OFF) &&
@@ -114,7 +115,7 @@ module zt_hub_formal
           CS_ASLEEP_RET: assume (state_d != CS_AWAKE && state_d != CS_DRAINING);
           CS_ASLEEP_OFF: begin
             assume ((state_d == CS_ASLEEP_OFF) || (state_d == CS_AWAKE));
-            if (state_d == CS_AWAKE) assume (wake_open_q);
+            if (state_d == CS_AWAKE) assume (wake_open_q || !hub_pwr_hold[core]);
           end
           CS_REPLAY: begin
             assume ((state_d == CS_REPLAY) || (state_d == CS_AWAKE));
