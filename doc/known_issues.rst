@@ -52,9 +52,10 @@ Rules and figures not met
        Unbounded runs of both with abc pdr had not finished after 30 and 15 minutes. The replay
        proof takes the power agents' state rules in place of their RTL, the hub proof models the
        slices, and the walker proof narrows addresses and IDs and answers walk-cache lookups
-       freely (dv/README.rst, Formal proofs). That the L2 marks every covered pipeline slot and
-       MSHR ``nofill`` at the fence start, and that the L1s fill nothing marked ``nofill``, is
-       not proved.
+       freely (dv/README.rst, Formal proofs). The walker proof takes the page size that a walk
+       can still produce from the walker's own context (``walk_reach``), so a wrong level there
+       is not found by it. That the L2 marks every covered pipeline slot and MSHR ``nofill`` at
+       the fence start, and that the L1s fill nothing marked ``nofill``, is not proved.
    * - Cover bins not hit
      - ``make coverage`` fails because 21 of the 187 bins of the test plan's cover points were not
        hit (dv/README.rst, Coverage). Three need an APB driver that the testbench does not have
