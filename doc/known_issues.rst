@@ -261,10 +261,6 @@ Checks not run
        arrival at the L2. No cluster test does the same sweep through a sleep request. The cluster
        power tests drain with the prefetcher enabled, but how often a drain finds a prefetch MSHR
        held there was not measured.
-   * - Planted fault M035
-     - Waived. The dropped term only matters for a miss-queue entry that is not valid, which the
-       L2 never names in an answer. The equivalence check without that input constraint finds a
-       difference, and no constrained proof was run.
    * - Planted fault M050
      - Waived. The prefetcher's feedback flag, set instead of cleared at the end of an interval,
        changes no throttle decision by the reasoning in the table. ``make equiv-mutant ID=M050``

@@ -2538,8 +2538,9 @@ module tb_ptw;
         accept = track[0].accept_cycle;
         target = accept + answer_delay + offset;
 
-        // Raise the kill so that the walker sees it at the target cycle
-        while (cycle < target - 1) @(negedge clk);
+        // Raise the kill so that the walker sees it at the target cycle, after the two cycles
+        // of probe that come before every kill
+        while (cycle < target - 3) @(negedge clk);
         kill_fence = '0;
         kill_fence.kind = FENCE_SFENCE_VMA;
         kill_fence.has_asid = 1'b1;
