@@ -480,6 +480,9 @@ package zt_dir_pref;
       longint unsigned moved;
       longint unsigned spent[4];
       logic [31:0] status;
+
+      // Read without idle gaps, so that each counter is read at the same offset in its group
+      env.apb.gap_max = 0;
       for (int c = 0; c < cfg.cores; c++) begin
         bank_write(c, BANK_PREF_INTERVAL, 32'(INTERVAL));
         bank_write(c, BANK_PREF_THRESHOLD, 32'h00FF_C040);
