@@ -355,7 +355,7 @@ def main():
     parser.add_argument("--test-timeout", type=int,
                         default=int(os.environ.get("TEST_TIMEOUT", "300")))
     parser.add_argument("--build-timeout", type=int,
-                        default=int(os.environ.get("BUILD_TIMEOUT", "1800")))
+                        default=int(os.environ.get("BUILD_TIMEOUT", "3600")))
     args = parser.parse_args()
 
     start = time.monotonic()
