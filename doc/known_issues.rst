@@ -55,14 +55,14 @@ Rules and figures not met
        Liberty models, so that the stages were read, and was stopped with no answer after 920 s
        to leave memory for the router. The equivalence guide advises a design this size to be
        checked unit by unit, which needs a layout that keeps the units' hierarchy.
-   * - CI run time over the ten-minute aim
-     - ``.ci/run`` (``make ci``: lint, every test, elaboration, the planted-fault table and the
-       instruction-set simulator cross-check) took 873 s on a clean clone on 8 cores, against the
-       ten-minute aim. The four cluster testbench builds take most of it, because the design is
-       flattened into each build and its generated C++ grows with the core count. The builds of
-       1, 2, 4 and 8 cores are all needed to run each parameter at its minimum, default and
-       maximum, so the eight-core build takes the smallest slices (dv/README.rst, Parameter
-       sets).
+   * - CI run time over the half-hour aim
+     - ``.ci/run`` (lint, every test with coverage points, elaboration, the planted-fault table,
+       the simulator cross-check, the coverage check, the proofs and the four-state run) took
+       1,992 s on a clean clone on 8 cores, against the half-hour aim. A second copy of the same
+       run was started beside it by mistake and stopped after about 7 minutes, so the figure is
+       somewhat high. The four cluster testbench builds with coverage points take most of it
+       (1,234 s to 1,679 s each for the two-, four- and eight-core builds), because the design is
+       flattened into each build and its generated code grows with the core count.
    * - Replay-ordering and walk-kill proofs bounded only
      - ``make formal`` proves the hub's sync done, broadcast hold and DR-4 rule, and the L2's fill
        decision, without a bound. Replay ordering is proved to depth 22 and the walk-kill rule in
@@ -77,34 +77,16 @@ Rules and figures not met
        is not found by it. That the L2 marks every covered pipeline slot and MSHR ``nofill`` at
        the fence start, and that the L1s fill nothing marked ``nofill``, is not proved.
    * - Cover bins not hit
-     - 21 of the 187 bins of the test plan's cover points were not hit in the measured run
+     - 14 of the 187 bins of the test plan's cover points are not hit in the CI run
        (dv/README.rst, Coverage). Each is listed with its reason in
        ``dv/coverage_known_misses.tsv``, and ``make coverage`` reports those as known misses
-       instead of failing on them, as it does on any other bin not hit. Three need writes with
-       some or no PSTRB bits set and a transfer with two wait states, which the APB driver now
-       drives but which were not measured together with the cover points. The others need tests
-       that do not exist yet: a request for state 3, which is denied, a slice reset with or
-       without ``core_ret_rst_n`` while the core drains, one with ``core_ret_rst_n`` while it
-       replays, a cluster reset while a core sleeps, drains or replays, a guest-page fault
-       answered at once on DTLB port 1, G-stage faults with reasons ``RSN_NONLEAF_LAST`` and
-       ``RSN_RESERVED_ENC``, three replayed HFENCE.VVMA and HFENCE.GVMA filters, and G-stage
-       walk-cache hits at levels 2 and 3 and on a leaf. The protected-walk and wake-done bins
-       are inferred at the ports (see Weaknesses).
-   * - Coverage figures measured in parts
-     - The figures in the README come from one run of every listed test and
-       ``scripts/coverage.py`` over all of them, not from one ``make coverage``. The machine was
-       loaded, so the cluster builds were finished with the compiler settings that the runner now
-       uses for coverage builds and their tests were run from those simulators, and the unit
-       tests were run in two parts.
-   * - CI run time with coverage not measured
-     - Every test build now has coverage points. A unit testbench build (``tb_l2tlb``) took
-       173 s of processor time against 100 s without them, and one of its random runs 0.53 s
-       against 0.37 s. A cluster build registers every coverage point in one cold function,
-       which the compiler did not finish within half an hour at -O1, so the runner compiles
-       cold code at -O0 in coverage builds. With that setting the one-core cluster build took
-       590 s on a machine shared with other jobs, and no build of the same set without coverage
-       was timed beside it. ``.ci/run`` has not been run with the coverage check, so its time
-       against the half-hour aim is not known.
+       instead of failing on them, as it does on any other bin not hit. They need tests that do
+       not exist yet: a request for state 3, which is denied, a slice reset with
+       ``core_ret_rst_n`` while the core drains, replays or sleeps in RET, a cluster reset while
+       a core replays, a guest-page fault answered at once on DTLB port 1, G-stage faults with
+       reasons ``RSN_NONLEAF_LAST`` and ``RSN_RESERVED_ENC``, four replayed HFENCE.VVMA and
+       HFENCE.GVMA filters, and G-stage walk-cache hits at level 3 and on a leaf. The
+       protected-walk and wake-done bins are inferred at the ports (see Weaknesses).
 
 Weaknesses
 ----------

@@ -142,7 +142,7 @@ def main():
 
     # Find the data of every listed test
     list_errors = []
-    listed = run_tests.read_lists([REPO / "dv"], list_errors)
+    listed = run_tests.read_lists(run_tests.list_files([REPO / "dv"], None), list_errors)
     errors += [f"tests.list: {error}" for error in list_errors]
     results = {}
     for results_file in [Path(path) for path in args.results or [tests_dir / "results.tsv"]]:

@@ -73,9 +73,10 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
 | Prefetch cost in demand walk throughput, random stream | at most 5% | none (8.51 to 8.65 walks per 100 cycles off, 8.56 to 8.85 on) | make test (pref_random_rate) |
 | Cycles added by the walker to each read | at most 6 | 6 | make test (ptw_latency) |
 | L2 hit latency at one lookup a cycle | 4 cycles | 4 | make test (hit_latency) |
-| Line coverage of the RTL in rtl/ and rtl/lib/, checkers and macro models left out | 90% | 99.3% (2,561 of 2,580 lines) | make coverage, run in parts (doc/known_issues.rst) |
-| Branch coverage of the same RTL | 90% | 97.8% (937 of 958 arms) | make coverage, run in parts |
-| Cover points of the test plan | every bin hit | not met: 166 of 187 bins | make coverage, run in parts |
+| Line coverage of the RTL in rtl/ and rtl/lib/, checkers and macro models left out | 90% | 99.2% (2,645 of 2,666 lines) | make coverage |
+| Branch coverage of the same RTL | 90% | 97.7% (959 of 982 arms) | make coverage |
+| Cover points of the test plan | every bin hit | not met: 173 of 187 bins, the other 14 listed in dv/coverage_known_misses.tsv | make coverage |
+| CI run time (.ci/run on a clean clone, 8 cores) | half an hour | 1,992 s (doc/known_issues.rst) | .ci/run |
 | Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met: worst slack -26.9 ps (1,551,143 cells, area 301,728 µm²), in the prefetcher, from a stream's stride through the adder that steps its next VPN at issue | make synth |
 | The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | not met: worst slack -79.6 ps (3,274,423 cells, area 631,238 µm²), in the prefetcher's training adder, run before the last two timing fixes (a run on the final design ran out of memory) | make synth-large |
 | Layout of the small build (1 core, 16 DTLB entries, 2 contexts, depth 4) at 320 MHz, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | met. Worst setup slack +410.5 ps (WC) and +1,358.6 ps (BC), worst hold slack +35.0 ps (WC) and +6.7 ps (BC), 387,727 signal nets all routed, 0 router DRC violations. 385,453 cells and 12 macros, 71,192.5 um2, 43.4% of the core | make pnr-layout, make pnr-report |
