@@ -17,4 +17,5 @@ dv/tb/tests/zt_dir_iss.sv
 dv/tb/tests/zt_dir_storm.sv
 dv/tb/tests/zt_dir_power.sv
 dv/tb/tests/zt_rand_power.sv
+dv/tb/tests/zt_dir_cover.sv
 dv/tb/tb_cluster.sv

@@ -1,0 +1,418 @@
+// Replayed HFENCE, G-stage walk-cache and protected-walk tests
+
+package zt_dir_cover;
+  import zt_pkg::*;
+  import zt_ref_pkg::*;
+  import zt_tb_pkg::*;
+  import zt_dir_base::*;
+  import zt_walk_base::*;
+  import zt_dir_storm::*;
+  import zt_tb_pwr::*;
+
+  // Shootdown target of the requirements, for one single-address broadcast with four cores awake
+  localparam int unsigned TARGET_CYCLES = 40;
+
+  // Each HFENCE kind and filter broadcast from core 0 while core 1 sleeps in RET with the
+  // fenced page in its L1s. The page is moved before the fence, so after core 1 wakes and
+  // replays its queue the scoreboard fails any lookup that still returns the old frame.
+  class zt_pwr_hfence_replay extends zt_walk_test;
+    localparam zt_asid_t ASID = 16'h0081;
+    localparam zt_vmid_t VMID = 14'h0081;
+    localparam logic [63:0] VA_BASE = 64'h4000_0000;
+    localparam logic [63:0] GPA_BASE = 64'h2000_0000;
+    localparam logic [PPN_W-1:0] HOST_BASE = 44'h58_0000;
+    localparam int unsigned PAGES = 4;
+
+    zt_guest guest;
+    zt_ctx_t ctx;
+
+    // per page: which of two guest-physical pages the VS leaf names, and which of two host
+    // frames the G-stage leaf of that guest-physical page names
+    bit vs_moved[PAGES];
+    bit g_moved[PAGES][2];
+
+    virtual function string name();
+      return "pwr_hfence_replay";
+    endfunction
+
+    static function zt_test_base make();
+      zt_pwr_hfence_replay test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    function zt_pwr_ctl ctl(int unsigned core);
+      return ctl_of(env, core);
+    endfunction
+
+    function logic [63:0] page_va(int unsigned page);
+      return VA_BASE + 64'(page) * 64'h1000;
+    endfunction
+
+    function logic [63:0] page_gpa(int unsigned page, int unsigned which);
+      return GPA_BASE + 64'(2 * page + which) * 64'h1000;
+    endfunction
+
+    function logic [PPN_W-1:0] host_ppn(int unsigned page, int unsigned which);
+      return HOST_BASE + PPN_W'(4 * page + 2 * which + g_moved[page][which]);
+    endfunction
+
+    function void map_vs(int unsigned page);
+      world.mem.map(guest.vsatp.ppn, MODE_SV39, page_va(page),
+                    PPN_W'(page_gpa(page, vs_moved[page]) >> 12), SIZE_4K, FLAGS_RWX, 2'd0);
+    endfunction
+
+    function void map_g(int unsigned page, int unsigned which);
+      world.mem.gmap(guest.hgatp.ppn, MODE_SV39, page_gpa(page, which), host_ppn(page, which),
+                     SIZE_4K, FLAGS_G_RWX, 2'd0);
+    endfunction
+
+    virtual function void build();
+      if (cfg.cores < 3) $fatal(1, "%s needs 3 cores, this build has %0d", name(), cfg.cores);
+      guest = new_guest(MODE_SV39, MODE_SV39, ASID, VMID);
+      for (int p = 0; p < PAGES; p++) begin
+        map_vs(p);
+        map_g(p, 0);
+        map_g(p, 1);
+      end
+      world.mem.gmap_pool(guest.hgatp.ppn, MODE_SV39);
+      ctx = guest_ctx(guest);
+      for (int c = 0; c < cfg.cores; c++) use_ctx(c, ctx);
+    endfunction
+
+    // Round r broadcasts kind and filter r; the HFENCE.GVMA rounds move the G-stage leaf, the
+    // HFENCE.VVMA rounds the VS leaf
+    function zt_fence_t round_fence(int unsigned round);
+      unique case (round)
+        0: return make_fence(FENCE_HFENCE_GVMA, 1'b1);
+        1: return make_fence(FENCE_HFENCE_GVMA, 1'b1, 1'b1, page_gpa(round, vs_moved[round]), 1'b0,
+                             0, 1'b1, VMID);
+        2: return make_fence(FENCE_HFENCE_VVMA, 1'b1, 1'b0, 0, 1'b0, 0, 1'b1, VMID);
+        default: return make_fence(FENCE_HFENCE_VVMA, 1'b1, 1'b0, 0, 1'b1, ASID, 1'b1, VMID);
+      endcase
+    endfunction
+
+    function void move(int unsigned round);
+      snapshot_va(ctx, 1'b1, page_va(round));
+      if (round < 2) begin
+        g_moved[round][vs_moved[round]] = !g_moved[round][vs_moved[round]];
+        map_g(round, vs_moved[round]);
+      end else begin
+        vs_moved[round] = !vs_moved[round];
+        map_vs(round);
+      end
+    endfunction
+
+    task wait_power(int unsigned core, longint unsigned count);
+      longint unsigned limit;
+      limit = zt_cycle + cfg.watchdog;
+      while (ctl(core).answers == count || ctl(core).phase != 0) begin
+        if (zt_cycle > limit) $fatal(1, "watchdog: core %0d power request not finished", core);
+        wait_cycles(1);
+      end
+    endtask
+
+    task sleep_ret(int unsigned core);
+      longint unsigned count;
+      count = ctl(core).answers;
+      ctl(core).sleep(PWR_RET, 1);
+      wait_power(core, count);
+
+      // stop at once, because every later step needs the core asleep
+      if (!ctl(core).last_accept) $fatal(1, "core %0d RET request was not accepted", core);
+    endtask
+
+    task wake(int unsigned core);
+      longint unsigned limit;
+      ctl(core).wake();
+      limit = zt_cycle + cfg.watchdog;
+      wait_cycles(1);
+      while (ctl(core).view != PV_AWAKE || ctl(core).phase != 0 || ctl(core).actions.size() != 0)
+      begin
+        if (zt_cycle > limit) $fatal(1, "watchdog: core %0d did not wake", core);
+        wait_cycles(1);
+      end
+    endtask
+
+    task read_status(int unsigned core, output zt_core_status_t status);
+      logic [APB_DATA_W-1:0] data;
+      bit error;
+      apb_read(CORE_STATUS_BASE + APB_ADDR_W'(4 * core), data, error);
+      require(!error, $sformatf("CORE_STATUS[%0d] answered PSLVERR", core));
+      status = decode_core_status(data);
+    endtask
+
+    // Look the page up on one core and require the frame the model gives now
+    task check_page(int unsigned core, int unsigned page, string when);
+      zt_ref_result_t result;
+      zt_lookup_rsp_t rsp;
+      zt_miss_rsp_t miss;
+      result = world.model.translate(ctx, 1'b1, PRIV_S, ACC_LOAD, page_va(page) + 64'h28);
+      lookup_wait_virt(core, 0, page_va(page) + 64'h28, ACC_LOAD, PRIV_S, 1'b1, rsp, miss);
+      require(result.fault.exc == EXC_NONE && answer_page(rsp, miss) == result.pa[PA_W-1:12],
+              $sformatf("%s: core %0d page %h answered frame %h (%s), model %s", when, core,
+                        page_va(page), answer_page(rsp, miss), rsp.kind.name(),
+                        world.model.describe(result)));
+      lookup_all_ports(core, page_va(page) + 64'h30, 1'b1);
+      settle();
+    endtask
+
+    virtual task run();
+      zt_core_status_t status;
+      zt_fence_t fence;
+      set_prefetch(1'b0);
+      ctl(1).auto_wake = 1'b0;
+      for (int round = 0; round < PAGES; round++) begin
+        fence = round_fence(round);
+
+        // the page in every L1 of cores 1 and 2
+        lookup_all_ports(1, page_va(round) + 64'h10, 1'b1);
+        lookup_all_ports(2, page_va(round) + 64'h10, 1'b1);
+        settle();
+
+        // move the page and broadcast while core 1 sleeps in RET
+        sleep_ret(1);
+        move(round);
+        fence_wait(0, fence);
+        read_status(1, status);
+        require(status.state == CS_ASLEEP_RET && status.count == 1,
+                $sformatf("%s: CORE_STATUS[1] state %0d and queue count %0d after the broadcast, expected ASLEEP_RET and 1",
+                          fence_text(fence), status.state, status.count));
+        zt_info($sformatf("round %0d: %s done in %0d cycles with core 1 asleep in RET", round,
+                          fence_text(fence), env.fence[0].last_latency));
+
+        // wake, replay and look the page up again
+        wake(1);
+        read_status(1, status);
+        require(status.state == CS_AWAKE && status.count == 0,
+                $sformatf("%s: CORE_STATUS[1] state %0d and queue count %0d after the wake, expected AWAKE and 0",
+                          fence_text(fence), status.state, status.count));
+        check_page(1, round, $sformatf("after the replay of %s", fence_text(fence)));
+        check_page(2, round, $sformatf("after the delivery of %s", fence_text(fence)));
+      end
+    endtask
+  endclass
+
+  // G-stage walk-cache hits at every level and on a leaf, with Sv48x4. A nested Sv39 walk
+  // warms the G-stage caches on the path of its final guest-physical page. Walks with vsatp
+  // Bare of the same VMID then look up guest-physical pages that share that path down to the
+  // leaf, level 1, level 2 and level 3, one walk alone on core 0 at a time, and each must make
+  // exactly the reads below the deepest hit. An HFENCE.VVMA then drops the TLB entries but
+  // not the G-stage caches, so a page walked before is answered by a leaf hit again.
+  class zt_dir_gstage_wcache extends zt_walk_test;
+    localparam zt_asid_t ASID = 16'h0082;
+    localparam zt_vmid_t VMID = 14'h0082;
+    localparam logic [63:0] GUEST_VA = 64'h1_2000_4000;
+    localparam logic [PPN_W-1:0] HOST_BASE = 44'h5C_0000;
+
+    // Guest-physical pages in the first 512 GiB region: the nested walk's final page, one in
+    // another 1 GiB region, one in another 2 MiB region of the same 1 GiB, one in the same 2 MiB
+    localparam int unsigned STEPS = 4;
+
+    function logic [63:0] step_gpa(int unsigned step);
+      unique case (step)
+        0: return 64'h0_4000_5000;
+        1: return 64'h0_8000_3000;
+        2: return 64'h0_4060_2000;
+        default: return 64'h0_4000_9000;
+      endcase
+    endfunction
+
+    // Reads below the deepest hit of each step, for a 4 KiB leaf
+    function int step_reads(int unsigned step);
+      return (step == 0) ? 0 : 4 - int'(step);
+    endfunction
+
+    function string step_hit(int unsigned step);
+      return (step == 0) ? "leaf" : $sformatf("level %0d", 4 - step);
+    endfunction
+
+    zt_hgatp_t hgatp;
+    zt_satp_t vsatp;
+    zt_ctx_t nested_ctx;
+    zt_ctx_t gonly_ctx;
+
+    virtual function string name();
+      return "dir_gstage_wcache";
+    endfunction
+
+    static function zt_test_base make();
+      zt_dir_gstage_wcache test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual function void build();
+      hgatp = world.mem.new_groot(MODE_SV48, VMID);
+      vsatp = world.mem.new_root(MODE_SV39, ASID);
+      world.mem.map(vsatp.ppn, MODE_SV39, GUEST_VA, PPN_W'(step_gpa(0) >> 12), SIZE_4K, FLAGS_RWX,
+                    2'd0);
+      for (int k = 0; k < STEPS; k++)
+        world.mem.gmap(hgatp.ppn, MODE_SV48, step_gpa(k), HOST_BASE + PPN_W'(k), SIZE_4K, FLAGS_G_RWX,
+                       2'd0);
+      world.mem.gmap_pool(hgatp.ppn, MODE_SV48);
+      nested_ctx = '0;
+      nested_ctx.vsatp = vsatp;
+      nested_ctx.hgatp = hgatp;
+      nested_ctx.menv_pbmte = 1'b1;
+      nested_ctx.henv_pbmte = 1'b1;
+      gonly_ctx = nested_ctx;
+      gonly_ctx.vsatp = '0;
+    endfunction
+
+    // One lookup alone on core 0, its answer against the model and its reads on the AXI port
+    task walk_alone(logic [63:0] va, int expected_reads, string what);
+      zt_ref_result_t result;
+      zt_lookup_rsp_t rsp;
+      zt_miss_rsp_t miss;
+      longint unsigned reads_before;
+      longint unsigned reads;
+      result = expect_now(0, va, ACC_LOAD, PRIV_S, 1'b1);
+      reads_before = ar_reads(0);
+      lookup_wait_virt(0, 0, va, ACC_LOAD, PRIV_S, 1'b1, rsp, miss);
+      settle();
+      reads = ar_reads(0) - reads_before;
+      zt_info($sformatf("%s: %h answered %s frame %h, %0d reads, model %0d without walk caches",
+                        what, va, rsp.kind.name(), answer_page(rsp, miss), reads, result.reads));
+      require(rsp.kind == RSP_MISS, $sformatf("%s: %h answered %s, expected a miss", what, va,
+                                              rsp.kind.name()));
+      require(result.fault.exc == EXC_NONE && answer_page(rsp, miss) == result.pa[PA_W-1:12],
+              $sformatf("%s: %h answered frame %h, model %s", what, va, answer_page(rsp, miss),
+                        world.model.describe(result)));
+      if (expected_reads < 0)
+        require(reads <= result.reads,
+                $sformatf("%s: %h made %0d reads, more than the %0d of a walk without caches",
+                          what, va, reads, result.reads));
+      else
+        require(reads == expected_reads,
+                $sformatf("%s: %h made %0d reads, expected %0d", what, va, reads, expected_reads));
+    endtask
+
+    virtual task run();
+      set_prefetch(1'b0);
+      settle();
+
+      // warm the G-stage caches with a nested walk
+      use_ctx(0, nested_ctx);
+      wait_cycles(2);
+      walk_alone(GUEST_VA + 64'h40, -1, "nested Sv39 over Sv48x4 walk");
+
+      // then G-stage-only walks of the same VMID
+      use_ctx(0, gonly_ctx);
+      wait_cycles(2);
+      for (int k = 0; k < STEPS; k++)
+        walk_alone(step_gpa(k) + 64'h80, step_reads(k),
+                   $sformatf("vsatp Bare, G-stage %s hit", step_hit(k)));
+
+      // TLB entries gone, G-stage leaves kept
+      fence_wait(0, make_fence(FENCE_HFENCE_VVMA, 1'b0, 1'b0, 0, 1'b0, 0, 1'b1, VMID));
+      settle();
+      walk_alone(step_gpa(1) + 64'h88, 0, "vsatp Bare after HFENCE.VVMA, G-stage leaf hit");
+    endtask
+  endclass
+
+  // Single-address SFENCE.VMA broadcasts from core 0 while cores 1 to 3 keep V=0 walks of the
+  // fenced ASID in flight in the same 2 MiB region as the fenced page. Every address fence
+  // empties the first-stage walk cache of the ASID, so each walk reads from the root, and the
+  // fence covers it until its last read. Walks are killed, and a walk killed twice is protected,
+  // so a later broadcast waits for it. Each fenced page is moved first, and every moved page is
+  // looked up again on every core at the end.
+  class zt_bcast_protected_latency extends zt_storm_test;
+    localparam int unsigned SAMPLES = 32;
+    localparam int unsigned WALK_DEPTH = 2;
+    localparam int unsigned WALK_LEVELS = 4;
+
+    int unsigned moved_pages[$];
+
+    virtual function string name();
+      return "bcast_protected_latency";
+    endfunction
+
+    static function zt_test_base make();
+      zt_bcast_protected_latency test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    // One walk of this mode, counted per read as the miss bound counts it
+    function longint unsigned mode_walk_cycles();
+      return WALK_LEVELS * (cfg.mem_latency + cfg.mem_jitter + WALKER_READ_CYCLES +
+                            3 * (cfg.walk_ctx - 1)) + MISS_PATH_CYCLES;
+    endfunction
+
+    task automatic killed_counts(output longint unsigned counts[CORES_MAX]);
+      for (int c = 0; c < cfg.cores; c++) counter_read(c, CNT_WALKS_KILLED, counts[c]);
+    endtask
+
+    function void walk_step();
+      for (int c = 1; c < cfg.cores; c++) keep_walking(c, WALK_DEPTH, 1'b0, 0, 1);
+    endfunction
+
+    virtual task run();
+      longint unsigned at_start[CORES_MAX];
+      longint unsigned at_end[CORES_MAX];
+      longint unsigned worst;
+      longint unsigned total;
+      longint unsigned killed;
+      longint unsigned bound;
+      int unsigned over_target;
+      int unsigned page;
+      zt_lookup_rsp_t rsp;
+      zt_miss_rsp_t miss;
+      if (cfg.cores < 2) $fatal(1, "%s needs 2 cores, this build has %0d", name(), cfg.cores);
+      set_prefetch(1'b0);
+      killed_counts(at_start);
+      worst = 0;
+      total = 0;
+      over_target = 0;
+      for (int n = 0; n < SAMPLES; n++) begin
+        // let the walks get under way, at a different point of each walk every time
+        for (int k = 0; k < 20 + (37 * n) % 160; k++) begin
+          walk_step();
+          wait_cycles(1);
+        end
+
+        // move a page of the region and fence it
+        page = $urandom_range(AREA_PAGES - 1);
+        move_page(1'b0, page);
+        moved_pages.push_back(page);
+        send_fence(0, make_fence(FENCE_SFENCE_VMA, 1'b1, 1'b1, page_va(page), 1'b1, HOST_ASID));
+        wait_cycles(1);
+        while (!env.fence[0].idle()) begin
+          walk_step();
+          wait_cycles(1);
+        end
+        total += env.fence[0].last_latency;
+        if (env.fence[0].last_latency > worst) worst = env.fence[0].last_latency;
+        if (env.fence[0].last_latency > TARGET_CYCLES) over_target++;
+        zt_info($sformatf("broadcast %0d to %h: %0d cycles to sync done", n, page_va(page),
+                          env.fence[0].last_latency));
+      end
+      drop_lookups();
+      wait_idle();
+      wait_cycles(4);
+      killed_counts(at_end);
+      killed = 0;
+      for (int c = 1; c < cfg.cores; c++) killed += at_end[c] - at_start[c];
+
+      // every moved page again on every core
+      foreach (moved_pages[i])
+        for (int c = 0; c < cfg.cores; c++)
+          lookup(c, i % DTLB_PORTS, page_va(moved_pages[i]) + 64'h30, ACC_LOAD, PRIV_S, 1'b0);
+      wait_idle();
+
+      bound = TARGET_CYCLES + mode_walk_cycles();
+      $display("FIGURE bcast_protected_latency SFENCE.VMA worst %0d cycles, mean %0d, %0d of %0d over %0d, bound %0d (target plus one Sv48 walk)",
+               worst, total / SAMPLES, over_target, SAMPLES, TARGET_CYCLES, bound);
+      zt_info($sformatf("%0d fence starts on cores 1 to %0d killed a walk, %s", killed,
+                        cfg.cores - 1, env.sb.summary()));
+      require(killed != 0, "no broadcast killed a walk, so the case was not reached");
+      require(over_target != 0,
+              "no broadcast waited past the target, so no wait for a protected walk was seen");
+      require(worst <= bound,
+              $sformatf("single-address broadcast with walks of its ASID in its region took %0d cycles, more than the target plus one walk (%0d)",
+                        worst, bound));
+    endtask
+  endclass
+
+endpackage
