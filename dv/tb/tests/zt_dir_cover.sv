@@ -267,13 +267,18 @@ package zt_dir_cover;
       zt_miss_rsp_t miss;
       longint unsigned reads_before;
       longint unsigned reads;
+      longint unsigned start;
+      longint unsigned cycles;
       result = expect_now(0, va, ACC_LOAD, PRIV_S, 1'b1);
       reads_before = ar_reads(0);
+      start = zt_cycle;
       lookup_wait_virt(0, 0, va, ACC_LOAD, PRIV_S, 1'b1, rsp, miss);
+      cycles = zt_cycle - start;
       settle();
       reads = ar_reads(0) - reads_before;
-      zt_info($sformatf("%s: %h answered %s frame %h, %0d reads, model %0d without walk caches",
-                        what, va, rsp.kind.name(), answer_page(rsp, miss), reads, result.reads));
+      zt_info($sformatf("%s: %h answered %s frame %h after %0d cycles, %0d reads, model %0d without walk caches",
+                        what, va, rsp.kind.name(), answer_page(rsp, miss), cycles, reads,
+                        result.reads));
       require(rsp.kind == RSP_MISS, $sformatf("%s: %h answered %s, expected a miss", what, va,
                                               rsp.kind.name()));
       require(result.fault.exc == EXC_NONE && answer_page(rsp, miss) == result.pa[PA_W-1:12],
