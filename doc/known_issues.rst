@@ -142,7 +142,7 @@ Weaknesses
        Fence starts on those cores killed a walk 60 times, and 6 of the 32 broadcasts took longer
        than the target, the worst 116 cycles from the fence port to ``fence_core_done`` (mean 31).
        Five more seeds run by hand gave a worst of 130 to 134 cycles. The specification allows
-       this, because a fence waits for a protected walk it covers (Fences, Forward progress), and
+       this, because a fence waits for a protected walk it covers (Zaragoza-TLB interface, Forward progress), and
        the test checks the bound that section gives, the target plus one walk, here 320 cycles
        for a 4-read walk at the 40-cycle memory. The ports do not show which walk was protected,
        so a long wait is taken as one for a protected walk.
