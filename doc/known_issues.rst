@@ -135,17 +135,17 @@ Weaknesses
        ``fence_storm`` keeps at most four misses open per core with the prefetcher off, so the
        bound is not checked there with full miss queues.
    * - Single-address broadcasts over walks in their own region
-     - ``bcast_walks_latency`` keeps its walks in other 512 GiB regions than the fenced pages, so
-       no walk in flight is covered there and the 40-cycle target holds. ``bcast_protected_latency``
+     - ``bcast_walks_latency`` keeps its walks in other 512 GiB regions than the fenced pages, so no
+       walk in flight is covered there and the 40-cycle target holds. ``bcast_protected_latency``
        (``make test``) sends 32 single-address SFENCE.VMA broadcasts from core 0 while cores 1 to 3
        each keep two cold Sv48 walks of the fenced ASID open in the fenced page's 2 MiB region.
        Fence starts on those cores killed a walk 60 times, and 6 of the 32 broadcasts took longer
        than the target, the worst 116 cycles from the fence port to ``fence_core_done`` (mean 31).
-       Five more seeds run by hand gave a worst of 130 to 134 cycles. The specification allows
-       this, because a fence waits for a protected walk it covers (Zaragoza-TLB interface, Forward progress), and
-       the test checks the bound that section gives, the target plus one walk, here 320 cycles
-       for a 4-read walk at the 40-cycle memory. The ports do not show which walk was protected,
-       so a long wait is taken as one for a protected walk.
+       Five more seeds run by hand gave a worst of 130 to 134 cycles. The specification allows this,
+       because a fence waits for a protected walk it covers (Zaragoza-TLB interface, Forward
+       progress), and the test checks the bound that section gives, the target plus one walk, here
+       320 cycles for a 4-read walk at the 40-cycle memory. The ports do not show which walk was
+       protected, so a long wait is taken as one for a protected walk.
    * - Address fences empty the non-leaf walk caches of their context
      - An SFENCE.VMA or HFENCE.VVMA with an address invalidates every first-stage non-leaf entry
        of the contexts it covers, so fence-heavy code walks cold more often.
