@@ -432,8 +432,9 @@ class zt_cov;
         end
       sample_reason(rsp.fault);
     end else begin
-      answered[c][{tag_first[c][l1][t].req.virt, tag_first[c][l1][t].req.va[63:12]}] = 1'b1;
+      // sample before marking the page answered, which would hide its own G-stage leaf hit
       if (tag_alone[c][l1][t] && tag_id[c][l1][t] != -2) sample_wcache(world, c, l1, t);
+      answered[c][{tag_first[c][l1][t].req.virt, tag_first[c][l1][t].req.va[63:12]}] = 1'b1;
     end
     if (tag_lookups[c][l1][t] > 1) miss_event(1);
     if (tag_shared[c][l1][t]) miss_event(2);
