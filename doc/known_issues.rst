@@ -77,15 +77,15 @@ Rules and figures not met
        is not found by it. That the L2 marks every covered pipeline slot and MSHR ``nofill`` at
        the fence start, and that the L1s fill nothing marked ``nofill``, is not proved.
    * - Cover bins not hit
-     - 14 of the 187 bins of the test plan's cover points are not hit in the CI run
+     - 9 of the 187 bins of the test plan's cover points are not hit in the CI run
        (dv/README.rst, Coverage). Each is listed with its reason in
        ``dv/coverage_known_misses.tsv``, and ``make coverage`` reports those as known misses
        instead of failing on them, as it does on any other bin not hit. They need tests that do
        not exist yet: a request for state 3, which is denied, a slice reset with
        ``core_ret_rst_n`` while the core drains, replays or sleeps in RET, a cluster reset while
-       a core replays, a guest-page fault answered at once on DTLB port 1, G-stage faults with
-       reasons ``RSN_NONLEAF_LAST`` and ``RSN_RESERVED_ENC``, four replayed HFENCE.VVMA and
-       HFENCE.GVMA filters, and G-stage walk-cache hits at level 3 and on a leaf. The
+       a core replays, a guest-page fault answered at once on DTLB port 1, and G-stage faults
+       with reasons ``RSN_NONLEAF_LAST`` and ``RSN_RESERVED_ENC``. The G-stage walk-cache leaf
+       hit was never counted, because the sampling marked the page answered first. The
        protected-walk and wake-done bins are inferred at the ports (see Weaknesses).
 
 Weaknesses
@@ -138,8 +138,8 @@ Weaknesses
      - ``bcast_walks_latency`` keeps its walks in other 512 GiB regions than the fenced pages, so no
        walk in flight is covered there and the 40-cycle target holds. ``bcast_protected_latency``
        (``make test``) sends 32 single-address SFENCE.VMA broadcasts from core 0 while cores 1 to 3
-       each keep two cold Sv48 walks of the fenced ASID open in the fenced page's 2 MiB region.
-       Fence starts on those cores killed a walk 60 times, and 6 of the 32 broadcasts took longer
+       each keep two cold Sv48 walks of the fenced ASID open in the fenced page's 2 MiB region. On
+       those cores 60 fence starts killed at least one walk, and 6 of the 32 broadcasts took longer
        than the target, the worst 116 cycles from the fence port to ``fence_core_done`` (mean 31).
        Five more seeds run by hand gave a worst of 130 to 134 cycles. The specification allows this,
        because a fence waits for a protected walk it covers (Zaragoza-TLB interface, Forward
