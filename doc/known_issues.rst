@@ -77,15 +77,14 @@ Rules and figures not met
        is not found by it. That the L2 marks every covered pipeline slot and MSHR ``nofill`` at
        the fence start, and that the L1s fill nothing marked ``nofill``, is not proved.
    * - Cover bins not hit
-     - 9 of the 187 bins of the test plan's cover points are not hit in the CI run
+     - 8 of the 187 bins of the test plan's cover points are not hit in the CI run
        (dv/README.rst, Coverage). Each is listed with its reason in
        ``dv/coverage_known_misses.tsv``, and ``make coverage`` reports those as known misses
        instead of failing on them, as it does on any other bin not hit. They need tests that do
        not exist yet: a request for state 3, which is denied, a slice reset with
        ``core_ret_rst_n`` while the core drains, replays or sleeps in RET, a cluster reset while
        a core replays, a guest-page fault answered at once on DTLB port 1, and G-stage faults
-       with reasons ``RSN_NONLEAF_LAST`` and ``RSN_RESERVED_ENC``. The G-stage walk-cache leaf
-       hit was never counted, because the sampling marked the page answered first. The
+       with reasons ``RSN_NONLEAF_LAST`` and ``RSN_RESERVED_ENC``. The
        protected-walk and wake-done bins are inferred at the ports (see Weaknesses).
 
 Weaknesses
