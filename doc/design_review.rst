@@ -262,7 +262,9 @@ progress of walks that fences kill.
        4 KiB page holds the fenced address and no kill outside the root page. dtlb_fence
        (dv/unit/dtlb) keeps a miss open across an address fence to another 1 GiB page.
        fence_storm and bcast_walks_latency (dv/tb/tests) measure single-address broadcasts with
-       walks of the same ASID in flight on the other cores.
+       walks of the same ASID in flight on the other cores. bcast_protected_latency
+       (dv/tb/tests) keeps those walks in the fenced page's own 2 MiB region, where they are
+       killed and protected, and bounds each broadcast at the target plus one walk.
    * - DR-17
      - A walk killed by an ASID fence after a satp write that kept the ASID was protected, and its
        fill from the old root landed after the fence, as in DR-1.
