@@ -5,7 +5,9 @@ module zt_dtlb_checker
 #(
     parameter  int unsigned ENTRIES = DTLB_ENTRIES_DEFAULT,
     localparam int unsigned PORTS   = DTLB_PORTS,
-    localparam int unsigned DEPTH   = DTLB_MQ_DEPTH
+    localparam int unsigned DEPTH   = DTLB_MQ_DEPTH,
+    localparam int unsigned INDEX_W = $clog2(DEPTH),
+    localparam int unsigned KEY_W   = VPN_W + 1 + $bits(zt_access_e) + $bits(zt_priv_e)
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,10 +32,20 @@ module zt_dtlb_checker
     input logic [DEPTH-1:0] mq_cooldown_q,
     input logic [DEPTH-1:0] rsp_waiters,
     input logic [3:0] event_count_q,
+    input logic fence_start,
+    input zt_fence_t fence,
+    input logic [DEPTH-1:0] mq_nofill_q,
+    input zt_ctx_t [DEPTH-1:0] mq_ctx_q,
+    input logic [DEPTH-1:0][KEY_W-1:0] mq_key,
+    input logic req_load,
+    input logic send_found,
+    input zt_mq_tag_t send_tag,
+    input logic rsp_fill,
     // Only the handshake fields of the channels are checked here.
     /* verilator lint_off UNUSEDSIGNAL */
     input zt_l2_req_t l2_req,
     input logic l2_ready,
+    input zt_l2_rsp_t l2_rsp,
     input zt_miss_rsp_t miss_rsp
     /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -169,6 +181,64 @@ module zt_dtlb_checker
   assert property (@(posedge clk) disable iff (!rst_n || !armed) event_count_q < 4'd13)
   else $error("miss event backlog overflows");
 
+  // Nofill marks of a fence start in the miss queue
+  logic [DEPTH-1:0] mark_alloc;
+  logic [DEPTH-1:0] mq_marked_q;
+  logic req_marked_q;
+  logic [DEPTH-1:0] mq_covered;
+  logic [DEPTH-1:0] fill_waiters;
+  logic [DEPTH-1:0] key_virt;
+  zt_vpn_t [DEPTH-1:0] key_vpn;
+  logic [INDEX_W-1:0] send_index;
+  logic [INDEX_W-1:0] req_index;
+
+  // Take VPN and virt from the key, which packs them above the access and privilege
+  always_comb begin
+    mark_alloc = alloc_any;
+    for (int unsigned e = 0; e < DEPTH; e++) begin
+      key_vpn[e]  = mq_key[e][KEY_W-1-:VPN_W];
+      key_virt[e] = mq_key[e][$bits(zt_access_e)+$bits(zt_priv_e)];
+      mq_covered[e] = fence_start && mq_valid_q[e] && zt_fence_hits_walk(
+          fence, key_virt[e], zt_ctx_vmid(mq_ctx_q[e], key_virt[e]),
+          zt_ctx_asid(mq_ctx_q[e], key_virt[e]), key_vpn[e],
+          zt_ctx_root_size(mq_ctx_q[e], key_virt[e]));
+    end
+    send_index = send_tag[INDEX_W-1:0];
+    req_index = l2_req.tag[INDEX_W-1:0];
+    fill_waiters = l2_rsp.valid ? l2_rsp.waiters[DEPTH-1:0] : '0;
+  end
+
+  // Keep an entry's mark until it is allocated again, and carry it into the request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mq_marked_q  <= '0;
+      req_marked_q <= 1'b0;
+    end else begin
+      mq_marked_q <= (mq_marked_q | mq_covered) & ~mark_alloc;
+      if (req_load) begin
+        req_marked_q <= send_found && (mq_marked_q[send_index] || mq_covered[send_index]);
+      end else if (l2_req.valid) begin
+        req_marked_q <= req_marked_q || mq_covered[req_index];
+      end
+    end
+  end
+
+  a_mq_marked :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      (mq_valid_q & mq_marked_q & ~mq_nofill_q) == '0)
+  else $error("miss queue entry covered by a fence start is not marked nofill");
+
+  a_req_marked :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      l2_req.valid && req_marked_q |-> l2_req.nofill)
+  else $error("request of tag %0d covered by a fence start sent without nofill", l2_req.tag);
+
+  a_fill_unmarked :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      rsp_fill |-> l2_rsp.valid && !l2_rsp.nofill &&
+          ((fill_waiters & mq_valid_q & (mq_marked_q | mq_covered)) == '0))
+  else $error("filled a response marked nofill or waited for by a fenced entry");
+
 endmodule
 
 bind zt_dtlb zt_dtlb_checker #(
@@ -197,7 +267,17 @@ bind zt_dtlb zt_dtlb_checker #(
     .mq_cooldown_q(u_mq.cooldown_q),
     .rsp_waiters  (u_mq.rsp_waiters),
     .event_count_q(u_mq.event_count_q),
+    .fence_start  (fence_dtlb_req.start),
+    .fence        (fence_dtlb_req.fence),
+    .mq_nofill_q  (u_mq.nofill_q),
+    .mq_ctx_q     (u_mq.ctx_q),
+    .mq_key       (u_mq.entry_key),
+    .req_load     (u_mq.req_load),
+    .send_found   (u_mq.send_found),
+    .send_tag     (u_mq.send_tag),
+    .rsp_fill     (rsp_fill),
     .l2_req       (dtlb_l2_req),
     .l2_ready     (l2_dtlb_ready),
+    .l2_rsp       (l2_dtlb_rsp),
     .miss_rsp     (dtlb_lsu_miss_rsp)
 );
