@@ -39,6 +39,7 @@ module zt_hub_replay_formal
   logic [CORES-1:0] event_delivery_q;
   tag_t [CORES-1:0] event_delivery_tag_q;
   logic [CORES-1:0] event_off_q;
+  logic [CORES-1:0] overflow_seen_q;
 
   always_ff @(posedge clk) started_q <= 1'b1;
 
@@ -52,6 +53,7 @@ module zt_hub_replay_formal
     logic requeue;
     logic collapse;
     logic append;
+    logic overflow;
     tag_t append_tag;
     tag_t [SQ_DEPTH-1:0] queue_d;
     logic [COUNT_W-1:0] count_d;
@@ -79,6 +81,7 @@ module zt_hub_replay_formal
       marker_d = marker_q[core];
       open_d = replay_open_q[core] - OPEN_W'(ack_replay);
       append = 1'b0;
+      overflow = 1'b0;
       append_tag = '0;
 
       // Take the replayed fence off the head
@@ -110,6 +113,7 @@ module zt_hub_replay_formal
       end
       if (append && !marker_q[core] && !collapse) begin
         if (count_d == COUNT_W'(SQ_DEPTH)) begin
+          overflow = 1'b1;
           count_d = '0;
           marker_d = 1'b1;
         end else begin
@@ -138,6 +142,7 @@ module zt_hub_replay_formal
         event_ack_q[core] <= 1'b0;
         event_delivery_q[core] <= 1'b0;
         event_off_q[core] <= 1'b0;
+        overflow_seen_q[core] <= 1'b0;
       end else begin
         queue_q[core] <= queue_d;
         count_q[core] <= count_d;
@@ -153,6 +158,7 @@ module zt_hub_replay_formal
         event_delivery_q[core] <= delivery_open;
         event_delivery_tag_q[core] <= delivery_tag;
         event_off_q[core] <= (pwr_hub_state[core] == CS_ASLEEP_OFF);
+        overflow_seen_q[core] <= overflow_seen_q[core] || overflow;
       end
     end
 
@@ -179,11 +185,15 @@ module zt_hub_replay_formal
       end
     end
 
-    // Reach the marker and a full queue within the depth
+    // Reach the marker, a full queue, an overflow and a replay and wake after it
     always_comb begin
       if (started_q && rst_n) begin
         cover (replay && marker_q[core]);
         cover (replay && (count_q[core] == COUNT_W'(SQ_DEPTH)));
+        cover (overflow);
+        cover (replay && marker_q[core] && overflow_seen_q[core]);
+        cover (overflow_seen_q[core] && (state_prev_q[core] == CS_REPLAY) &&
+               (pwr_hub_state[core] == CS_AWAKE));
       end
     end
   end

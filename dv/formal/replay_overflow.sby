@@ -1,0 +1,25 @@
+[tasks]
+proof
+cover
+
+[options]
+proof: mode bmc
+proof: depth 22
+cover: mode cover
+cover: depth 22
+
+[engines]
+proof: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -D ZT_PWR_CONTRACT -G CORES=2 -G SQ_DEPTH=2 --top zt_hub_formal zt_pkg.sv zt_hub_apb.sv zt_hub_core.sv zt_hub.sv zt_hub_formal.sv zt_hub_replay_formal.sv
+prep -top zt_hub_formal
+
+[files]
+rtl/zt_pkg.sv
+rtl/zt_hub_apb.sv
+rtl/zt_hub_core.sv
+rtl/zt_hub.sv
+dv/formal/zt_hub_formal.sv
+dv/formal/zt_hub_replay_formal.sv
