@@ -77,7 +77,7 @@ iss:
 	$(call check,iss,dv/iss/iss.sh run $(BUILD)/iss $(ISS_JOBS))
 
 # Run each SymbiYosys proof of dv/formal/ and pass only on its PASS status
-FORMAL_PROOFS := hub replay replay_overflow walk_kill l2_fill l2_mark l1_fill
+FORMAL_PROOFS := hub replay replay_overflow walk_kill walk_reach l2_fill l2_mark l1_fill
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal-%:
