@@ -251,6 +251,47 @@ module zt_ptw_checker
       ptw_l2_rsp.valid && walk_killed_q[ptw_l2_rsp.mshr] |-> ptw_l2_rsp.nofill)
   else $error("fillable result of MSHR %0d after a kill", ptw_l2_rsp.mshr);
 
+  // Page size a walk can still produce (walk_reach), against its level and mode
+  logic [WALK_CTX-1:0] root_step;
+  zt_size_e [WALK_CTX-1:0] reach;
+  zt_size_e [WALK_CTX-1:0] reach_q;
+
+  always_comb begin
+    for (int i = 0; i < WALK_CTX; i++) begin
+      reach[i] = walk_reach(ctx_q[i]);
+      root_step[i] = ((ctx_q[i].state == CTX_STEP) || (ctx_q[i].state == CTX_LOOK)) &&
+          ctx_q[i].lookup &&
+          (ctx_q[i].stage == (walk_vs_bare(ctx_q[i]) ? STAGE_G : STAGE_S1)) &&
+          (ctx_q[i].level == top_level(walk_mode(ctx_q[i])));
+    end
+  end
+
+  // Keep the reach of the previous cycle, starting from the root size at acceptance
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < WALK_CTX; i++) reach_q[i] <= reach[i];
+    if (req_accept) begin
+      reach_q[alloc_index] <= zt_ctx_root_size(l2_ptw_req.ctx, l2_ptw_req.virt);
+    end
+  end
+
+  for (genvar i = 0; i < WALK_CTX; i++) begin : g_reach
+    a_reach_root :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        !ctx_idle[i] && root_step[i] |-> reach[i] == zt_ctx_root_size(ctx_q[i].ctx, ctx_q[i].virt))
+    else $error("walk context %0d starts from its root with reach %0d", i, reach[i]);
+
+    a_reach_no_growth :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        !ctx_idle[i] && !root_step[i] |-> reach[i] <= reach_q[i])
+    else $error("reach of walk context %0d grew from %0d to %0d", i, reach_q[i], reach[i]);
+
+    a_reach_leaf :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        (ctx_q[i].state == CTX_DONE) && (ctx_q[i].fault.exc == EXC_NONE) |->
+            (ctx_q[i].leaf.vs_size <= reach[i]) && (ctx_q[i].size <= ctx_q[i].leaf.vs_size))
+    else $error("walk context %0d ended with a page above its reach %0d", i, reach[i]);
+  end
+
 endmodule
 
 bind zt_ptw zt_ptw_checker #(
