@@ -63,19 +63,27 @@ Rules and figures not met
        somewhat high. The four cluster testbench builds with coverage points take most of it
        (1,234 s to 1,679 s each for the two-, four- and eight-core builds), because the design is
        flattened into each build and its generated code grows with the core count.
+       That run predates the proofs ``replay_overflow``, ``walk_reach``, ``l2_mark`` and
+       ``l1_fill``, which took 226 s together in ``make formal`` on the shared machine
+       (dv/README.rst, Formal proofs), so the CI run is now longer by about that much.
    * - Replay-ordering and walk-kill proofs bounded only
-     - ``make formal`` proves the hub's sync done, broadcast hold and DR-4 rule, and the L2's fill
-       decision, without a bound. Replay ordering is proved to depth 22 and the walk-kill rule in
-       the walker to depth 12, at two cores and queue depth 4, and nothing past those depths. The
-       replay depth reaches a full queue of four but, by a count of cycles per broadcast, not
-       its overflow.
-       Unbounded runs of both with abc pdr had not finished after 30 and 15 minutes. The replay
-       proof takes the power agents' state rules in place of their RTL, the hub proof models the
-       slices, and the walker proof narrows addresses and IDs and answers walk-cache lookups
-       freely (dv/README.rst, Formal proofs). The walker proof takes the page size that a walk
-       can still produce from the walker's own context (``walk_reach``), so a wrong level there
-       is not found by it. That the L2 marks every covered pipeline slot and MSHR ``nofill`` at
-       the fence start, and that the L1s fill nothing marked ``nofill``, is not proved.
+     - ``make formal`` proves without a bound the hub's sync done, broadcast hold and DR-4 rule,
+       the L2's fill decision, the ``nofill`` marks that a fence start sets on the L2's pipeline
+       slots, MSHRs and walk request, the L1 miss queues' fill rule, and the walker's reach
+       (``walk_reach``) against its level and mode. Replay ordering is proved to depth 22 and
+       the walk-kill rule in the walker to depth 12, at two cores, and nothing past those
+       depths. At queue depth 4 the replay depth reaches a full queue but not its overflow. A
+       run of the same proof at depth 28 (sby on a copy of ``dv/formal/replay.sby``) had not
+       finished its 23rd step after 5 minutes, with step 22 at 141 s of solver time, so the overflow is proved only by ``replay_overflow`` at queue depth 2,
+       below the range of ``SQ_DEPTH``, where depth 22 reaches an overflow, the replay of the
+       flush-all marker and the wake after it. Unbounded runs of ``replay`` and ``walk_kill``
+       with abc pdr had not finished after 30 and 15 minutes. The replay proofs take the power
+       agents' state rules in place of their RTL, the hub proof models the slices, and the
+       walker proofs narrow addresses and IDs and bound or free the walk-cache answers
+       (dv/README.rst, Formal proofs). The mark proofs decide coverage with the design's own
+       rule, give the L2 arrays free contents and leave out the L1 arrays. That the MSHR of an
+       L2 fill stays valid and is not allocated again until the fill has passed L3 is not
+       proved.
    * - Cover bins not hit
      - 14 of the 187 bins of the test plan's cover points are not hit in the CI run
        (dv/README.rst, Coverage). Each is listed with its reason in
