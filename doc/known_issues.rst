@@ -74,9 +74,10 @@ Rules and figures not met
        the walk-kill rule in the walker to depth 12, at two cores, and nothing past those
        depths. At queue depth 4 the replay depth reaches a full queue but not its overflow. A
        run of the same proof at depth 28 (sby on a copy of ``dv/formal/replay.sby``) had not
-       finished its 23rd step after 5 minutes, with step 22 at 141 s of solver time, so the overflow is proved only by ``replay_overflow`` at queue depth 2,
-       below the range of ``SQ_DEPTH``, where depth 22 reaches an overflow, the replay of the
-       flush-all marker and the wake after it. Unbounded runs of ``replay`` and ``walk_kill``
+       finished its 23rd step after 5 minutes, with step 22 at 141 s of solver time. The
+       overflow is therefore proved only by ``replay_overflow`` at queue depth 2, below the
+       range of ``SQ_DEPTH``, where depth 22 reaches an overflow, the replay of the flush-all
+       marker and the wake after it. Unbounded runs of ``replay`` and ``walk_kill``
        with abc pdr had not finished after 30 and 15 minutes. The replay proofs take the power
        agents' state rules in place of their RTL, the hub proof models the slices, and the
        walker proofs narrow addresses and IDs and bound or free the walk-cache answers
