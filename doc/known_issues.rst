@@ -74,7 +74,11 @@ Rules and figures not met
        the walk-kill rule in the walker to depth 12, at two cores, and nothing past those
        depths. At queue depth 4 the replay depth reaches a full queue but not its overflow. A
        run of the same proof at depth 28 (sby on a copy of ``dv/formal/replay.sby``) had not
-       finished its 23rd step after 5 minutes, with step 22 at 141 s of solver time. The
+       finished its 23rd step after 5 minutes, with step 22 at 141 s of solver time. Its cover
+       task run to depth 32 on a copy reached the first overflow at cycle 23 and the replay of
+       the flush-all marker after it at cycle 25, so a proof at queue depth 4 needs a depth of
+       at least 25. A variant of the harness without slice resets reached the overflow only at
+       cycle 29. The
        overflow is therefore proved only by ``replay_overflow`` at queue depth 2, below the
        range of ``SQ_DEPTH``, where depth 22 reaches an overflow, the replay of the flush-all
        marker and the wake after it. Unbounded runs of ``replay`` and ``walk_kill``
