@@ -88,7 +88,8 @@ Rules and figures not met
        (dv/README.rst, Formal proofs). The mark proofs decide coverage with the design's own
        rule, give the L2 arrays free contents and leave out the L1 arrays. That the MSHR of an
        L2 fill stays valid and is not allocated again until the fill has passed L3 is not
-       proved.
+       proved. A variant of ``l2_mark`` that asserts it, with the walker answering only walks
+       that it has accepted and not answered, was undecided after 15 minutes of abc pdr.
    * - Cover bins not hit
      - 14 of the 187 bins of the test plan's cover points are not hit in the CI run
        (dv/README.rst, Coverage). Each is listed with its reason in
