@@ -14,6 +14,8 @@ dv/tb/tests/zt_dir_wcache.sv
 dv/tb/tests/zt_dir_pref.sv
 dv/tb/tests/zt_dir_regs.sv
 dv/tb/tests/zt_dir_iss.sv
+dv/tb/tests/zt_dir_fault.sv
+dv/tb/tests/zt_dir_hint.sv
 dv/tb/tests/zt_dir_storm.sv
 dv/tb/tests/zt_dir_power.sv
 dv/tb/tests/zt_rand_power.sv
