@@ -77,14 +77,17 @@ Rules and figures not met
        is not found by it. That the L2 marks every covered pipeline slot and MSHR ``nofill`` at
        the fence start, and that the L1s fill nothing marked ``nofill``, is not proved.
    * - Cover bins not hit
-     - 14 of the 187 bins of the test plan's cover points are not hit in the CI run
-       (dv/README.rst, Coverage). Each is listed with its reason in
+     - 14 of the 187 bins of the test plan's cover points were not hit in the last CI run
+       (dv/README.rst, Coverage). ``dir_gstage_faults``, added since, hits three of them in its
+       own run with coverage points (a guest-page fault answered at once on DTLB port 1, and
+       G-stage faults with reasons ``RSN_NONLEAF_LAST`` and ``RSN_RESERVED_ENC``), which are no
+       longer listed. ``make coverage`` has not been run over every test since. Each bin left is
+       listed with its reason in
        ``dv/coverage_known_misses.tsv``, and ``make coverage`` reports those as known misses
        instead of failing on them, as it does on any other bin not hit. They need tests that do
        not exist yet: a request for state 3, which is denied, a slice reset with
        ``core_ret_rst_n`` while the core drains, replays or sleeps in RET, a cluster reset while
-       a core replays, a guest-page fault answered at once on DTLB port 1, G-stage faults with
-       reasons ``RSN_NONLEAF_LAST`` and ``RSN_RESERVED_ENC``, four replayed HFENCE.VVMA and
+       a core replays, four replayed HFENCE.VVMA and
        HFENCE.GVMA filters, and G-stage walk-cache hits at level 3 and on a leaf. The
        protected-walk and wake-done bins are inferred at the ports (see Weaknesses).
 

@@ -31,13 +31,13 @@ package zt_dir_hint;
     bit mapped[logic [63:0]];
     logic [63:0] miss_page;
     bit miss_open;
-    longint unsigned walks;
+    bit hinted[logic [63:0]];
+    longint unsigned leaf_reads;
     longint unsigned hint_walks;
     longint unsigned itlb_misses;
     longint unsigned l2_misses;
     longint unsigned last_read_at;
     longint unsigned reads_seen;
-    longint unsigned port_view_reads;
 
     virtual function string name();
       return "dir_fetch_hint";
@@ -77,15 +77,14 @@ package zt_dir_hint;
       cfg.mem_jitter = 0;
     endfunction
 
-    // Wait one cycle and record the walker reads of leaf PTEs, each of which is one walk. A
-    // read is taken from the memory model, which accepts it at the clock edge, because the AR
-    // signals seen after the edge need not be those of the next handshake.
+    // Wait one cycle and record the walker reads of leaf PTEs. A page first read while no miss
+    // of it is open was asked for by a hint, and the hint's walk is counted once, because a walk
+    // that faults after a walk-cache hit reads its PTEs again from the top.
     task step();
       logic [63:0] va;
       logic [PA_W-1:0] addr;
       bit found;
       wait_cycles(1);
-      if (env.vif.ptw_mem_arvalid[0] && env.vif.mem_ptw_arready[0]) port_view_reads++;
       if (env.axi[0].reads == reads_seen) return;
       if (env.axi[0].reads != reads_seen + 1)
         zt_error($sformatf("%0d walker reads in one cycle, which the test cannot attribute",
@@ -104,9 +103,12 @@ package zt_dir_hint;
       end
       if (!leaf_page.exists(addr)) return;
       va = leaf_page[addr];
-      walks++;
+      leaf_reads++;
       page_walks[va]++;
-      if (!(miss_open && miss_page == va)) hint_walks++;
+      if (!(miss_open && miss_page == va) && !hinted[va]) begin
+        hinted[va] = 1'b1;
+        hint_walks++;
+      end
     endtask
 
     task steps(int unsigned count);
@@ -250,7 +252,6 @@ package zt_dir_hint;
       read_counters(start, start_at);
       reads_before = env.axi[0].reads;
       reads_seen = reads_before;
-      port_view_reads = 0;
       for (int r = 0; r < REGIONS; r++) begin
         zt_info($sformatf("%s: pages %h to %h", phase, page_va(r, 0), page_va(r, RUN_PAGES - 1)));
         fetch_region(r);
@@ -262,15 +263,13 @@ package zt_dir_hint;
       walker_quiet();
       settle();
       read_counters(now, now_at);
-      zt_info($sformatf("%s: %0d walks of which %0d hints, %0d ITLB misses, %0d of them L2 misses, %0d reads",
-                        phase, walks, hint_walks, itlb_misses, l2_misses,
-                        env.axi[0].reads - reads_before));
-      zt_info($sformatf("%s: the AR signals seen one step after each edge showed %0d reads",
-                        phase, port_view_reads));
+      zt_info($sformatf("%s: %0d pages walked for hints, %0d ITLB misses, %0d of them L2 misses, %0d reads, %0d of leaf PTEs",
+                        phase, hint_walks, itlb_misses, l2_misses,
+                        env.axi[0].reads - reads_before, leaf_reads));
       require(hint_walks == REGIONS * RUN_PAGES,
-              $sformatf("%s: %0d hint walks, expected %0d", phase, hint_walks,
+              $sformatf("%s: %0d pages walked for hints, expected %0d", phase, hint_walks,
                         REGIONS * RUN_PAGES));
-      expect_count(start, now, CNT_DEMAND_WALKS, walks, phase);
+      expect_count(start, now, CNT_DEMAND_WALKS, l2_misses + hint_walks, phase);
       expect_count(start, now, CNT_DEMAND_READS, env.axi[0].reads - reads_before, phase);
       expect_count(start, now, CNT_ITLB_MISSES, itlb_misses, phase);
       expect_count(start, now, CNT_L2_MISSES, l2_misses, phase);
@@ -290,7 +289,7 @@ package zt_dir_hint;
       // level 3 ahead
       phase = "load stride";
       start = now;
-      walks = 0;
+      leaf_reads = 0;
       reads_before = env.axi[0].reads;
       reads_seen = reads_before;
       l2_misses = 0;
@@ -303,8 +302,8 @@ package zt_dir_hint;
       walker_quiet();
       settle();
       read_counters(now, now_at);
-      zt_info($sformatf("%s: %0d walks, %0d reads", phase, walks,
-                        env.axi[0].reads - reads_before));
+      zt_info($sformatf("%s: %0d reads, %0d of leaf PTEs", phase, env.axi[0].reads - reads_before,
+                        leaf_reads));
       for (int p = STRIDE_PAGES; p < STRIDE_PAGES + DEGREE_LEVEL3; p++)
         require(page_walks[page_va(REGIONS, p)] == 1,
                 $sformatf("%s: page %h ahead of the stride walked %0d times, expected once", phase,
