@@ -190,11 +190,6 @@ Weaknesses
        four-state simulator on the RTL for this reason, with ``va=xxxxxxxxxxxxxxxx`` in their
        miss-response mismatches, and ``random_small_1`` hangs on the synthesized netlist. The
        netlist test of ``make pnr`` is therefore ``pwr_drain``, which has no such fetch stream.
-   * - Hub reads past its arrays at one core
-     - With ``CORES`` at 1 the hub indexes ``core_request_fence`` and ``core_asleep`` with an
-       issuer number that can name a core beyond the array, which simulation reads as x. No such
-       core can issue, but synthesis warns of it and the equivalence check of ``make pnr``
-       compares those x values as don't-care.
    * - Largest parameter set simulated outside CI only
      - The set with 8 cores, 64 DTLB entries, 8 walker contexts and a queue depth of 32 runs two
        tests of 5,000 cycles in ``make test-largest``, which is not part of CI because its build
@@ -208,11 +203,6 @@ Weaknesses
        four-state simulator on the RTL for this reason, with ``va=xxxxxxxxxxxxxxxx`` in their
        miss-response mismatches, and ``random_small_1`` hangs on the synthesized netlist. The
        netlist test of ``make pnr`` is therefore ``pwr_drain``, which has no such fetch stream.
-   * - Hub reads past its arrays at one core
-     - With ``CORES`` at 1 the hub indexes ``core_request_fence`` and ``core_asleep`` with an
-       issuer number that can name a core beyond the array, which simulation reads as x. No such
-       core can issue, but synthesis warns of it and the equivalence check of ``make pnr``
-       compares those x values as don't-care.
 
 Simulator cross-check differences
 ---------------------------------

@@ -60,6 +60,8 @@ module zt_hub
   logic service_finish;
   logic [CORES-1:0] request_upper;
   logic [CORES-1:0] request_pick;
+  logic [CORES-1:0] issuer_select_d;
+  logic [CORES-1:0] issuer_select_q;
 
   // Pick the next issuer round-robin after the last one served
   always_comb begin
@@ -76,26 +78,40 @@ module zt_hub
   // Start nothing in a cycle in which a power agent commits a change of state
   assign service_start = !busy_q && (|core_request) && !(|pwr_hub_commit);
 
+  // Decode the issuer over the cores that exist
+  // The issuer number is wider than the core count needs at one core and at counts that are not
+  // a power of two, so each per-core array is read and written through these selects.
+  always_comb begin
+    for (int unsigned core = 0; core < CORES; core++) begin
+      issuer_select_d[core] = (32'(issuer_d) == core);
+      issuer_select_q[core] = (32'(issuer_q) == core);
+    end
+  end
+
   always_comb begin
     core_grant = '0;
-    if (service_start) core_grant[issuer_d] = 1'b1;
-    service_fence = core_request_fence[issuer_d];
+    service_fence = '0;
+    for (int unsigned core = 0; core < CORES; core++) begin
+      if (service_start && issuer_select_d[core]) core_grant[core] = 1'b1;
+      if (issuer_select_d[core]) service_fence = core_request_fence[core];
+    end
   end
 
   // Finish when every acknowledgment is in, without sync done to an issuer reset meanwhile
   assign service_finish = busy_q && !(|core_ack_open_d);
-  assign orphan_d = service_start ? 1'b0 : (orphan_q || (busy_q && core_asleep[issuer_q]));
+  assign orphan_d = service_start ? 1'b0 :
+      (orphan_q || (busy_q && (|(core_asleep & issuer_select_q))));
   assign busy_d = service_start || (busy_q && !service_finish);
 
   always_comb begin
     core_sync = '0;
-    if (service_finish && !orphan_d) core_sync[issuer_q] = 1'b1;
+    if (service_finish && !orphan_d) core_sync = issuer_select_q;
   end
 
   // Hold a core out of AWAKE while a broadcast it issued before its reset is still in service
   always_comb begin
     hub_pwr_hold = '0;
-    if (busy_q && orphan_q) hub_pwr_hold[issuer_q] = 1'b1;
+    if (busy_q && orphan_q) hub_pwr_hold = issuer_select_q;
   end
 
   assign hub_pwr_busy = busy_q;
