@@ -1356,11 +1356,14 @@ in consecutive cycles.
 A stream prefetches while its confidence is above 0 and fewer pages than the degree of the current
 level are ahead. Each prefetch is for the next VPN, which then moves on by the stride. One prefetch
 is prepared a cycle, round-robin over the streams, and it waits in a register until the L2 takes
-it. The first prefetch of an event is offered three cycles after the L2 reports the event. Only
-streams of the context that the core presented in the previous cycle are served (the ASID of
-``satp`` for V=0, the ASID of ``vsatp`` and the VMID of ``hgatp`` for V=1), and the prefetch carries
-that translation context, so after a context switch the streams of the old context can prepare
-one more prefetch. A page stream needs three demand misses before its first prefetch, and it then
+it. The next VPN plus the stride is held in a register of the stream, which is loaded in the cycle
+after the next VPN or the stride changes. The stream prepares no prefetch in that cycle, so one
+stream prepares at most one prefetch every two cycles. The first prefetch of an event that sets
+the next VPN is offered four cycles after the L2 reports the event, and that of an event that only
+lowers the count ahead three cycles after. Only streams of the context that the core presented in
+the previous cycle are served (the ASID of ``satp`` for V=0, the ASID of ``vsatp`` and the VMID of
+``hgatp`` for V=1), and the prefetch carries that translation context, so after a context switch
+the streams of the old context can prepare one more prefetch. A page stream needs three demand misses before its first prefetch, and it then
 stays the degree ahead of the demand stream because every first hit on a prefetched page advances
 it.
 

@@ -156,12 +156,19 @@ module zt_pref
   logic [STREAMS-1:0] issue_pick;
   logic [STREAM_W-1:0] issue_index;
   logic issue_valid;
-  zt_vpn_t [STREAMS-1:0] issue_next;
   logic request_killed;
   logic halt;
   zt_ctx_t context_q;
   logic [STREAMS-1:0] context_match;
   logic [STREAMS-1:0] context_match_q;
+
+  // Stepped next VPN of each stream
+  zt_vpn_t [STREAMS-1:0] step_sum;
+  zt_vpn_t [STREAMS-1:0] step_q;
+  logic [STREAMS-1:0] step_ready_q;
+  logic [STREAMS-1:0] step_ready_d;
+  logic [STREAMS-1:0] trained_moved;
+  logic [STREAMS-1:0] stream_moved;
 
   assign halt   = !pref_cfg.enable || pwr_pref_cancel;
   assign degree = level_degree(level_q);
@@ -236,7 +243,7 @@ module zt_pref
     for (int i = 0; i < STREAMS; i++) begin
       issue_ready[i] = stream_valid_q[i] && (streams_q[i].confidence != '0) &&
           (streams_q[i].ahead < degree) && !kill_hit[i] && !(train_valid && train_match[i]) &&
-          context_match_q[i];
+          context_match_q[i] && step_ready_q[i];
       issue_upper[i] = issue_ready[i] && (STREAM_W'(i) >= issue_turn_q);
     end
     issue_pick  = (|issue_upper) ? issue_upper : issue_ready;
@@ -247,11 +254,18 @@ module zt_pref
     issue_valid = (|issue_ready) && !halt && PROBE_ENABLE;
   end
 
-  // Step every stream's next VPN ahead of the pick, and write each stream from its own adder, so
-  // that synthesis does not share one adder behind the pick
+  // Step each stream's next VPN into a register, a cycle after the stream moves
+  // The sum is registered so that issue only selects it. A stream whose next VPN or stride was
+  // written in the previous cycle holds a stale sum, and it waits a cycle before it issues.
   always_comb begin
     for (int i = 0; i < STREAMS; i++) begin
-      issue_next[i] = vpn_step(streams_q[i].next, streams_q[i].stride);
+      step_sum[i] = vpn_step(streams_q[i].next, streams_q[i].stride);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < STREAMS; i++) begin
+      if (!step_ready_q[i]) step_q[i] <= step_sum[i];
     end
   end
 
@@ -307,6 +321,7 @@ module zt_pref
       logic [AHEAD_W-1:0] steps;
       zt_vpn_t step_next;
       trained[i] = streams_q[i];
+      trained_moved[i] = 1'b0;
       near = (&delta[VPN_W-1:STEP_W-1]) || !(|delta[VPN_W-1:STEP_W-1]);
       step_next = vpn_step(report_q.vpn, streams_q[i].stride);
       steps = '0;
@@ -329,6 +344,7 @@ module zt_pref
         end else begin
           trained[i].ahead = '0;
           trained[i].next  = step_next;
+          trained_moved[i] = 1'b1;
         end
       end else if (report_q.demand_miss && delta != '0) begin
         if (streams_q[i].confidence != '0) begin
@@ -340,6 +356,7 @@ module zt_pref
         end
         trained[i].last  = report_q.vpn;
         trained[i].ahead = '0;
+        trained_moved[i] = 1'b1;
       end
     end
     fresh = '{
@@ -363,6 +380,7 @@ module zt_pref
     streams_d = streams_q;
     request_valid_d = request_valid_q && !l2_pref_ready;
     request_d = request_q;
+    stream_moved = '0;
 
     // issue one prefetch
     if (issue_load && issue_valid) begin
@@ -376,8 +394,9 @@ module zt_pref
       };
       for (int i = 0; i < STREAMS; i++) begin
         if (issue_index == STREAM_W'(i)) begin
-          streams_d[i].next  = issue_next[i];
+          streams_d[i].next = step_q[i];
           streams_d[i].ahead = streams_q[i].ahead + AHEAD_W'(1);
+          stream_moved[i] = 1'b1;
         end
       end
     end
@@ -392,23 +411,30 @@ module zt_pref
     if (train_valid) begin
       if (train_hit) begin
         for (int i = 0; i < STREAMS; i++) begin
-          if (train_match[i]) streams_d[i] = trained[i];
+          if (train_match[i]) begin
+            streams_d[i] = trained[i];
+            stream_moved[i] = trained_moved[i];
+          end
         end
       end else if (report_q.demand_miss) begin
         stream_valid_d[train_victim] = 1'b1;
         streams_d[train_victim] = fresh;
+        stream_moved[train_victim] = 1'b1;
       end
     end
+    step_ready_d = ~stream_moved;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stream_valid_q <= '0;
+      step_ready_q <= '0;
       request_valid_q <= 1'b0;
       issue_turn_q <= '0;
       alloc_turn_q <= '0;
     end else begin
       stream_valid_q  <= stream_valid_d;
+      step_ready_q    <= step_ready_d;
       request_valid_q <= request_valid_d;
       if (issue_load && issue_valid) issue_turn_q <= issue_index + STREAM_W'(1);
       if (allocate && !(|train_free)) begin

@@ -19,7 +19,10 @@ module zt_pref_checker
     input logic                                    ptw_mem_rready,
     input logic           [                   1:0] pref_throttle,
     input logic           [$clog2(WALK_CTX+1)-1:0] reads_q,
-    input logic                                    interval_end
+    input logic                                    interval_end,
+    input zt_vpn_t        [                   7:0] step_sum,
+    input zt_vpn_t        [                   7:0] step_q,
+    input logic           [                   7:0] step_ready_q
 );
 
   logic reset_seen;
@@ -93,6 +96,14 @@ module zt_pref_checker
   a_reads_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(reads_q) <= WALK_CTX)
   else $error("zt_pref: more walker reads outstanding than contexts");
+
+  // A stream that may issue holds its next VPN stepped by its stride
+  for (genvar stream = 0; stream < 8; stream++) begin : g_step
+    a_step_current :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        step_ready_q[stream] |-> step_q[stream] == step_sum[stream])
+    else $error("zt_pref: stream %0d issues from a stale stepped VPN", stream);
+  end
 
 endmodule
 
