@@ -48,6 +48,7 @@ module zt_perf
   logic [COUNTERS-1:0] bump;
   logic [COUNTERS-1:0] load;
   logic [PERF_W-1:0] load_value;
+  logic [PERF_W-1:0] load_stepped;
   logic count_enable_q;
   zt_pref_cfg_t cfg_q;
   logic [1:0] level_q;
@@ -195,12 +196,25 @@ module zt_perf
     end
   end
 
+  // Step the loaded value by one, byte by byte
+  // The loaded value arrives late from the APB write, so the carry into each byte is formed from
+  // the all-ones bytes below it instead of a 48-bit carry chain, which missed the clock.
+  always_comb begin
+    logic carry;
+    carry = 1'b1;
+    for (int b = 0; b < PERF_W / 8; b++) begin
+      load_stepped[8*b+:8] = carry ? load_value[8*b+:8] + 8'd1 : load_value[8*b+:8];
+      carry = carry && (&load_value[8*b+:8]);
+    end
+  end
+
   // Count, with a clear taking priority over the events of its cycle and a load counting them
   always_comb begin
     for (int n = 0; n < COUNTERS; n++) begin
       count_en[n] = clear || load[n] || (count_enable_q && bump[n]);
       if (clear) count_d[n] = '0;
-      else count_d[n] = (load[n] ? load_value : count_q[n]) + PERF_W'(count_enable_q && bump[n]);
+      else if (load[n]) count_d[n] = (count_enable_q && bump[n]) ? load_stepped : load_value;
+      else count_d[n] = count_q[n] + PERF_W'(count_enable_q && bump[n]);
     end
   end
 
