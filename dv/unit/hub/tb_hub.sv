@@ -344,6 +344,12 @@ module tb_hub #(
           fail($sformatf(
                "core %0d sync %0d, model %0d", core, hub_slice_sync[core], model_sync[core]));
         end
+
+        // Hold only the issuer of a broadcast in service that lost its core to sleep or reset
+        if (hub_pwr_hold[core] != (model_busy && model_orphan && model_issuer == core)) begin
+          fail($sformatf("core %0d hold %0d, model %0d", core, hub_pwr_hold[core],
+                         model_busy && model_orphan && model_issuer == core));
+        end
       end
       if (model_deliver != '0) begin
         served++;
