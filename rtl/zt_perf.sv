@@ -48,7 +48,9 @@ module zt_perf
   logic [COUNTERS-1:0] bump;
   logic [COUNTERS-1:0] load;
   logic [PERF_W-1:0] load_value;
-  logic [PERF_W-1:0] load_stepped;
+  logic [COUNTERS-1:0] load_q;
+  logic [PERF_W-1:0] load_value_q;
+  logic load_bump_q;
   logic count_enable_q;
   zt_pref_cfg_t cfg_q;
   logic [1:0] level_q;
@@ -196,24 +198,34 @@ module zt_perf
     end
   end
 
-  // Step the loaded value by one, byte by byte
-  // The loaded value arrives late from the APB write, so the carry into each byte is formed from
-  // the all-ones bytes below it instead of a 48-bit carry chain, which missed the clock.
-  always_comb begin
-    logic carry;
-    carry = 1'b1;
-    for (int b = 0; b < PERF_W / 8; b++) begin
-      load_stepped[8*b+:8] = carry ? load_value[8*b+:8] + 8'd1 : load_value[8*b+:8];
-      carry = carry && (&load_value[8*b+:8]);
+  // Stage a counter load for the next cycle
+  // The merged value comes straight from the APB write, and adding the event to it in the same
+  // cycle missed the clock. The staged load adds the events of both cycles. No bank access can
+  // fall in the cycle between, because a bank answers a cycle after its request and the APB
+  // transfer completes a cycle later still.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_q <= '0;
+    end else begin
+      load_q <= load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|load) begin
+      load_value_q <= load_value;
+      load_bump_q  <= count_enable_q && (|(load & bump));
     end
   end
 
   // Count, with a clear taking priority over the events of its cycle and a load counting them
   always_comb begin
     for (int n = 0; n < COUNTERS; n++) begin
-      count_en[n] = clear || load[n] || (count_enable_q && bump[n]);
+      logic [1:0] events;
+      events = {1'b0, load_bump_q} + {1'b0, count_enable_q && bump[n]};
+      count_en[n] = clear || load_q[n] || (count_enable_q && bump[n]);
       if (clear) count_d[n] = '0;
-      else if (load[n]) count_d[n] = (count_enable_q && bump[n]) ? load_stepped : load_value;
+      else if (load_q[n]) count_d[n] = load_value_q + PERF_W'(events);
       else count_d[n] = count_q[n] + PERF_W'(count_enable_q && bump[n]);
     end
   end

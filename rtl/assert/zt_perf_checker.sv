@@ -13,6 +13,7 @@ module zt_perf_checker
     input logic                                  clear,
     input logic         [      13:0]             load,
     input logic         [PERF_W-1:0]             load_value,
+    input logic         [      13:0]             load_q,
     input logic         [      13:0][PERF_W-1:0] count_q
 );
 
@@ -61,11 +62,12 @@ module zt_perf_checker
   ) && hub_perf_req.valid && hub_perf_req.write && hub_perf_req.offset[2] == 1'b0)
   else $error("zt_perf: counter load without a lower-half write");
 
-  // Counters only move up by one, to zero on a clear, or to the loaded value plus its event
+  // Counters only move up by one, to zero on a clear, or to the loaded value plus its events
+  // A load reaches its counter a cycle after the write, with the events of both cycles.
   for (genvar n = 0; n < 14; n++) begin : g_counter
     a_counter_step :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        !load[n] |=> (count_q[n] == $past(
+        !load_q[n] |=> (count_q[n] == $past(
         count_q[n]
     )) || (count_q[n] == $past(
         count_q[n]
@@ -76,11 +78,9 @@ module zt_perf_checker
 
     a_counter_load :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        load[n] && !clear |=> (count_q[n] == $past(
-        load_value
-    )) || (count_q[n] == $past(
-        load_value
-    ) + 1))
+        load[n] ##1 !clear |=> (count_q[n] - $past(
+        load_value, 2
+    )) <= PERF_W'(2))
     else $error("zt_perf: counter %0d load gave %h", n, count_q[n]);
 
     a_counter_clear :
