@@ -15,17 +15,20 @@ Rules and figures not met
    * - Item
      - Reason
    * - Clock of the full-size design
-     - ``make synth`` misses 320 MHz at the slow corner with a worst slack of -26.9 ps and a total
-       of -107.6 ps (1,551,143 cells, area 301,728 µm²). The synthesis tool's own layout estimate gives
-       +3 ps. The four failing paths, one per slice, run in the prefetcher from a stream's stride
-       through the adder that steps the stream's next VPN at issue. The synthesis tool builds that
-       38-bit sum as a ripple chain even where it is written in two parts. Before this run the
-       PMP/PMA answer was made a late select in the walker, and three attempts at the clock
-       fixed the prefetcher's issue and training adders, the walker arbiter that picks the next
-       step ahead of the walk-cache compare, and the event count of the DTLB miss queue. The first
-       two attempts missed by -208.6 ps and -148.0 ps, because the tool built slower logic
-       throughout while the prefetcher missed by far. The remaining path needs the stepped VPN
-       held in a register a cycle ahead of issue, which is not done.
+     - ``make synth`` misses 320 MHz at the slow corner with a worst slack of -131.1 ps and a total
+       of -6,974.9 ps (1,588,450 cells, area 304,976 µm²). The synthesis tool's own layout estimate
+       gives +11 ps. The 94 failing endpoints lie in the walker and the DTLB. The worst run from the
+       PMP answer (``pmp_ptw_rsp``) through the walker's step decision into the first-stage
+       walk-cache match register (60 endpoints), and others end at the G-stage leaf match register
+       (19). In the DTLB, paths from the miss queue's staged slot end at its event count (8), at
+       the staged slot itself (4) and at the response register (3). None of these failed in the
+       run before, which missed by -26.9 ps in the prefetcher only. Several units were merged
+       since, the walk caches' shared entry store among them, and which change moved these paths
+       was not found. The prefetcher now holds each stream's stepped next VPN in a register and
+       no longer fails. A first run of the final prefetcher missed by -437.8 ps in
+       the counter banks, from the APB write data through the increment of a counter load, and a
+       byte-wise carry still missed by -367.3 ps. The load is now staged for the cycle after the
+       write, and no counter bank path fails.
        ``make synth-large`` (8 cores, 64 DTLB entries, 8 contexts, depth 32) missed by -79.6 ps
        (3,274,423 cells, area 631,238 µm²) in the prefetcher's training adder, and by -20.5 ps
        from a walker context's state through the step arbiter into the walk-cache compare. It ran
@@ -143,11 +146,12 @@ Weaknesses
        of the contexts it covers, so fence-heavy code walks cold more often.
    * - Walker timing margin
      - The PMP/PMA answer only selects between prepared outcomes at the walker's context
-       registers and AR request, and no walker path fails in ``make synth``. In the second attempt
-       at the clock the path from a context's state through the step arbiter into the walk-cache
-       compare missed by -77 ps, while the tool built slower logic throughout. The arbiter was
-       then made shallower, and that path met the clock in the last run, but its margin is not
-       reported because only failing endpoints are listed.
+       registers and AR request. In the second attempt at the clock the path from a context's
+       state through the step arbiter into the walk-cache compare missed by -77 ps, while the tool
+       built slower logic throughout. The arbiter was then made shallower, and that path met the
+       clock in the run after. In the last run of ``make synth`` the path from the PMP answer
+       through the step decision into the walk-cache match registers misses by -131.1 ps (see
+       Clock of the full-size design).
    * - Demand misses that merge into a hint
      - A fetch that misses on the page of a next-page hint whose request has already left for the
        ITLB waits on the hint, and a DTLB miss on that page merges into the hint's MSHR. Like every
