@@ -48,6 +48,9 @@ module zt_perf
   logic [COUNTERS-1:0] bump;
   logic [COUNTERS-1:0] load;
   logic [PERF_W-1:0] load_value;
+  logic [COUNTERS-1:0] load_q;
+  logic [PERF_W-1:0] load_value_q;
+  logic load_bump_q;
   logic count_enable_q;
   zt_pref_cfg_t cfg_q;
   logic [1:0] level_q;
@@ -195,12 +198,35 @@ module zt_perf
     end
   end
 
+  // Stage a counter load for the next cycle
+  // The merged value comes straight from the APB write, and adding the event to it in the same
+  // cycle missed the clock. The staged load adds the events of both cycles. No bank access can
+  // fall in the cycle between, because a bank answers a cycle after its request and the APB
+  // transfer completes a cycle later still.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_q <= '0;
+    end else begin
+      load_q <= load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|load) begin
+      load_value_q <= load_value;
+      load_bump_q  <= count_enable_q && (|(load & bump));
+    end
+  end
+
   // Count, with a clear taking priority over the events of its cycle and a load counting them
   always_comb begin
     for (int n = 0; n < COUNTERS; n++) begin
-      count_en[n] = clear || load[n] || (count_enable_q && bump[n]);
+      logic [1:0] events;
+      events = {1'b0, load_bump_q} + {1'b0, count_enable_q && bump[n]};
+      count_en[n] = clear || load_q[n] || (count_enable_q && bump[n]);
       if (clear) count_d[n] = '0;
-      else count_d[n] = (load[n] ? load_value : count_q[n]) + PERF_W'(count_enable_q && bump[n]);
+      else if (load_q[n]) count_d[n] = load_value_q + PERF_W'(events);
+      else count_d[n] = count_q[n] + PERF_W'(count_enable_q && bump[n]);
     end
   end
 
