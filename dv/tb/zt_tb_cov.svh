@@ -236,6 +236,7 @@ class zt_cov;
   bit answer_seen[CORES_MAX];
   bit reset_unasked[CORES_MAX];
   bit in_reset[CORES_MAX];
+  bit ret_low[CORES_MAX];
   bit cluster_in_reset;
   bit cluster_ran;
   int unsigned queued[CORES_MAX];
@@ -460,6 +461,7 @@ class zt_cov;
   // Power handshake, resets and the sleep queue of one core
   function void sample_power(zt_vif_t vif, int unsigned c);
     bit reset_now;
+    bit ret_now;
     bit rsp_now;
 
     // resets, sampled on their falling edge in the state the core was in
@@ -476,7 +478,17 @@ class zt_cov;
         state[c] = CS_ASLEEP_RET;
       end
     end
-    if (reset_now && !vif.core_ret_rst_n[c] && state[c] == CS_ASLEEP_RET) state[c] = CS_ASLEEP_OFF;
+
+    // A retention reset asserted later in a slice reset counts as one, in the state the core is in
+    // then
+    ret_now = !vif.core_ret_rst_n[c];
+    if (reset_now && in_reset[c] && ret_now && !ret_low[c] && vif.rst_n) begin
+      reset_kind = 1;
+      core_state = state[c];
+      cg_reset.sample();
+    end
+    if (reset_now && ret_now && state[c] == CS_ASLEEP_RET) state[c] = CS_ASLEEP_OFF;
+    ret_low[c] = ret_now;
     if (!reset_now && in_reset[c] && reset_unasked[c]) begin
       reset_unasked[c] = 1'b0;
       if (state[c] == CS_ASLEEP_RET) state[c] = CS_REPLAY;
@@ -492,7 +504,8 @@ class zt_cov;
     if (vif.pctl_pwr_req[c].req && !req_seen[c]) begin
       req_seen[c] = 1'b1;
       req_state[c] = vif.pctl_pwr_req[c].state;
-      if (req_state[c] != PWR_RUN && state[c] == CS_AWAKE) state[c] = CS_DRAINING;
+      if ((req_state[c] == PWR_RET || req_state[c] == PWR_OFF) && state[c] == CS_AWAKE)
+        state[c] = CS_DRAINING;
       if (req_state[c] == PWR_RUN && state[c] == CS_ASLEEP_RET) begin
         state[c] = CS_REPLAY;
         queued_at_wake[c] = queued[c];
@@ -626,6 +639,7 @@ class zt_cov;
         req_seen[c] = 1'b0;
         answer_seen[c] = 1'b0;
         in_reset[c] = 1'b0;
+        ret_low[c] = 1'b0;
         reset_unasked[c] = 1'b0;
         queued[c] = 0;
       end

@@ -9,6 +9,13 @@ package zt_tb_pwr;
   // answer flop
   localparam int unsigned PWR_MIN_ANSWER = 3;
 
+  // Encoding of the power port's state field that names no state
+  localparam int unsigned PWR_STATE_UNUSED = 3;
+
+  function automatic string state_text(zt_pwr_state_e state);
+    return (int'(state) == PWR_STATE_UNUSED) ? "state 3" : state.name();
+  endfunction
+
   // Register offsets and CORE_STATUS fields
   localparam logic [APB_ADDR_W-1:0] CORE_STATUS_BASE = 16'h0100;
 
@@ -226,7 +233,7 @@ package zt_tb_pwr;
     // Rules on one answer, by the state the request met
     function void check_answer(bit accept);
       string what;
-      what = $sformatf("core %0d %s request (%s)", core, state.name(), view.name());
+      what = $sformatf("core %0d %s request (%s)", core, state_text(state), view.name());
       if (zt_cycle - since - 1 < PWR_MIN_ANSWER)
         zt_error($sformatf("%s answered %0d cycles after req reached the port, expected %0d or more",
                            what, zt_cycle - since - 1, PWR_MIN_ANSWER));
@@ -234,6 +241,13 @@ package zt_tb_pwr;
         zt_error($sformatf("%s denied, expected accept", what));
       if (current.wanted == 0 && accept && !request_hit_by_reset)
         zt_error($sformatf("%s accepted, expected deny", what));
+
+      // the unused encoding is denied in every state and changes nothing
+      if (int'(state) == PWR_STATE_UNUSED) begin
+        if (accept) zt_error($sformatf("%s accepted, the unused state must be denied", what));
+        else note("state 3 denied");
+        return;
+      end
 
       if (state == PWR_RUN) begin
         if (run_kept && !accept)
