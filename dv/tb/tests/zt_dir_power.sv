@@ -165,6 +165,100 @@ package zt_dir_power;
       end
     endtask
 
+    // Port watch around resets, sampled at the clock edge as the monitor samples
+    bit watching;
+    bit port_open[CORES_MAX];
+    bit reset_seen[CORES_MAX];
+    bit open_taken[CORES_MAX];
+    longint unsigned open_at[CORES_MAX];
+    longint unsigned closed_cycles[CORES_MAX];
+    int unsigned closed_errors;
+
+    function bit lookup_open(int unsigned core);
+      for (int p = 0; p < DTLB_PORTS; p++) if (env.vif.dtlb_lsu_ready[core][p]) return 1'b1;
+      return env.vif.itlb_ifu_ready[core];
+    endfunction
+
+    function bit lookup_taken_now(int unsigned core);
+      for (int p = 0; p < DTLB_PORTS; p++)
+        if (env.vif.dtlb_lsu_ready[core][p] && env.vif.lsu_dtlb_req[core][p].valid) return 1'b1;
+      return env.vif.itlb_ifu_ready[core] && env.vif.ifu_itlb_req[core].valid;
+    endfunction
+
+    function void sample_ports();
+      bit in_reset;
+      for (int c = 0; c < cfg.cores; c++) begin
+        in_reset = !env.vif.rst_n || !env.vif.core_rst_n[c];
+        port_open[c] = lookup_open(c);
+
+        // no port takes a transfer in any cycle its reset input is asserted
+        if (in_reset) begin
+          if ((port_open[c] || env.vif.fence_core_ready[c]) && closed_errors < 8) begin
+            closed_errors++;
+            zt_error($sformatf("core %0d port ready with %s asserted", c,
+                               env.vif.rst_n ? "core_rst_n" : "rst_n"));
+          end
+          reset_seen[c] = 1'b1;
+          continue;
+        end
+        if (!port_open[c]) closed_cycles[c]++;
+
+        // the first cycle the ports open after a reset
+        if (reset_seen[c] && port_open[c]) begin
+          reset_seen[c] = 1'b0;
+          open_at[c] = zt_cycle;
+          open_taken[c] = lookup_taken_now(c);
+        end
+      end
+    endfunction
+
+    task watch_ports();
+      if (watching) return;
+      watching = 1'b1;
+      fork
+        forever begin
+          @(posedge env.vif.clk);
+          sample_ports();
+        end
+      join_none
+    endtask
+
+    // Present a lookup on every port of a core whose reset has not ended yet
+    function void wait_on_ports(int unsigned core, logic [63:0] va);
+      open_taken[core] = 1'b0;
+      lookup_all_ports(core, va);
+    endfunction
+
+    // After a reset, the lookups waiting on a core must be taken in the first cycle its ports open
+    task expect_first_take(int unsigned core, string when);
+      longint unsigned limit;
+      limit = zt_cycle + cfg.watchdog;
+      while (reset_seen[core] || !port_open[core]) begin
+        if (zt_cycle > limit) $fatal(1, "watchdog: core %0d ports never opened after %s", core, when);
+        wait_cycles(1);
+      end
+      require(open_taken[core],
+              $sformatf("%s: core %0d ports opened at cycle %0d without taking the waiting lookup",
+                        when, core, open_at[core]));
+    endtask
+
+    // Wait until a reset the test asserted through the environment has ended
+    task wait_core_reset(int unsigned core);
+      while (env.core_hold[core] != 0) wait_cycles(1);
+      wait_cycles(1);
+      while (env.core_in_reset[core] && !ctl(core).holding_core) wait_cycles(1);
+    endtask
+
+    // Load pages and require every one of them to be walked again
+    task check_walked(int unsigned core, int unsigned first, int unsigned count, string when);
+      longint unsigned reads;
+      reads = ar_reads(core);
+      check_pages(core, first, count, when);
+      require(ar_reads(core) >= reads + count,
+              $sformatf("%s: core %0d read %0d PTEs for %0d pages, expected a walk each", when, core,
+                        ar_reads(core) - reads, count));
+    endtask
+
     virtual task finish();
       super.finish();
       for (int c = 0; c < cfg.cores; c++) zt_info($sformatf("core %0d power: %s", c, ctl(c).summary()));
@@ -772,6 +866,485 @@ package zt_dir_power;
       if (depth <= REPLAY_TARGET_DEPTH && worst > REPLAY_TARGET)
         zt_error($sformatf("a full queue of %0d fences took %0d cycles from RUN to the first lookup, target %0d",
                            depth, worst, REPLAY_TARGET));
+    endtask
+  endclass
+
+  // The unused state encoding is denied in AWAKE, ASLEEP_RET and ASLEEP_OFF and changes nothing
+  class zt_pwr_state3 extends zt_power_test;
+    virtual function string name();
+      return "pwr_state3";
+    endfunction
+
+    static function zt_test_base make();
+      zt_pwr_state3 test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    task request_unused(int unsigned core, string when);
+      longint unsigned closed;
+      bit accepted;
+      closed = closed_cycles[core];
+      request_wait(core, zt_pwr_state_e'(PWR_STATE_UNUSED), 0, accepted);
+      zt_info($sformatf("core %0d: state 3 %s", core, when));
+      if (when == "while AWAKE")
+        require(closed_cycles[core] == closed,
+                $sformatf("core %0d ports closed for %0d cycles during a request for state 3", core,
+                          closed_cycles[core] - closed));
+    endtask
+
+    virtual task run();
+      longint unsigned reads;
+      setup(2);
+      watch_ports();
+
+      // AWAKE keeps its ports open and its L1 entries
+      hold(0, 0, 4);
+      reads = ar_reads(0);
+      request_unused(0, "while AWAKE");
+      expect_status(0, CS_AWAKE, 0, 0, "after state 3 while AWAKE");
+      check_pages(0, 0, 4, "after state 3 while AWAKE");
+      require(ar_reads(0) == reads,
+              $sformatf("core 0 walked %0d times after state 3 while AWAKE", ar_reads(0) - reads));
+
+      // ASLEEP_RET keeps its queue and replays it on RUN
+      hold(1, 8, 4);
+      sleep_now(1, PWR_RET);
+      queue_fences(0, 8, 2);
+      request_unused(1, "while ASLEEP_RET");
+      expect_status(1, CS_ASLEEP_RET, 2, 0, "after state 3 while ASLEEP_RET");
+      wake_wait(1);
+      expect_status(1, CS_AWAKE, 0, 0, "after the wake from RET");
+      check_pages(1, 8, 4, "after state 3 while ASLEEP_RET");
+
+      // ASLEEP_OFF stays asleep and wakes empty
+      sleep_now(1, PWR_OFF);
+      request_unused(1, "while ASLEEP_OFF");
+      expect_status(1, CS_ASLEEP_OFF, 0, 0, "after state 3 while ASLEEP_OFF");
+      wake_wait(1);
+      check_walked(1, 8, 4, "after state 3 while ASLEEP_OFF");
+
+      // a RET request right after the deny is served as usual
+      sleep_now(0, PWR_RET);
+      wake_wait(0);
+      check_pages(0, 0, 4, "RET after state 3");
+    endtask
+  endclass
+
+  // A slice reset with core_ret_rst_n while a sleep request drains: the request is denied and the
+  // core wakes as from OFF
+  class zt_pwr_reset_drain_ret extends zt_power_test;
+    virtual function string name();
+      return "pwr_reset_drain_ret";
+    endfunction
+
+    static function zt_test_base make();
+      zt_pwr_reset_drain_ret test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual task run();
+      int unsigned delays[3] = '{6, 9, 14};
+      int unsigned first;
+      longint unsigned count;
+      bit accepted;
+      setup(1);
+      watch_ports();
+      foreach (delays[r]) begin
+        first = 24 * r;
+
+        // two held pages change without a fence, which only the loss of the L1s makes visible
+        hold(0, first, 4);
+        remap(first);
+        remap(first + 1);
+
+        // cold misses keep the slice busy, so the drain cannot end before the reset
+        for (int k = 0; k < 6; k++) lookup(0, k % 3, page_va(first + 8 + k) + 64'h40, ACC_LOAD);
+        wait_cycles(2);
+        count = ctl(0).answers;
+        ctl(0).sleep((r % 2) ? PWR_OFF : PWR_RET, 0);
+        wait_cycles(1);
+        while (zt_cycle < ctl(0).since + delays[r]) wait_cycles(1);
+        require(!port_open[0] && ctl(0).phase == 1,
+                $sformatf("round %0d: core 0 not draining %0d cycles after the request", r,
+                          delays[r]));
+        zt_info($sformatf("round %0d: slice reset with core_ret_rst_n %0d cycles into the drain of %s",
+                          r, delays[r], (r % 2) ? "OFF" : "RET"));
+        env.core_ret_lost[0] = 1'b1;
+        env.core_hold[0] = 10 + 7 * r;
+        wait_cycles(2);
+        wait_on_ports(0, page_va(first + 4) + 64'h30);
+        wait_answer(0, count, accepted);
+        require(!accepted, $sformatf("round %0d: sleep request accepted across the reset", r));
+        wait_core_reset(0);
+        env.core_ret_lost[0] = 1'b0;
+        expect_first_take(0, $sformatf("round %0d reset end", r));
+        wait_ready(0);
+        settle();
+        expect_status(0, CS_AWAKE, 0, 0, $sformatf("round %0d after the reset", r));
+        check_walked(0, first, 4, $sformatf("round %0d after the reset", r));
+        check_pages(0, first + 8, 6, $sformatf("round %0d misses lost to the reset", r));
+      end
+    endtask
+  endclass
+
+  // A slice reset with core_ret_rst_n during a replay: RUN is kept and accepted, and the core wakes
+  // as from OFF with the queue gone
+  class zt_pwr_reset_replay_ret extends zt_power_test;
+    virtual function string name();
+      return "pwr_reset_replay_ret";
+    endfunction
+
+    static function zt_test_base make();
+      zt_pwr_reset_replay_ret test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual task run();
+      int unsigned delays[$] = '{6, 10, 14};
+      int unsigned first;
+      int unsigned depth;
+      int unsigned delay;
+
+      // +delay=N runs one round with the reset N cycles after RUN
+      if ($value$plusargs("delay=%d", delay)) delays = '{delay};
+      setup(2);
+      watch_ports();
+      depth = cfg.sq_depth;
+      foreach (delays[r]) begin
+        first = 40 * r;
+        hold(1, first, depth + 2);
+        sleep_now(1, PWR_RET);
+        queue_fences(0, first, depth);
+        remap(first + depth);
+        remap(first + depth + 1);
+        expect_status(1, CS_ASLEEP_RET, depth, 0, $sformatf("round %0d full queue", r));
+
+        ctl(1).run_gap_min = 1;
+        ctl(1).run_gap_max = 1;
+        ctl(1).wake();
+        while (ctl(1).view != PV_WAKING || ctl(1).gap_running) wait_cycles(1);
+        while (zt_cycle < ctl(1).run_at + delays[r]) wait_cycles(1);
+        require(!port_open[1] && ctl(1).phase == 1,
+                $sformatf("round %0d: core 1 no longer replaying %0d cycles after RUN", r, delays[r]));
+        zt_info($sformatf("round %0d: slice reset with core_ret_rst_n %0d cycles after RUN, %0d fences queued",
+                          r, delays[r], depth));
+        env.core_ret_lost[1] = 1'b1;
+        env.core_hold[1] = 6 + 5 * r;
+        wait_cycles(2);
+        wait_on_ports(1, page_va(first + 1) + 64'h30);
+        wait_core_reset(1);
+        env.core_ret_lost[1] = 1'b0;
+        expect_first_take(1, $sformatf("round %0d reset end", r));
+        while (ctl(1).phase != 0 || ctl(1).view != PV_AWAKE) wait_cycles(1);
+        wait_ready(1);
+        settle();
+        expect_status(1, CS_AWAKE, 0, 0, $sformatf("round %0d after the reset", r));
+        check_walked(1, first + 2, depth, $sformatf("round %0d after the reset", r));
+        check_pages(1, first, 2, $sformatf("round %0d waiting pages", r));
+      end
+    endtask
+  endclass
+
+  // A slice reset with core_ret_rst_n while asleep in RET: the core stays asleep with its queue, and
+  // wakes on RUN with its L1s empty
+  class zt_pwr_reset_asleep_ret extends zt_power_test;
+    virtual function string name();
+      return "pwr_reset_asleep_ret";
+    endfunction
+
+    static function zt_test_base make();
+      zt_pwr_reset_asleep_ret test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    // The specification leaves open whether the lost retention turns ASLEEP_RET into ASLEEP_OFF,
+    // so either is taken: ASLEEP_RET with its 3 fences still queued, or ASLEEP_OFF with none
+    task expect_asleep(int unsigned core, string when);
+      zt_core_status_t status;
+      read_status(core, status);
+      require((status.state == CS_ASLEEP_RET && status.count == 3 && !status.marker) ||
+              (status.state == CS_ASLEEP_OFF && status.count == 0 && !status.marker),
+              $sformatf("%s: CORE_STATUS[%0d] state %0d, %0d queued, marker %0d", when, core,
+                        status.state, status.count, status.marker));
+      zt_info($sformatf("%s: core %0d reads state %0d with %0d queued", when, core, status.state,
+                        status.count));
+    endtask
+
+    virtual task run();
+      string kinds[2] = '{"slice reset with core_ret_rst_n", "core_ret_rst_n inside the sleep's own reset"};
+      int unsigned first;
+      setup(2);
+      watch_ports();
+      foreach (kinds[k]) begin
+        first = 16 * k;
+
+        // the first kind sleeps with core_rst_n high, so that the reset starts while asleep
+        ctl(1).hold_resets = (k == 1);
+        hold(1, first, 8);
+        sleep_now(1, PWR_RET);
+        queue_fences(0, first, 3);
+        remap(first + 3);
+        remap(first + 4);
+        if (k == 1) while (!env.core_in_reset[1]) wait_cycles(1);
+        wait_cycles(5);
+        zt_info($sformatf("core 1 asleep in RET with 3 fences queued: %s", kinds[k]));
+        env.core_ret_lost[1] = 1'b1;
+        env.core_hold[1] = 20;
+        wait_cycles(4);
+        expect_asleep(1, $sformatf("%s, during it", kinds[k]));
+        wait_core_reset(1);
+        env.core_ret_lost[1] = 1'b0;
+        ctl(1).hold_resets = 1'b1;
+        wait_cycles(12);
+        expect_asleep(1, $sformatf("%s, after it", kinds[k]));
+        require(!port_open[1], $sformatf("%s: core 1 ports open while asleep", kinds[k]));
+
+        // the wake replays the queue into empty L1s
+        wait_on_ports(1, page_va(first + 5) + 64'h30);
+        wake_wait(1);
+        expect_first_take(1, $sformatf("%s, wake", kinds[k]));
+        settle();
+        expect_status(1, CS_AWAKE, 0, 0, $sformatf("%s, after the wake", kinds[k]));
+        check_walked(1, first, 5, $sformatf("%s, after the wake", kinds[k]));
+        check_pages(1, first + 5, 3, $sformatf("%s, after the wake", kinds[k]));
+      end
+    endtask
+  endclass
+
+  // The cluster reset while a core replays a full queue: every core wakes as from OFF
+  class zt_pwr_cluster_replay extends zt_power_test;
+    virtual function string name();
+      return "pwr_cluster_replay";
+    endfunction
+
+    static function zt_test_base make();
+      zt_pwr_cluster_replay test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual task run();
+      int unsigned delays[2] = '{3, 9};
+      int unsigned first;
+      int unsigned depth;
+      setup(2);
+      watch_ports();
+      depth = cfg.sq_depth;
+      foreach (delays[r]) begin
+        first = 40 * r;
+        hold(0, first + depth + 4, 4);
+        hold(1, first, depth + 2);
+        sleep_now(1, PWR_RET);
+        queue_fences(0, first, depth);
+        remap(first + depth);
+        remap(first + depth + 1);
+
+        ctl(1).run_gap_min = 1;
+        ctl(1).run_gap_max = 1;
+        ctl(1).wake();
+        while (ctl(1).view != PV_WAKING || ctl(1).gap_running) wait_cycles(1);
+        while (zt_cycle < ctl(1).run_at + delays[r]) wait_cycles(1);
+        require(!port_open[1] && ctl(1).phase == 1,
+                $sformatf("round %0d: core 1 no longer replaying %0d cycles after RUN", r, delays[r]));
+        zt_info($sformatf("round %0d: cluster reset %0d cycles after RUN, %0d fences queued", r,
+                          delays[r], depth));
+        env.cluster_hold = 12;
+        wait_cycles(2);
+        for (int c = 0; c < cfg.cores; c++) wait_on_ports(c, page_va(first + depth + 2) + 64'h30);
+        while (env.cluster_hold != 0 || !env.vif.rst_n) wait_cycles(1);
+        for (int c = 0; c < cfg.cores; c++)
+          expect_first_take(c, $sformatf("round %0d cluster reset end", r));
+        for (int c = 0; c < cfg.cores; c++) wait_ready(c);
+        settle();
+        for (int c = 0; c < cfg.cores; c++)
+          expect_status(c, CS_AWAKE, 0, 0, $sformatf("round %0d after the cluster reset", r));
+        check_walked(1, first, depth + 2, $sformatf("round %0d after the cluster reset", r));
+        check_walked(0, first + depth + 4, 4, $sformatf("round %0d after the cluster reset", r));
+      end
+    endtask
+  endclass
+
+  // A demand miss into a prefetch walk's page, swept around a sleep request of the same core. At
+  // the ports the prefetch MSHR counts as held at the drain when the prefetch walk's leaf read was
+  // issued before the ports closed and its R beat came after the cycle following the close, since
+  // the drain releases prefetch MSHRs one cycle after it closes the ports.
+  class zt_pwr_drain_prefetch extends zt_power_test;
+    virtual function string name();
+      return "pwr_drain_prefetch";
+    endfunction
+
+    static function zt_test_base make();
+      zt_pwr_drain_prefetch test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    localparam logic [63:0] STREAM_BASE = 64'h20_0000_0000;
+    localparam int unsigned STREAM_PAGES = 8;
+
+    // sleep request this many cycles after the prefetch's leaf read
+    localparam int unsigned REQUEST_LEAD = 14;
+
+    // walker reads of core 0 by address, with the first read and beat of each, and the close of
+    // its ports
+    int unsigned leaf_reads[logic [PA_W-1:0]];
+    longint unsigned leaf_ar_at[logic [PA_W-1:0]];
+    longint unsigned leaf_r_at[logic [PA_W-1:0]];
+    bit close_armed;
+    longint unsigned close_at;
+    zt_page stream_pages[$];
+
+    function logic [63:0] stream_va(int unsigned round, int unsigned index);
+      return STREAM_BASE + 64'(round) * 64'h20_0000 + 64'(index) * 64'h1000;
+    endfunction
+
+    function void sample_reads();
+      zt_axi_ar_t ar;
+      logic [PA_W-1:0] addr;
+      ar = env.vif.ptw_mem_ar[0];
+      if (env.vif.ptw_mem_arvalid[0] && env.vif.mem_ptw_arready[0]) begin
+        if (!leaf_reads.exists(ar.addr)) begin
+          leaf_reads[ar.addr] = 0;
+          leaf_ar_at[ar.addr] = zt_cycle;
+        end
+        leaf_reads[ar.addr]++;
+      end
+      if (env.vif.mem_ptw_rvalid[0] && env.vif.ptw_mem_rready[0]) begin
+        addr = env.axi[0].addr[env.vif.mem_ptw_r[0].id];
+        if (!leaf_r_at.exists(addr)) leaf_r_at[addr] = zt_cycle;
+      end
+      if (close_armed && !lookup_open(0)) begin
+        close_armed = 1'b0;
+        close_at = zt_cycle;
+      end
+    endfunction
+
+    task watch_reads();
+      fork
+        forever begin
+          @(posedge env.vif.clk);
+          sample_reads();
+        end
+      join_none
+    endtask
+
+    // Let the throttle climb to level 3 after the wake
+    task wait_level(int unsigned round);
+      logic [APB_DATA_W-1:0] data;
+      bit error;
+      for (int n = 0; n < 60; n++) begin
+        apb_read(zt_walk_base::bank_addr(0, zt_walk_base::BANK_PREF_STATUS), data, error);
+        require(!error, "PREF_STATUS answered PSLVERR");
+        if (data[1:0] == 2'd3) return;
+        wait_cycles(4);
+      end
+      zt_info($sformatf("round %0d: prefetch level still %0d", round, data[1:0]));
+    endtask
+
+    virtual task run();
+      int first_offset;
+      int last_offset;
+      int offset;
+      int unsigned round;
+      logic [PA_W-1:0] leaf;
+      longint unsigned start;
+      longint unsigned limit;
+      longint unsigned count;
+      longint unsigned answers;
+      zt_lookup_rsp_t rsp;
+      zt_miss_rsp_t miss;
+      bit seen;
+      bit accepted;
+      bit held;
+      bit taken;
+      int unsigned rounds;
+      int unsigned found;
+      int unsigned held_count;
+      int unsigned merged;
+      int unsigned own_walk;
+      int unsigned after_wake;
+      bit error;
+      setup(1);
+      watch_ports();
+      watch_reads();
+      first_offset = -12;
+      last_offset = 6;
+      void'($value$plusargs("first=%d", first_offset));
+      void'($value$plusargs("last=%d", last_offset));
+      rounds = 0;
+      found = 0;
+      held_count = 0;
+      merged = 0;
+      own_walk = 0;
+      after_wake = 0;
+
+      // short throttle intervals, so that the level climbs within each round
+      apb_write(zt_walk_base::bank_addr(0, zt_walk_base::BANK_PREF_INTERVAL), 32'd8, error);
+      require(!error, "PREF_INTERVAL write answered PSLVERR");
+      for (int r = 0; r <= last_offset - first_offset; r++)
+        for (int i = 0; i < STREAM_PAGES; i++)
+          stream_pages.push_back(map_page(space, stream_va(r, i), PPN_W'(32'h50_0000 + r * 64 + i * 5)));
+
+      for (offset = first_offset; offset <= last_offset; offset++) begin
+        round = offset - first_offset;
+        rounds++;
+        wait_ready(0);
+        wait_level(round);
+
+        // three demand misses one page apart train the stream; the third starts the prefetches
+        lookup_wait(0, 0, stream_va(round, 0) + 64'h28, ACC_LOAD, PRIV_S, rsp, miss);
+        lookup_wait(0, 0, stream_va(round, 1) + 64'h28, ACC_LOAD, PRIV_S, rsp, miss);
+        leaf = world.mem.pte_addr(space.satp.ppn, space.satp.mode, stream_va(round, 3), 0);
+        lookup(0, 0, stream_va(round, 2) + 64'h28, ACC_LOAD);
+
+        // the prefetch walk of the next page reads its leaf PTE
+        limit = zt_cycle + 400;
+        while (!leaf_reads.exists(leaf) && zt_cycle < limit) wait_cycles(1);
+        seen = leaf_reads.exists(leaf);
+        if (seen) found++;
+        else zt_info($sformatf("offset %0d: no prefetch walk of page %h seen", offset,
+                               stream_va(round, 3)));
+
+        // the demand miss and the sleep request, each at its own cycle
+        start = zt_cycle;
+        answers = env.answers[0][0];
+        count = ctl(0).answers;
+        for (int n = 0; n <= REQUEST_LEAD + 12; n++) begin
+          if (n == int'(REQUEST_LEAD) + offset) lookup(0, 0, stream_va(round, 3) + 64'h30, ACC_LOAD);
+          if (n == int'(REQUEST_LEAD)) begin
+            ctl(0).sleep(PWR_RET, 1);
+            close_at = 0;
+            close_armed = 1'b1;
+          end
+          wait_cycles(1);
+        end
+        wait_answer(0, count, accepted);
+        taken = (env.answers[0][0] != answers);
+        held = seen && close_at != 0 && leaf_ar_at[leaf] < close_at &&
+            (!leaf_r_at.exists(leaf) || leaf_r_at[leaf] > close_at + 1);
+        if (held) held_count++;
+        wake_wait(0);
+        settle();
+        if (!taken) after_wake++;
+        else if (leaf_reads.exists(leaf) && leaf_reads[leaf] == 1) merged++;
+        else own_walk++;
+        zt_info($sformatf("offset %0d: sleep %s, ports closed %0d cycles after the prefetch leaf read, prefetch MSHR %s at the drain, demand %s, %0d leaf reads",
+                          offset, accepted ? "accepted" : "denied",
+                          seen ? longint'(close_at) - longint'(leaf_ar_at[leaf]) : -1,
+                          held ? "held" : "not held",
+                          !taken ? "taken after the wake" : "taken before the close",
+                          leaf_reads.exists(leaf) ? leaf_reads[leaf] : 0));
+        lookup_wait(0, 1, stream_va(round, 3) + 64'h38, ACC_LOAD, PRIV_S, rsp, miss);
+        require(answer_page(rsp, miss) == stream_pages[round * STREAM_PAGES + 3].ppn,
+                $sformatf("offset %0d: page %h answered frame %h after the wake", offset,
+                          stream_va(round, 3), answer_page(rsp, miss)));
+      end
+      $display("FIGURE pwr_drain_prefetch %0d offsets, prefetch walk seen in %0d, prefetch MSHR held at the drain in %0d, demand served by the prefetch walk in %0d, by its own walk in %0d, after the wake in %0d",
+               rounds, found, held_count, merged, own_walk, after_wake);
     endtask
   endclass
 
