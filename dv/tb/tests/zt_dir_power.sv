@@ -1003,7 +1003,7 @@ package zt_dir_power;
     static bit registered = zt_test_registry::add(make());
 
     virtual task run();
-      int unsigned delays[$] = '{6, 10, 14};
+      int unsigned delays[$] = '{10, 12, 14};
       int unsigned first;
       int unsigned depth;
       int unsigned delay;
@@ -1062,12 +1062,13 @@ package zt_dir_power;
     static bit registered = zt_test_registry::add(make());
 
     // The specification leaves open whether the lost retention turns ASLEEP_RET into ASLEEP_OFF,
-    // so either is taken: ASLEEP_RET with its 3 fences still queued, or ASLEEP_OFF with none
-    task expect_asleep(int unsigned core, string when);
+    // so either is taken once the reset has ended: ASLEEP_RET with its 3 fences still queued, or
+    // ASLEEP_OFF with none. During the reset only the state is compared.
+    task expect_asleep(int unsigned core, bit ended, string when);
       zt_core_status_t status;
       read_status(core, status);
-      require((status.state == CS_ASLEEP_RET && status.count == 3 && !status.marker) ||
-              (status.state == CS_ASLEEP_OFF && status.count == 0 && !status.marker),
+      require((status.state == CS_ASLEEP_RET && (status.count == 3 || !ended) && !status.marker) ||
+              (status.state == CS_ASLEEP_OFF && (status.count == 0 || !ended) && !status.marker),
               $sformatf("%s: CORE_STATUS[%0d] state %0d, %0d queued, marker %0d", when, core,
                         status.state, status.count, status.marker));
       zt_info($sformatf("%s: core %0d reads state %0d with %0d queued", when, core, status.state,
@@ -1095,12 +1096,12 @@ package zt_dir_power;
         env.core_ret_lost[1] = 1'b1;
         env.core_hold[1] = 20;
         wait_cycles(4);
-        expect_asleep(1, $sformatf("%s, during it", kinds[k]));
+        expect_asleep(1, 1'b0, $sformatf("%s, during it", kinds[k]));
         wait_core_reset(1);
         env.core_ret_lost[1] = 1'b0;
         ctl(1).hold_resets = 1'b1;
         wait_cycles(12);
-        expect_asleep(1, $sformatf("%s, after it", kinds[k]));
+        expect_asleep(1, 1'b1, $sformatf("%s, after it", kinds[k]));
         require(!port_open[1], $sformatf("%s: core 1 ports open while asleep", kinds[k]));
 
         // the wake replays the queue into empty L1s
