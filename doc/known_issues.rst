@@ -77,13 +77,12 @@ Rules and figures not met
        is not found by it. That the L2 marks every covered pipeline slot and MSHR ``nofill`` at
        the fence start, and that the L1s fill nothing marked ``nofill``, is not proved.
    * - Cover bins not hit
-     - 14 of the 187 bins of the test plan's cover points are not hit in the CI run
+     - 11 of the 187 bins of the test plan's cover points are not hit in the CI run
        (dv/README.rst, Coverage). Each is listed with its reason in
        ``dv/coverage_known_misses.tsv``, and ``make coverage`` reports those as known misses
        instead of failing on them, as it does on any other bin not hit. They need tests that do
-       not exist yet: a request for state 3, which is denied, a slice reset with
-       ``core_ret_rst_n`` while the core drains, replays or sleeps in RET, a cluster reset while
-       a core replays, a guest-page fault answered at once on DTLB port 1, G-stage faults with
+       not exist yet: a slice reset with ``core_ret_rst_n`` while the core replays or sleeps in
+       RET, a guest-page fault answered at once on DTLB port 1, G-stage faults with
        reasons ``RSN_NONLEAF_LAST`` and ``RSN_RESERVED_ENC``, four replayed HFENCE.VVMA and
        HFENCE.GVMA filters, and G-stage walk-cache hits at level 3 and on a leaf. The
        protected-walk and wake-done bins are inferred at the ports (see Weaknesses).
@@ -179,6 +178,13 @@ Weaknesses
        miss queue full leaves fewer, so its prefetches wait and are promoted when the demand miss
        merges, and the demand walks are not cut. ``pref_stride`` leaves the walker room, so it
        does not show this case.
+   * - Retention lost while asleep in RET
+     - The specification gives the change to ASLEEP_OFF on ``core_ret_rst_n`` for a slice reset
+       without a handshake only, and does not say what a core asleep in RET after an accepted
+       request becomes when its retention is reset. The design reports ASLEEP_OFF and drops the
+       queue, so the wake is one from OFF, and pwr_reset_asleep_ret accepts either state. With
+       ``core_ret_rst_n`` asserted inside the sleep's own slice reset, ``CORE_STATUS`` read
+       ASLEEP_OFF with 3 fences still counted during the reset, and a count of 0 after it.
    * - Level-0 cycles include sleep
      - A slice in reset or asleep reports level 0, so ``LEVEL0_CYCLES`` also counts the time the
        slice was off.
@@ -227,7 +233,20 @@ under Instruction-set simulator cross-check.
 Failing tests
 -------------
 
-No test with status ``known`` fails at present.
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - pwr_reset_replay_ret_early
+     - Core 1 sleeps in RET with 16 fences queued. Its resets are released and RUN follows one
+       cycle later. Three cycles after RUN reaches the port, ``core_rst_n`` and ``core_ret_rst_n``
+       are asserted together for 6 cycles. The slice checker's wake-after-freeze assertion then
+       fails, because the wake pulse reaches the slice while the retention freeze of the new reset
+       is up, which the power agent must never do (interface, Wake invalidation). The same reset
+       6 cycles after RUN failed in the same way, while pwr_reset_replay_ret passes at 10, 12 and
+       14 cycles. The failing run stops at the assertion, so it adds no coverage data.
 
 Checks not run
 --------------
@@ -238,11 +257,17 @@ Checks not run
 
    * - Item
      - Reason
-   * - Drain release of prefetch MSHRs at the top level
-     - drain_merge (dv/unit/l2tlb) sweeps a demand miss into a prefetch MSHR around the drain's
-       arrival at the L2. No cluster test does the same sweep through a sleep request. The cluster
-       power tests drain with the prefetcher enabled, but how often a drain finds a prefetch MSHR
-       held there was not measured.
+   * - Drain release of prefetch MSHRs at the top level, in part
+     - pwr_drain_prefetch (dv/tb) trains a page stream on one core, waits for the prefetch walk of
+       the next page to read its leaf PTE, requests RET 14 cycles later and raises a demand miss
+       of that page from 12 cycles before the request to 6 cycles after it. The ports show the
+       release only indirectly, so a prefetch MSHR counts as held at the drain when its leaf read
+       was issued before the ports closed and its R beat came later than one cycle after the
+       close. By that count the drain found it held at all 19 offsets. The demand miss was served
+       by the prefetch walk at offsets -12 to -1, by a walk of its own at 0 to 2 and after the
+       wake from 3 on (``make test``, the FIGURE line of pwr_drain_prefetch). Not swept: the ITLB
+       and its next-page hint, a prefetch walk still reading non-leaf levels, a prefetch MSHR
+       still waiting for a walker context, and OFF requests.
    * - Planted fault M050
      - Waived. The prefetcher's feedback flag, set instead of cleared at the end of an interval,
        changes no throttle decision by the reasoning in the table. ``make equiv-mutant ID=M050``
