@@ -317,8 +317,11 @@ progress of walks that fences kill.
        drain's arrival at the L2 to 6 after it, onto a held prefetch MSHR whose walk is sent or
        not yet sent. Misses up to the release cycle merge and keep the MSHR as a demand one, later
        ones open their own MSHR, every miss is answered, the L2 returns to idle with no prefetch
-       MSHR left, and the released walks are killed. Not run at the top level (see the known
-       issues).
+       MSHR left, and the released walks are killed. At the top level, pwr_drain_prefetch (dv/tb)
+       raises a demand miss of a page under a prefetch walk at 19 offsets around a RET request of
+       the same core, and checks that each miss is answered once with the model's translation
+       and that the sleep is accepted. Which offsets met the release is inferred from the walker
+       reads (see the known issues).
    * - DR-21
      - Software preloaded a counter that counts every cycle with two 32-bit writes. The lower half
        wrapped between them, and the write of the upper half lost the carry.
