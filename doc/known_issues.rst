@@ -77,12 +77,11 @@ Rules and figures not met
        is not found by it. That the L2 marks every covered pipeline slot and MSHR ``nofill`` at
        the fence start, and that the L1s fill nothing marked ``nofill``, is not proved.
    * - Cover bins not hit
-     - 11 of the 187 bins of the test plan's cover points are not hit in the CI run
+     - 9 of the 187 bins of the test plan's cover points are not hit in the CI run
        (dv/README.rst, Coverage). Each is listed with its reason in
        ``dv/coverage_known_misses.tsv``, and ``make coverage`` reports those as known misses
        instead of failing on them, as it does on any other bin not hit. They need tests that do
-       not exist yet: a slice reset with ``core_ret_rst_n`` while the core replays or sleeps in
-       RET, a guest-page fault answered at once on DTLB port 1, G-stage faults with
+       not exist yet: a guest-page fault answered at once on DTLB port 1, G-stage faults with
        reasons ``RSN_NONLEAF_LAST`` and ``RSN_RESERVED_ENC``, four replayed HFENCE.VVMA and
        HFENCE.GVMA filters, and G-stage walk-cache hits at level 3 and on a leaf. The
        protected-walk and wake-done bins are inferred at the ports (see Weaknesses).
@@ -244,9 +243,11 @@ Failing tests
        cycle later. Three cycles after RUN reaches the port, ``core_rst_n`` and ``core_ret_rst_n``
        are asserted together for 6 cycles. The slice checker's wake-after-freeze assertion then
        fails, because the wake pulse reaches the slice while the retention freeze of the new reset
-       is up, which the power agent must never do (interface, Wake invalidation). The same reset
-       6 cycles after RUN failed in the same way, while pwr_reset_replay_ret passes at 10, 12 and
-       14 cycles. The failing run stops at the assertion, so it adds no coverage data.
+       is up, which the power agent must never do (interface, Wake invalidation). Run by hand
+       with ``+delay=N`` on seed 67, the reset fails in the same way at 1 to 6 cycles after RUN
+       and passes at 7 to 9, and pwr_reset_replay_ret passes at 10, 12 and 14. A slice reset
+       without ``core_ret_rst_n`` in the same window was not tried. The failing run stops at the
+       assertion, so it adds no coverage data.
 
 Checks not run
 --------------
