@@ -248,8 +248,8 @@ Failing tests
        after RUN and passes at 7 to 9, and pwr_reset_replay_ret passes at 10, 12 and 14. A build
        that left ``core_ret_rst_n`` high failed at 1 to 6 cycles and passed at 7 and 8, so the
        window does not depend on the retention reset. pwr_resets starts its resets during replay
-       9 cycles after RUN and does not reach it. The failing run stops at the assertion, so it adds no
-       coverage data.
+       9 cycles after RUN and does not reach it. The failing run stops at the assertion, so it
+       adds no coverage data.
 
 Checks not run
 --------------
