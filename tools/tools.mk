@@ -57,15 +57,18 @@ equiv-mutant:
 
 # Run one cluster test that replays sleep queues in Poppy, in four states with every checker
 # bound. Poppy prints the test's PASS line even after a failed assertion, so the exit status
-# and its ERROR lines decide.
+# and its ERROR lines decide. FOUR_STATE_SET names the parameter set of the build (make
+# four-state FOUR_STATE_TEST=random FOUR_STATE_SEED=1 FOUR_STATE_SET=small).
 FOUR_STATE_TEST ?= pwr_queue
 FOUR_STATE_SEED ?= 52
+FOUR_STATE_SET ?= default
 .PHONY: four-state
 four-state:
 	$(call check,four-state,$(call need,poppy) && mkdir -p $(BUILD)/four-state && { \
-	  echo "four-state: $(FOUR_STATE_TEST) seed $(FOUR_STATE_SEED) in Poppy"; \
+	  echo "four-state: $(FOUR_STATE_TEST) seed $(FOUR_STATE_SEED) at set $(FOUR_STATE_SET) in Poppy"; \
 	  poppy sim -f $(SIM_F) -f dv/tb/tests/files.f +incdir+dv/tb/tests +incdir+dv/model \
 	    +incdir+dv/tb --top tb_cluster --seed $(FOUR_STATE_SEED) \
+	    $(foreach param,$(PARAMS_$(FOUR_STATE_SET)),-G $(param)) \
 	    +test=$(FOUR_STATE_TEST) +seed=$(FOUR_STATE_SEED) \
 	    > $(BUILD)/four-state/$(FOUR_STATE_TEST).log 2>&1; status=$$?; \
 	  grep -E '^(PASS|FAIL|ERROR)' $(BUILD)/four-state/$(FOUR_STATE_TEST).log | head -20; \
