@@ -680,6 +680,9 @@ package zt_tb_pkg;
         driven[p] = '0;
         taken[p] = 1'b1;
       end
+
+      // Start the fetch stream from the seed, so that no fetch is sent from an unknown address
+      fetch_pc = {$urandom, $urandom};
     endfunction
 
     function zt_priv_e random_priv();
