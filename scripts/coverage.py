@@ -71,17 +71,22 @@ def read_points(path):
     return points
 
 
+# Give the place and the tab-separated fields of each row, without blank and comment lines
+def read_tab_rows(path, errors):
+    if not path.is_file():
+        errors.append(f"{path.relative_to(REPO)} is missing")
+        return []
+    rows = []
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        text = text.strip()
+        if text and not text.startswith("#"):
+            rows.append((f"{path.relative_to(REPO)}:{number}", text.split("\t")))
+    return rows
+
+
 def read_exclusions(errors):
     rows = []
-    if not EXCLUSIONS.is_file():
-        errors.append(f"{EXCLUSIONS.relative_to(REPO)} is missing")
-        return rows
-    for number, text in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
-        text = text.strip()
-        if not text or text.startswith("#"):
-            continue
-        fields = text.split("\t")
-        where = f"{EXCLUSIONS.relative_to(REPO)}:{number}"
+    for where, fields in read_tab_rows(EXCLUSIONS, errors):
         if len(fields) != 4 or fields[2] not in ("line", "branch") or not fields[3].strip():
             errors.append(f"{where}: expected file, line, line or branch, and a reason")
             continue
@@ -96,16 +101,9 @@ def read_exclusions(errors):
 
 def read_known_misses(errors):
     known = {}
-    if not KNOWN_MISSES.is_file():
-        errors.append(f"{KNOWN_MISSES.relative_to(REPO)} is missing")
-        return known
-    for number, text in enumerate(KNOWN_MISSES.read_text().splitlines(), 1):
-        text = text.strip()
-        if not text or text.startswith("#"):
-            continue
-        fields = text.split("\t")
+    for where, fields in read_tab_rows(KNOWN_MISSES, errors):
         if len(fields) != 2 or not fields[1].strip():
-            errors.append(f"{KNOWN_MISSES.relative_to(REPO)}:{number}: expected a bin and a reason")
+            errors.append(f"{where}: expected a bin and a reason")
             continue
         known[fields[0]] = fields[1]
     return known
