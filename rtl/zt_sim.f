@@ -14,6 +14,7 @@ rtl/assert/zt_l2tlb_l3_checker.sv
 rtl/assert/zt_l2tlb_arb_checker.sv
 rtl/assert/zt_l2tlb_fill_checker.sv
 rtl/assert/zt_l2tlb_drain_checker.sv
+rtl/assert/zt_ptw_kill_track.sv
 rtl/assert/zt_ptw_checker.sv
 rtl/assert/zt_ptw_issue_checker.sv
 rtl/assert/zt_wcache_checker.sv

@@ -28,9 +28,7 @@ module zt_ptw_kill_formal
   localparam int unsigned MSHRS = 2 ** MSHR_W;
 
   logic req_accept;
-  logic req_covered;
   logic [WALK_CTX-1:0] slot_covered;
-  logic [WALK_CTX-1:0] slot_killed_q;
   logic [WALK_CTX-1:0] slot_killed_d;
   logic [MSHRS-1:0] walk_killed_q;
   logic fill_q;
@@ -39,51 +37,27 @@ module zt_ptw_kill_formal
 
   assign req_accept = l2_ptw_req.valid && (l2_ptw_req.prefetch ? ptw_l2_pref_ready : ptw_l2_ready);
 
-  // Find the walks the kill covers, by context and, for an address fence, at the page size the
-  // walk can still produce. A protected walk is covered the same way, though not killed.
-  assign req_covered = fence_ptw_kill.valid && zt_fence_hits_walk(
-      fence_ptw_kill.fence,
-      l2_ptw_req.virt,
-      zt_ctx_vmid(l2_ptw_req.ctx, l2_ptw_req.virt),
-      zt_ctx_asid(l2_ptw_req.ctx, l2_ptw_req.virt),
-      l2_ptw_req.vpn,
-      zt_ctx_root_size(l2_ptw_req.ctx, l2_ptw_req.virt)
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  // Track the walks the kill covers, as the walker checker does
+  zt_ptw_kill_track #(
+      .WALK_CTX(WALK_CTX)
+  ) u_kill_track (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .l2_ptw_req    (l2_ptw_req),
+      .req_accept    (req_accept),
+      .fence_ptw_kill(fence_ptw_kill),
+      .ctx_q         (ctx_q),
+      .alloc_index   (alloc_index),
+      .beat_index    (beat_index),
+      .wcache_fill   (vs_fill_valid || gnode_fill_valid || gleaf_fill_valid),
+      .slot_covered  (slot_covered),
+      .slot_killed_d (slot_killed_d),
+      .walk_killed_q (walk_killed_q),
+      .fill_q        (fill_q),
+      .fill_index_q  (fill_index_q)
   );
-
-  always_comb begin
-    for (int i = 0; i < WALK_CTX; i++) begin
-      slot_covered[i] = fence_ptw_kill.valid && (ctx_q[i].state != CTX_IDLE) && zt_fence_hits_walk(
-          fence_ptw_kill.fence,
-          ctx_q[i].virt,
-          zt_ctx_vmid(ctx_q[i].ctx, ctx_q[i].virt),
-          zt_ctx_asid(ctx_q[i].ctx, ctx_q[i].virt),
-          ctx_q[i].vpn,
-          walk_reach(ctx_q[i])
-      );
-      slot_killed_d[i] = slot_killed_q[i] || slot_covered[i];
-    end
-  end
-
-  // Mark every covered walk, by walk context and by MSHR, from its acceptance to its reuse
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-    if (!rst_n) begin
-      slot_killed_q <= '0;
-      walk_killed_q <= '0;
-      fill_q <= 1'b0;
-    end else begin
-      slot_killed_q <= slot_killed_d;
-      for (int i = 0; i < WALK_CTX; i++) begin
-        if (slot_covered[i]) walk_killed_q[ctx_q[i].mshr] <= 1'b1;
-      end
-      if (req_accept) begin
-        slot_killed_q[alloc_index] <= req_covered;
-        walk_killed_q[l2_ptw_req.mshr] <= req_covered;
-      end
-      fill_q <= vs_fill_valid || gnode_fill_valid || gleaf_fill_valid;
-      fill_index_q <= beat_index;
-    end
-  end
 
   // Write no walk cache from a killed walk, up to the cycle of the write
   always_comb begin

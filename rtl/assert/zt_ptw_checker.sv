@@ -39,9 +39,6 @@ module zt_ptw_checker
     input logic                wcache_fill,
     input logic [CTX_W-1:0]    alloc_index,
     input logic [CTX_W-1:0]    beat_index,
-    input logic                vs_fill_valid,
-    input logic                gnode_fill_valid,
-    input logic                gleaf_fill_valid,
     input logic                fill_cancel
 );
 
@@ -186,59 +183,31 @@ module zt_ptw_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !(ptw_event_demand_walk && ptw_event_prefetch_walk));
 
-  // Walks covered by a kill, by context and, for an address fence, at the page size each walk can
-  // still produce. Protected walks count as covered.
-  logic req_covered;
+  // Track the walks covered by a kill. Protected walks count as covered.
   logic [WALK_CTX-1:0] slot_covered;
-  logic [WALK_CTX-1:0] slot_killed_q;
   logic [WALK_CTX-1:0] slot_killed_d;
   logic [MSHRS-1:0] walk_killed_q;
   logic fill_q;
   logic [CTX_W-1:0] fill_index_q;
 
-  assign req_covered = fence_ptw_kill.valid && zt_fence_hits_walk(
-      fence_ptw_kill.fence,
-      l2_ptw_req.virt,
-      zt_ctx_vmid(l2_ptw_req.ctx, l2_ptw_req.virt),
-      zt_ctx_asid(l2_ptw_req.ctx, l2_ptw_req.virt),
-      l2_ptw_req.vpn,
-      zt_ctx_root_size(l2_ptw_req.ctx, l2_ptw_req.virt)
+  zt_ptw_kill_track #(
+      .WALK_CTX(WALK_CTX)
+  ) u_kill_track (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .l2_ptw_req    (l2_ptw_req),
+      .req_accept    (req_accept),
+      .fence_ptw_kill(fence_ptw_kill),
+      .ctx_q         (ctx_q),
+      .alloc_index   (alloc_index),
+      .beat_index    (beat_index),
+      .wcache_fill   (wcache_fill),
+      .slot_covered  (slot_covered),
+      .slot_killed_d (slot_killed_d),
+      .walk_killed_q (walk_killed_q),
+      .fill_q        (fill_q),
+      .fill_index_q  (fill_index_q)
   );
-
-  always_comb begin
-    for (int i = 0; i < WALK_CTX; i++) begin
-      slot_covered[i] = fence_ptw_kill.valid && !ctx_idle[i] && zt_fence_hits_walk(
-          fence_ptw_kill.fence,
-          ctx_q[i].virt,
-          zt_ctx_vmid(ctx_q[i].ctx, ctx_q[i].virt),
-          zt_ctx_asid(ctx_q[i].ctx, ctx_q[i].virt),
-          ctx_q[i].vpn,
-          walk_reach(ctx_q[i])
-      );
-      slot_killed_d[i] = slot_killed_q[i] || slot_covered[i];
-    end
-  end
-
-  // Mark every covered walk, by walk context and by MSHR, from its acceptance to its reuse
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_killed_q <= '0;
-      walk_killed_q <= '0;
-      fill_q <= 1'b0;
-      fill_index_q <= '0;
-    end else begin
-      slot_killed_q <= slot_killed_d;
-      for (int i = 0; i < WALK_CTX; i++) begin
-        if (slot_covered[i]) walk_killed_q[ctx_q[i].mshr] <= 1'b1;
-      end
-      if (req_accept) begin
-        slot_killed_q[alloc_index] <= req_covered;
-        walk_killed_q[l2_ptw_req.mshr] <= req_covered;
-      end
-      fill_q <= vs_fill_valid || gnode_fill_valid || gleaf_fill_valid;
-      fill_index_q <= beat_index;
-    end
-  end
 
   // Walk-kill rule: no walk cache write and no fillable L2 result from a covered walk
   a_kill_no_walk_cache_fill :
@@ -287,8 +256,5 @@ bind zt_ptw zt_ptw_checker #(
     .wcache_fill            (vs_fill_valid || gnode_fill_valid || gleaf_fill_valid),
     .alloc_index            (alloc_index),
     .beat_index             (beat_index),
-    .vs_fill_valid          (vs_fill_valid),
-    .gnode_fill_valid       (gnode_fill_valid),
-    .gleaf_fill_valid       (gleaf_fill_valid),
     .fill_cancel            (fill_cancel)
 );
