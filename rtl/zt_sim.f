@@ -20,6 +20,7 @@ rtl/assert/zt_ptw_issue_checker.sv
 rtl/assert/zt_wcache_checker.sv
 rtl/assert/zt_fence_checker.sv
 rtl/assert/zt_axi_guard_checker.sv
+rtl/assert/zt_hub_held_track.sv
 rtl/assert/zt_hub_checker.sv
 rtl/assert/zt_hub_core_checker.sv
 rtl/assert/zt_hub_replay_checker.sv

@@ -22,18 +22,17 @@ module zt_hub_sync_formal
 
   always_ff @(posedge clk) started_q <= 1'b1;
 
-  // Follow each broadcast the hub takes until its sync done, or until its core falls asleep or
-  // resets, which drops it by design
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held_q <= '0;
-    end else begin
-      for (int core = 0; core < CORES; core++) begin
-        if (core_asleep[core] || hub_slice_sync[core]) held_q[core] <= 1'b0;
-        else if (slice_hub_bcast[core].valid && !core_asleep[core]) held_q[core] <= 1'b1;
-      end
-    end
-  end
+  // Follow each broadcast as the hub checker does
+  zt_hub_held_track #(
+      .CORES(CORES)
+  ) u_held_track (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slice_hub_bcast(slice_hub_bcast),
+      .hub_slice_sync (hub_slice_sync),
+      .core_asleep    (core_asleep),
+      .held_q         (held_q)
+  );
 
   // Lose no broadcast: it waits for service, is in service, or has its sync done on the way
   for (genvar core = 0; core < CORES; core++) begin : g_core

@@ -41,6 +41,18 @@ module zt_hub_checker
     if (!rst_n) reset_seen <= 1'b1;
   end
 
+  // Follow each broadcast until its sync done
+  zt_hub_held_track #(
+      .CORES(CORES)
+  ) u_held_track (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slice_hub_bcast(slice_hub_bcast),
+      .hub_slice_sync (hub_slice_sync),
+      .core_asleep    (core_asleep),
+      .held_q         (held_q)
+  );
+
   for (genvar core = 0; core < CORES; core++) begin : g_core
     assign asleep[core] = (pwr_hub_state[core] == CS_ASLEEP_RET) ||
         (pwr_hub_state[core] == CS_ASLEEP_OFF);
@@ -73,14 +85,6 @@ module zt_hub_checker
         if (!deliverable[core] || slice_hub_ack[core]) delivered_q[core] <= 1'b0;
         else if (delivery[core]) delivered_q[core] <= 1'b1;
       end
-    end
-
-    // Follow each broadcast the hub takes until its sync done, or until its core falls asleep
-    // or resets, which drops it by design
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) held_q[core] <= 1'b0;
-      else if (core_asleep[core] || hub_slice_sync[core]) held_q[core] <= 1'b0;
-      else if (slice_hub_bcast[core].valid && !core_asleep[core]) held_q[core] <= 1'b1;
     end
 
     // Lose no broadcast: it waits for service, is in service, or has its sync done on the way
