@@ -7,6 +7,7 @@ rtl/macros/fakeram_256x128.sv
 rtl/macros/fakeram7_64x256.sv
 
 // checkers
+rtl/assert/zt_l1_entry_check.sv
 rtl/assert/zt_dtlb_checker.sv
 rtl/assert/zt_itlb_checker.sv
 rtl/assert/zt_l2tlb_checker.sv

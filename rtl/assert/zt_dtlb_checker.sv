@@ -38,21 +38,6 @@ module zt_dtlb_checker
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // Overlap of two held tags, written apart from the design's own
-  function automatic logic overlapping(input zt_etag_t a, input zt_etag_t b);
-    logic [VPN_W-1:0] mask;
-    if (a.virt != b.virt || a.s1_bare != b.s1_bare || a.g_bare != b.g_bare) return 1'b0;
-    if (a.virt && a.vmid != b.vmid) return 1'b0;
-    if (!a.glob && !b.glob && a.asid != b.asid) return 1'b0;
-    mask = '1;
-    if (a.size > SIZE_4K || b.size > SIZE_4K) mask[8:0] = '0;
-    if (a.size > SIZE_2M || b.size > SIZE_2M) mask[17:9] = '0;
-    if (a.size > SIZE_1G || b.size > SIZE_1G) mask[26:18] = '0;
-    return ((a.vpn ^ b.vpn) & mask) == '0;
-  endfunction
-
-  logic [ENTRIES-1:0] written_q;
-
   // Arm the checks once each reset has been seen and released, because the start
   // state is random and the slice resets may reach this unit some cycles late
   // Only a checker may start flags from declarations like these.
@@ -97,40 +82,20 @@ module zt_dtlb_checker
     else $error("port %0d retried with a free tag", p);
   end
 
-  // Compare the entry written last cycle with every other held entry
-  always_ff @(posedge clk) written_q <= fill_onehot & {ENTRIES{!ret_hold}};
-
-  always_ff @(posedge clk) begin
-    if (armed && ret_armed && rst_n && ret_rst_n && (|written_q)) begin
-      int unsigned written;
-      written = 0;
-      for (int unsigned i = 0; i < ENTRIES; i++) if (written_q[i]) written = i;
-      for (int unsigned j = 0; j < ENTRIES; j++) begin
-        a_no_overlap :
-        assert (!(j != written && valid_q[written] && valid_q[j] && overlapping(
-            entry_q[written].tag, entry_q[j].tag
-        )))
-        else $error("entries %0d and %0d overlap", written, j);
-      end
-    end
-  end
-
-  // Retention flops frozen under ret_hold
-  a_hold_valid :
-  assert property (@(posedge clk) disable iff (!ret_rst_n || !ret_armed) $past(
-      ret_hold
-  ) |-> $stable(
-      valid_q
-  ))
-  else $error("entry valid bits changed under ret_hold");
-
-  a_hold_entries :
-  assert property (@(posedge clk) disable iff (!ret_rst_n || !ret_armed) $past(
-      ret_hold
-  ) |-> $stable(
-      entry_q
-  ))
-  else $error("entries changed under ret_hold");
+  // Check entry overlap and retention in the array
+  zt_l1_entry_check #(
+      .ENTRIES(ENTRIES)
+  ) u_entry_check (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ret_rst_n  (ret_rst_n),
+      .armed      (armed),
+      .ret_armed  (ret_armed),
+      .ret_hold   (ret_hold),
+      .valid_q    (valid_q),
+      .entry_q    (entry_q),
+      .fill_onehot(fill_onehot)
+  );
 
   // Miss queue and L2 channel
   a_req_hold :
