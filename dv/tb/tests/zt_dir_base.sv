@@ -41,6 +41,24 @@ package zt_dir_base;
       return page;
     endfunction
 
+    // Address in the 1 GiB region of the given index, counted from 64 GiB
+    function logic [63:0] region_va(int unsigned index);
+      return 64'h10_0000_0000 + 64'(index) * 64'h4000_0000;
+    endfunction
+
+    // Map the first two pages of each region in two spaces that share an ASID, at other frames
+    function void map_reuse_pages(zt_space old_space, zt_space new_space_, int unsigned regions,
+                                  logic [PPN_W-1:0] old_ppn, logic [PPN_W-1:0] new_ppn);
+      logic [63:0] va;
+      for (int i = 0; i < regions; i++) begin
+        va = region_va(i);
+        void'(map_page(old_space, va, old_ppn + PPN_W'(i)));
+        void'(map_page(old_space, va + 64'h1000, old_ppn + PPN_W'(32'h1000 + i)));
+        void'(map_page(new_space_, va, new_ppn + PPN_W'(i)));
+        void'(map_page(new_space_, va + 64'h1000, new_ppn + PPN_W'(32'h1000 + i)));
+      end
+    endfunction
+
     // Plain context of one first-stage space
     function zt_ctx_t plain_ctx(zt_space space);
       zt_ctx_t ctx;
@@ -76,6 +94,16 @@ package zt_dir_base;
     // Wait until the testbench is idle, then a little longer
     task settle();
       wait_idle();
+    endtask
+
+    // Look up both reused pages twice on every port, so that each answer comes from the new root
+    task lookup_reuse_pages(int unsigned core, logic [63:0] va);
+      lookup_all_ports(core, va + 64'h100);
+      lookup_all_ports(core, va + 64'h1100);
+      settle();
+      lookup_all_ports(core, va + 64'h200);
+      lookup_all_ports(core, va + 64'h1200);
+      settle();
     endtask
 
     // Queue one lookup on every DTLB port and the ITLB port in one cycle

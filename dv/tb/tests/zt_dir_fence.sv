@@ -32,16 +32,10 @@ package zt_dir_fence;
       int unsigned delays[8] = '{1, 5, 20, 45, 60, 90, 130, 2};
       old_space = new_space(MODE_SV39, 16'h0005);
       new_space_ = new_space(MODE_SV39, 16'h0005);
-      for (int i = 0; i < 8; i++) begin
-        va = 64'h10_0000_0000 + 64'(i) * 64'h4000_0000;
-        void'(map_page(old_space, va, PPN_W'(32'h34_0000 + i)));
-        void'(map_page(old_space, va + 64'h1000, PPN_W'(32'h34_1000 + i)));
-        void'(map_page(new_space_, va, PPN_W'(32'h35_0000 + i)));
-        void'(map_page(new_space_, va + 64'h1000, PPN_W'(32'h35_1000 + i)));
-      end
+      map_reuse_pages(old_space, new_space_, 8, PPN_W'(32'h34_0000), PPN_W'(32'h35_0000));
 
       foreach (delays[i]) begin
-        va = 64'h10_0000_0000 + 64'(i) * 64'h4000_0000;
+        va = region_va(i);
         use_ctx(0, plain_ctx(old_space));
         wait_cycles(2);
 
@@ -62,12 +56,7 @@ package zt_dir_fence;
         fence_wait(0, fence);
 
         // both pages must now come from the new root
-        lookup_all_ports(0, va + 64'h100);
-        lookup_all_ports(0, va + 64'h1100);
-        settle();
-        lookup_all_ports(0, va + 64'h200);
-        lookup_all_ports(0, va + 64'h1200);
-        settle();
+        lookup_reuse_pages(0, va);
         fence_wait(0, make_fence(FENCE_SFENCE_VMA, 1'b0));
       end
     endtask

@@ -37,16 +37,10 @@ package zt_dir_kill;
       set_prefetch(1'b0);
       old_space = new_space(MODE_SV39, 16'h0005);
       new_space_ = new_space(MODE_SV39, 16'h0005);
-      for (int i = 0; i < 6; i++) begin
-        va = 64'h10_0000_0000 + 64'(i) * 64'h4000_0000;
-        void'(map_page(old_space, va, PPN_W'(32'h36_0000 + i)));
-        void'(map_page(old_space, va + 64'h1000, PPN_W'(32'h36_1000 + i)));
-        void'(map_page(new_space_, va, PPN_W'(32'h37_0000 + i)));
-        void'(map_page(new_space_, va + 64'h1000, PPN_W'(32'h37_1000 + i)));
-      end
+      map_reuse_pages(old_space, new_space_, 6, PPN_W'(32'h36_0000), PPN_W'(32'h37_0000));
 
       foreach (delays[i]) begin
-        va = 64'h10_0000_0000 + 64'(i) * 64'h4000_0000;
+        va = region_va(i);
         use_ctx(0, plain_ctx(old_space));
         wait_cycles(2);
         counter_read(0, CNT_WALKS_KILLED, killed_before);
@@ -80,12 +74,7 @@ package zt_dir_kill;
                           killed_after - killed_before));
 
         // both pages must now come from the new root
-        lookup_all_ports(0, va + 64'h100);
-        lookup_all_ports(0, va + 64'h1100);
-        settle();
-        lookup_all_ports(0, va + 64'h200);
-        lookup_all_ports(0, va + 64'h1200);
-        settle();
+        lookup_reuse_pages(0, va);
         fence_wait(0, make_fence(FENCE_SFENCE_VMA, 1'b0));
       end
     endtask
