@@ -1492,14 +1492,15 @@ package zt_tb_pkg;
 
     // Run one lookup to its end: the answer, and for a miss the miss response
     task lookup_wait(int unsigned core, int unsigned port, logic [63:0] va, zt_access_e access,
-                     zt_priv_e priv, output zt_lookup_rsp_t rsp, output zt_miss_rsp_t miss);
+                     zt_priv_e priv, output zt_lookup_rsp_t rsp, output zt_miss_rsp_t miss,
+                     input logic virt = 1'b0);
       longint unsigned count;
       int unsigned l1;
       l1 = (port == ITLB_PORT) ? 1 : 0;
       miss = '0;
       do begin
         count = env.answers[core][port];
-        lookup(core, port, va, access, priv);
+        lookup(core, port, va, access, priv, virt);
         while (env.answers[core][port] == count) wait_cycles(1);
         rsp = env.answered[core][port];
       end while (rsp.kind == RSP_RETRY);

@@ -128,49 +128,33 @@ package zt_tb_pwr;
     endfunction
 
     // Queue steps
-    function void sleep(zt_pwr_state_e state, int wanted = -1);
+    function void queue_action(zt_pwr_act_e act, zt_pwr_state_e state, int unsigned hold,
+                               bit slice, bit ret, int wanted);
       zt_pwr_action_t action;
-      action.act = ACT_SLEEP;
+      action.act = act;
       action.state = state;
-      action.hold = 0;
-      action.slice = 1'b0;
-      action.ret = 1'b0;
+      action.hold = hold;
+      action.slice = slice;
+      action.ret = ret;
       action.wanted = wanted;
       actions.push_back(action);
+    endfunction
+
+    function void sleep(zt_pwr_state_e state, int wanted = -1);
+      queue_action(ACT_SLEEP, state, 0, 1'b0, 1'b0, wanted);
     endfunction
 
     function void wake();
-      zt_pwr_action_t action;
-      action.act = ACT_WAKE;
-      action.state = PWR_RUN;
-      action.hold = 0;
-      action.slice = 1'b0;
-      action.ret = 1'b0;
-      action.wanted = 1;
-      actions.push_back(action);
+      queue_action(ACT_WAKE, PWR_RUN, 0, 1'b0, 1'b0, 1);
     endfunction
 
     function void request(zt_pwr_state_e state, int wanted);
-      zt_pwr_action_t action;
-      action.act = ACT_REQUEST;
-      action.state = state;
-      action.hold = 0;
-      action.slice = 1'b0;
-      action.ret = 1'b0;
-      action.wanted = wanted;
-      actions.push_back(action);
+      queue_action(ACT_REQUEST, state, 0, 1'b0, 1'b0, wanted);
     endfunction
 
     // Reset without a handshake; slice 0 with ret 1 asserts core_ret_rst_n alone
     function void reset(int unsigned hold, bit ret, bit slice = 1'b1);
-      zt_pwr_action_t action;
-      action.act = ACT_RESET;
-      action.state = PWR_RUN;
-      action.hold = hold;
-      action.slice = slice;
-      action.ret = ret;
-      action.wanted = -1;
-      actions.push_back(action);
+      queue_action(ACT_RESET, PWR_RUN, hold, slice, ret, -1);
     endfunction
 
     // An OFF wake, or the end of a reset that also cleared retention, leaves the core nothing
@@ -181,14 +165,13 @@ package zt_tb_pwr;
           env.sb.stale[core][i].removed_at = longint'(zt_cycle);
     endfunction
 
-    function bit any_port_ready();
-      for (int p = 0; p < DTLB_PORTS; p++) if (vif.dtlb_lsu_ready[core][p]) return 1'b1;
-      return vif.itlb_ifu_ready[core] || vif.fence_core_ready[core];
-    endfunction
-
     function bit lookup_ready();
       for (int p = 0; p < DTLB_PORTS; p++) if (vif.dtlb_lsu_ready[core][p]) return 1'b1;
       return vif.itlb_ifu_ready[core];
+    endfunction
+
+    function bit any_port_ready();
+      return lookup_ready() || vif.fence_core_ready[core];
     endfunction
 
     function bit lookup_taken();

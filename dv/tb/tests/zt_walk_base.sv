@@ -173,20 +173,7 @@ package zt_walk_base;
     task lookup_wait_virt(int unsigned core, int unsigned port, logic [63:0] va,
                           zt_access_e access, zt_priv_e priv, logic virt,
                           output zt_lookup_rsp_t rsp, output zt_miss_rsp_t miss);
-      longint unsigned count;
-      int unsigned l1;
-      l1 = (port == ITLB_PORT) ? 1 : 0;
-      miss = '0;
-      do begin
-        count = env.answers[core][port];
-        lookup(core, port, va, access, priv, virt);
-        while (env.answers[core][port] == count) wait_cycles(1);
-        rsp = env.answered[core][port];
-      end while (rsp.kind == RSP_RETRY);
-      if (rsp.kind == RSP_MISS) begin
-        while (env.sb.tag_open[core][l1][rsp.tag]) wait_cycles(1);
-        miss = env.last_miss_rsp[core][l1];
-      end
+      lookup_wait(core, port, va, access, priv, rsp, miss, virt);
     endtask
 
     // Fault report an answer carries, EXC_NONE for a translation
