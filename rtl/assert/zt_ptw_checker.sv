@@ -149,10 +149,11 @@ module zt_ptw_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mem_ptw_rvalid |-> read_open_q[mem_ptw_r.id] && mem_ptw_r.last);
 
+  // Require the sampled reset high as well, because disable iff reads the reset after the edge,
+  // and a slice reset asserted at one edge and released at the next would otherwise be missed
   a_rready_high :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
-      rst_n
-  ) |-> ptw_mem_rready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      rst_n && $past(rst_n) |-> ptw_mem_rready);
 
   a_pmp_address_aligned :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
