@@ -182,14 +182,6 @@ Weaknesses
    * - Level-0 cycles include sleep
      - A slice in reset or asleep reports level 0, so ``LEVEL0_CYCLES`` also counts the time the
        slice was off.
-   * - Cluster testbench not clean in four states
-     - The fetch stream of the cluster testbench starts from a fetch address that is never set
-       (``fetch_pc`` in the testbench package). Verilator starts it at a random value, but a
-       four-state simulator starts it unknown, so the ITLB is sent unknown addresses until the
-       stream jumps. ``random_small_1`` (seed 1) and ``reset_core_small`` (seed 3) fail in the
-       four-state simulator on the RTL for this reason, with ``va=xxxxxxxxxxxxxxxx`` in their
-       miss-response mismatches, and ``random_small_1`` hangs on the synthesized netlist. The
-       netlist test of ``make pnr`` is therefore ``pwr_drain``, which has no such fetch stream.
    * - Hub reads past its arrays at one core
      - With ``CORES`` at 1 the hub indexes ``core_request_fence`` and ``core_asleep`` with an
        issuer number that can name a core beyond the array, which simulation reads as x. No such
@@ -200,19 +192,6 @@ Weaknesses
        tests of 5,000 cycles in ``make test-largest``, which is not part of CI because its build
        took 3,292 s on a loaded machine (see the README). CI simulates each of its values in another
        build (dv/README.rst, Parameter sets).
-   * - Cluster testbench not clean in four states
-     - The fetch stream of the cluster testbench starts from a fetch address that is never set
-       (``fetch_pc`` in the testbench package). Verilator starts it at a random value, but a
-       four-state simulator starts it unknown, so the ITLB is sent unknown addresses until the
-       stream jumps. ``random_small_1`` (seed 1) and ``reset_core_small`` (seed 3) fail in the
-       four-state simulator on the RTL for this reason, with ``va=xxxxxxxxxxxxxxxx`` in their
-       miss-response mismatches, and ``random_small_1`` hangs on the synthesized netlist. The
-       netlist test of ``make pnr`` is therefore ``pwr_drain``, which has no such fetch stream.
-   * - Hub reads past its arrays at one core
-     - With ``CORES`` at 1 the hub indexes ``core_request_fence`` and ``core_asleep`` with an
-       issuer number that can name a core beyond the array, which simulation reads as x. No such
-       core can issue, but synthesis warns of it and the equivalence check of ``make pnr``
-       compares those x values as don't-care.
 
 Simulator cross-check differences
 ---------------------------------
