@@ -11,9 +11,9 @@ module zt_l1_entry_check
     input logic                    armed,
     input logic                    ret_armed,
     input logic                    ret_hold,
-    input logic [ENTRIES-1:0]      valid_q,
+    input logic      [ENTRIES-1:0] valid_q,
     input zt_entry_t [ENTRIES-1:0] entry_q,
-    input logic [ENTRIES-1:0]      fill_onehot
+    input logic      [ENTRIES-1:0] fill_onehot
 );
 
   // Overlap of two held tags, written apart from the design's own

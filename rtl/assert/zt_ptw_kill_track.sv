@@ -8,20 +8,20 @@ module zt_ptw_kill_track
     localparam int unsigned CTX_W = (WALK_CTX > 1) ? $clog2(WALK_CTX) : 1,
     localparam int unsigned MSHRS = 2 ** MSHR_W
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  zt_walk_req_t                   l2_ptw_req,
-    input  logic                           req_accept,
-    input  zt_fence_req_t                  fence_ptw_kill,
-    input  walk_ctx_t      [WALK_CTX-1:0]  ctx_q,
-    input  logic           [   CTX_W-1:0]  alloc_index,
-    input  logic           [   CTX_W-1:0]  beat_index,
-    input  logic                           wcache_fill,
-    output logic           [WALK_CTX-1:0]  slot_covered,
-    output logic           [WALK_CTX-1:0]  slot_killed_d,
-    output logic           [   MSHRS-1:0]  walk_killed_q,
-    output logic                           fill_q,
-    output logic           [   CTX_W-1:0]  fill_index_q
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  zt_walk_req_t                 l2_ptw_req,
+    input  logic                         req_accept,
+    input  zt_fence_req_t                fence_ptw_kill,
+    input  walk_ctx_t     [WALK_CTX-1:0] ctx_q,
+    input  logic          [   CTX_W-1:0] alloc_index,
+    input  logic          [   CTX_W-1:0] beat_index,
+    input  logic                         wcache_fill,
+    output logic          [WALK_CTX-1:0] slot_covered,
+    output logic          [WALK_CTX-1:0] slot_killed_d,
+    output logic          [   MSHRS-1:0] walk_killed_q,
+    output logic                         fill_q,
+    output logic          [   CTX_W-1:0] fill_index_q
 );
 
   logic req_covered;
