@@ -187,6 +187,16 @@ Weaknesses
        issuer number that can name a core beyond the array, which simulation reads as x. No such
        core can issue, but synthesis warns of it and the equivalence check of ``make pnr``
        compares those x values as don't-care.
+   * - Wake pulse in the freeze of a second reset
+     - ``pwr_random_2`` (``+test=pwr_random``, seed 63, default build) passes in Verilator but
+       fails ``a_wake_after_freeze`` of the slice checker in the four-state simulator, whose
+       random stream gives other stimulus for the same seed. Core 1 is reset without a handshake,
+       the retention freeze drops for one cycle as the reset ends, a second reset raises it
+       again, and a ``wake_ret`` pulse reaches the slice 2 cycles later, inside the new freeze.
+       The slice reset falls again in the next cycle. The interface allows the pulse only after
+       the freeze has dropped. Whether the power agent must cancel such a pulse, or the check is
+       too strict because the second reset brings its own wake, was not worked out. Run it with
+       ``make four-state FOUR_STATE_TEST=pwr_random FOUR_STATE_SEED=63``.
    * - Largest parameter set simulated outside CI only
      - The set with 8 cores, 64 DTLB entries, 8 walker contexts and a queue depth of 32 runs two
        tests of 5,000 cycles in ``make test-largest``, which is not part of CI because its build
