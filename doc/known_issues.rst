@@ -204,27 +204,21 @@ Weaknesses
    * - Level-0 cycles include sleep
      - A slice in reset or asleep reports level 0, so ``LEVEL0_CYCLES`` also counts the time the
        slice was off.
-   * - Cluster testbench not clean in four states
-     - The fetch stream of the cluster testbench starts from a fetch address that is never set
-       (``fetch_pc`` in the testbench package). Verilator starts it at a random value, but a
-       four-state simulator starts it unknown, so the ITLB is sent unknown addresses until the
-       stream jumps. ``random_small_1`` (seed 1) and ``reset_core_small`` (seed 3) fail in the
-       four-state simulator on the RTL for this reason, with ``va=xxxxxxxxxxxxxxxx`` in their
-       miss-response mismatches, and ``random_small_1`` hangs on the synthesized netlist. The
-       netlist test of ``make pnr`` is therefore ``pwr_drain``, which has no such fetch stream.
+   * - Wake pulse in the freeze of a second reset
+     - ``pwr_random_2`` (``+test=pwr_random``, seed 63, default build) passes in Verilator but
+       fails ``a_wake_after_freeze`` of the slice checker in the four-state simulator, whose
+       random stream gives other stimulus for the same seed. Core 1 is reset without a handshake,
+       the retention freeze drops for one cycle as the reset ends, a second reset raises it
+       again, and a ``wake_ret`` pulse reaches the slice 2 cycles later, inside the new freeze.
+       The slice reset falls again in the next cycle. The interface allows the pulse only after
+       the freeze has dropped. Whether the power agent must cancel such a pulse, or the check is
+       too strict because the second reset brings its own wake, was not worked out. Run it with
+       ``make four-state FOUR_STATE_TEST=pwr_random FOUR_STATE_SEED=63``.
    * - Largest parameter set simulated outside CI only
      - The set with 8 cores, 64 DTLB entries, 8 walker contexts and a queue depth of 32 runs two
        tests of 5,000 cycles in ``make test-largest``, which is not part of CI because its build
        took 3,292 s on a loaded machine (see the README). CI simulates each of its values in another
        build (dv/README.rst, Parameter sets).
-   * - Cluster testbench not clean in four states
-     - The fetch stream of the cluster testbench starts from a fetch address that is never set
-       (``fetch_pc`` in the testbench package). Verilator starts it at a random value, but a
-       four-state simulator starts it unknown, so the ITLB is sent unknown addresses until the
-       stream jumps. ``random_small_1`` (seed 1) and ``reset_core_small`` (seed 3) fail in the
-       four-state simulator on the RTL for this reason, with ``va=xxxxxxxxxxxxxxxx`` in their
-       miss-response mismatches, and ``random_small_1`` hangs on the synthesized netlist. The
-       netlist test of ``make pnr`` is therefore ``pwr_drain``, which has no such fetch stream.
 
 Simulator cross-check differences
 ---------------------------------
