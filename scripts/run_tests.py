@@ -7,6 +7,7 @@ import fnmatch
 import hashlib
 import os
 import re
+import shutil
 import signal
 import subprocess
 import sys
@@ -31,6 +32,9 @@ VERILATOR_FLAGS = [
 
 # Line and branch points of every block and the testbench's covergroups, for make coverage
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+
+# Compiler cache shared by every build of the checkout, the planted-fault copies included
+CCACHE_DIR = REPO / "build" / "ccache"
 
 SHARED_PACKAGES = [
     ("zt_ref_pkg", "dv/model/zt_ref_pkg.sv"),
@@ -238,6 +242,10 @@ def build_command(build, rtl, obj_dir, jobs):
         del flags[index:index + 2]
         flags += COVERAGE_FLAGS + ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0",
                                    "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
+    # Compile through ccache when it is installed, because most builds share the simulator's
+    # runtime and a planted fault changes only a few files of its testbench
+    if shutil.which("ccache"):
+        flags += ["-MAKEFLAGS", "OBJCACHE=ccache"]
     command = ["verilator"] + flags + ["-j", str(jobs)]
     command += ["--top-module", build.top, "-Mdir", str(obj_dir), "-o", "sim"]
     command += [f"-G{item}" for item in build.params]
@@ -365,6 +373,7 @@ def main():
     summary = out / "summary.txt"
     summary.unlink(missing_ok=True)
     roots = [Path(root).resolve() for root in (args.search or [str(REPO / "dv")])]
+    os.environ.setdefault("CCACHE_DIR", str(CCACHE_DIR))
 
     # Read every list and pick the tests
     errors = []
@@ -385,6 +394,10 @@ def main():
             builds[key].coverage = args.coverage
         builds[key].tests.append(test)
     say(f"{len(tests)} tests in {len(builds)} builds, {args.jobs} jobs")
+    if shutil.which("ccache"):
+        say(f"compiler cache: ccache in {os.path.relpath(os.environ['CCACHE_DIR'], REPO)}")
+    else:
+        say("compiler cache: none, ccache is not installed")
 
     # Build in parallel, then run each build's tests as soon as it is ready
     # Run up to three builds at a time and never more than --jobs, each with every core, so the
