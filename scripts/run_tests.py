@@ -24,10 +24,13 @@ VERILATOR_FLAGS = [
     "-Wno-fatal",
     "--x-assign", "unique",
     "--x-initial", "unique",
-    # Compile units one by one at -O1: the cluster testbench then builds about three times
-    # faster than at the default -Os and runs as fast
-    "--output-groups", "0",
+    # Compile at -O1: the cluster testbench then builds about three times faster than at the
+    # default -Os and runs as fast
     "-CFLAGS", "-O1",
+    # Compile the many small cold files of the test classes together, because every compile
+    # spends about a second loading the precompiled header. A unit testbench has fewer files
+    # than groups and is compiled file by file.
+    "--output-groups", "64",
 ]
 
 # Line and branch points of every block and the testbench's covergroups, for make coverage
