@@ -65,9 +65,9 @@ Rules and figures not met
        flattened into each build and its generated code grows with the core count. Run alone
        beside other jobs, the eight-core build took 1,643 s of processor time, so in CI it mostly
        waits for processors that the other targets share. The runner now compiles small files in
-       groups and through a compiler cache, which took the eight-core build to 1,556 s, the
-       one-core build from 672 s to 517 s, and a planted-fault build of the L2 TLB from 110 s to
-       17 s (Verification, Builds). No CI run has been made with these changes.
+       groups, which took the eight-core build to 1,556 s and the one-core build from 672 s to
+       517 s, and through a compiler cache, which took a planted-fault build of the L2 TLB from
+       110 s to 17 s (Verification, Builds). No CI run has been made with these changes.
    * - Replay-ordering and walk-kill proofs bounded only
      - ``make formal`` proves the hub's sync done, broadcast hold and DR-4 rule, and the L2's fill
        decision, without a bound. Replay ordering is proved to depth 22 and the walk-kill rule in
