@@ -65,10 +65,14 @@ Rules and figures not met
        run was started beside it by mistake and stopped after about 7 minutes, so the figure is
        somewhat high. The four cluster testbench builds with coverage points take most of it
        (1,234 s to 1,679 s each for the two-, four- and eight-core builds), because the design is
-       flattened into each build and its generated code grows with the core count.
-       That run predates the proofs ``replay_overflow``, ``walk_reach``, ``l2_mark`` and
-       ``l1_fill``, which took 226 s together in ``make formal`` on the shared machine
-       (dv/README.rst, Formal proofs), so the CI run is now longer by about that much.
+       flattened into each build and its generated code grows with the core count. Run alone
+       beside other jobs, the eight-core build took 1,643 s of processor time, so in CI it mostly
+       waits for processors that the other targets share. The runner now compiles small files in
+       groups, which took the eight-core build to 1,556 s and the one-core build from 672 s to
+       517 s, and through a compiler cache, which took a planted-fault build of the L2 TLB from
+       110 s to 17 s (Verification, Builds). No CI run has been made with these changes.
+       The proofs ``replay_overflow``, ``walk_reach``, ``l2_mark`` and ``l1_fill`` were added
+       after that run and took 226 s together in ``make formal`` on the shared machine.
    * - Replay-ordering and walk-kill proofs bounded only
      - ``make formal`` proves without a bound the hub's sync done, broadcast hold and DR-4 rule,
        the L2's fill decision, the ``nofill`` marks that a fence start sets on the L2's pipeline
