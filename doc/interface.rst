@@ -1824,7 +1824,10 @@ slice's outputs into the always-on region and the PMP port at 0.
        an accepted request.
    * - ``core_ret_rst_n[c]``
      - Has no effect unless ``core_rst_n[c]`` is also asserted. During a slice reset it also resets
-       the retention flops.
+       the retention flops. A core that is asleep in RET after an accepted request becomes
+       ASLEEP_OFF, and its wake is then one from OFF. Its queued fences are dropped by the time
+       the reset ends, because that wake invalidates every TLB and walk cache, and
+       ``CORE_STATUS`` can count them until then.
 
 A slice reset is sequenced from the always-on region, and both of its edges are synchronized. A
 reset pulse of any width is caught. The core's lookup and fence ports of that slice close at once

@@ -198,13 +198,6 @@ Weaknesses
        miss queue full leaves fewer, so its prefetches wait and are promoted when the demand miss
        merges, and the demand walks are not cut. ``pref_stride`` leaves the walker room, so it
        does not show this case.
-   * - Retention lost while asleep in RET
-     - The specification gives the change to ASLEEP_OFF on ``core_ret_rst_n`` for a slice reset
-       without a handshake only, and does not say what a core asleep in RET after an accepted
-       request becomes when its retention is reset. The design reports ASLEEP_OFF and drops the
-       queue, so the wake is one from OFF, and pwr_reset_asleep_ret accepts either state. With
-       ``core_ret_rst_n`` asserted inside the sleep's own slice reset, ``CORE_STATUS`` read
-       ASLEEP_OFF with 3 fences still counted during the reset, and a count of 0 after it.
    * - Level-0 cycles include sleep
      - A slice in reset or asleep reports level 0, so ``LEVEL0_CYCLES`` also counts the time the
        slice was off.

@@ -1061,14 +1061,13 @@ package zt_dir_power;
     endfunction
     static bit registered = zt_test_registry::add(make());
 
-    // The specification leaves open whether the lost retention turns ASLEEP_RET into ASLEEP_OFF,
-    // so either is taken once the reset has ended: ASLEEP_RET with its 3 fences still queued, or
-    // ASLEEP_OFF with none. During the reset only the state is compared.
+    // Lost retention turns ASLEEP_RET into ASLEEP_OFF with an empty queue by the end of the reset.
+    // During the reset the change may not have been made yet, so either state is taken there.
     task expect_asleep(int unsigned core, bit ended, string when);
       zt_core_status_t status;
       read_status(core, status);
-      require((status.state == CS_ASLEEP_RET && (status.count == 3 || !ended) && !status.marker) ||
-              (status.state == CS_ASLEEP_OFF && (status.count == 0 || !ended) && !status.marker),
+      require((status.state == CS_ASLEEP_OFF && (status.count == 0 || !ended) && !status.marker) ||
+              (status.state == CS_ASLEEP_RET && !ended && !status.marker),
               $sformatf("%s: CORE_STATUS[%0d] state %0d, %0d queued, marker %0d", when, core,
                         status.state, status.count, status.marker));
       zt_info($sformatf("%s: core %0d reads state %0d with %0d queued", when, core, status.state,
