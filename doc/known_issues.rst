@@ -97,6 +97,23 @@ Rules and figures not met
        L2 fill stays valid and is not allocated again until the fill has passed L3 is not
        proved. A variant of ``l2_mark`` that asserts it, with the walker answering only walks
        that it has accepted and not answered, was undecided after 15 minutes of abc pdr.
+   * - Broadcast within 40 cycles while covered walks are in flight
+     - A single-address broadcast reaches sync done in 18 to 21 cycles with four cores awake
+       (``bcast_latency``), and in 21 when the other cores walk in other regions
+       (``bcast_walks_latency``). A fence that covers a protected walk waits for it (Zaragoza-TLB
+       interface, Forward progress), so the 40-cycle target is missed while walks of the fenced
+       context run in the fenced page's own region. ``bcast_protected_latency`` sends 32
+       single-address SFENCE.VMA broadcasts from core 0 while cores 1 to 3 each keep two cold Sv48
+       walks of the fenced ASID open in the fenced page's 2 MiB region. On those cores 60 fence
+       starts killed at least one walk, and 6 of the 32 broadcasts took longer than 40 cycles, the
+       worst 116 cycles from the fence port to ``fence_core_done`` (mean 31). Five more seeds run
+       by hand gave a worst of 130 to 134 cycles. The test checks the bound of that section, 40
+       cycles plus one walk, here 320 cycles for a 4-read walk at the 40-cycle memory. An
+       HFENCE.GVMA with guest walks of its VMID in flight took 816 cycles in
+       ``bcast_walks_latency``, because it covers every walk of the VMID whatever its address. The
+       ports do not show which walk was protected, so a long wait is taken as one for a protected
+       walk. Meeting 40 cycles here would need protected walks to be stopped and their misses
+       answered later, which the forward-progress rule exists to avoid.
 
 Weaknesses
 ----------
@@ -144,18 +161,6 @@ Weaknesses
        so it is looser than the rule of three walks and the fences between them.
        ``fence_storm`` keeps at most four misses open per core with the prefetcher off, so the
        bound is not checked there with full miss queues.
-   * - Single-address broadcasts over walks in their own region
-     - ``bcast_walks_latency`` keeps its walks in other 512 GiB regions than the fenced pages, so no
-       walk in flight is covered there and the 40-cycle target holds. ``bcast_protected_latency``
-       (``make test``) sends 32 single-address SFENCE.VMA broadcasts from core 0 while cores 1 to 3
-       each keep two cold Sv48 walks of the fenced ASID open in the fenced page's 2 MiB region. On
-       those cores 60 fence starts killed at least one walk, and 6 of the 32 broadcasts took longer
-       than the target, the worst 116 cycles from the fence port to ``fence_core_done`` (mean 31).
-       Five more seeds run by hand gave a worst of 130 to 134 cycles. The specification allows this,
-       because a fence waits for a protected walk it covers (Zaragoza-TLB interface, Forward
-       progress), and the test checks the bound that section gives, the target plus one walk, here
-       320 cycles for a 4-read walk at the 40-cycle memory. The ports do not show which walk was
-       protected, so a long wait is taken as one for a protected walk.
    * - Address fences empty the non-leaf walk caches of their context
      - An SFENCE.VMA or HFENCE.VVMA with an address invalidates every first-stage non-leaf entry
        of the contexts it covers, so fence-heavy code walks cold more often.

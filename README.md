@@ -64,8 +64,8 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
 | DTLB hits per cycle per core | 3, no bubble | 3.00 | make test (dtlb_hit_rate, dtlb_three_hits) |
 | Single-address broadcast to sync done, four cores awake | 40 cycles | SFENCE.VMA 21, HFENCE.VVMA 21, HFENCE.GVMA 18 | make test (bcast_latency) |
 | The same with walks of the fenced ASID in flight on every other core | 40 cycles | SFENCE.VMA 21, HFENCE.VVMA 21 | make test (bcast_walks_latency) |
-| HFENCE.GVMA with guest walks in flight, which can wait for one protected walk | none set (40 plus one walk) | 816 | make test (bcast_walks_latency) |
-| SFENCE.VMA with walks of the fenced ASID in the fenced page's own 2 MiB region on three cores, which can wait for a protected walk | none set (40 plus one walk, 320 for these 4-read walks) | 116, and 6 of 32 broadcasts over 40 | make test (bcast_protected_latency) |
+| HFENCE.GVMA with guest walks of its VMID in flight, which waits for protected walks | 40 cycles | not met: 816 (doc/known_issues.rst) | make test (bcast_walks_latency) |
+| SFENCE.VMA with walks of the fenced ASID in the fenced page's own 2 MiB region on three cores, which waits for protected walks | 40 cycles | not met: 116 at worst, 6 of 32 broadcasts over 40 (doc/known_issues.rst) | make test (bcast_protected_latency) |
 | Longest miss answer under fences of every kind 20 to 100 cycles apart, cold nested walks | three walks and the fences between them | 2,831 cycles with 13 fences, against a bound of 4,860 plus 552 a fence | make test (fence_storm_1 to fence_storm_3) |
 | Full sleep queue replay (16 fences), RUN at the power port to the first lookup | 64 cycles | 29 | make test (replay_latency) |
 | The same at queue depth 4 (8 cores) and 32 (2 cores) | none set | 17 and 45 | make test (replay_latency_large, replay_latency_pair) |
