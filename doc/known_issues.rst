@@ -29,6 +29,13 @@ Rules and figures not met
        the counter banks, from the APB write data through the increment of a counter load, and a
        byte-wise carry still missed by -367.3 ps. The load is now staged for the cycle after the
        write, and no counter bank path fails.
+       A further attempt let the walker's answered read take part in the AR arbitration before
+       its PMP answer. Its run missed by -239.8 ps with 1,713 failing endpoints, 1,385 of them in
+       one core's DTLB entry array and 15 in the prefetcher, although neither had changed, and the
+       four cores hold the same RTL. The figures of one run therefore move by about 100 ps with
+       small changes of the text, so that change was not kept. The RTL has no path from the PMP
+       answer into the walk caches, but the netlist has one through gates shared with the
+       contexts' next state, and which RTL structure leads synthesis there was not found.
        ``make synth-large`` (8 cores, 64 DTLB entries, 8 contexts, depth 32) missed by -79.6 ps
        (3,274,423 cells, area 631,238 µm²) in the prefetcher's training adder, and by -20.5 ps
        from a walker context's state through the step arbiter into the walk-cache compare. It ran
@@ -216,6 +223,13 @@ Weaknesses
        the freeze has dropped. Whether the power agent must cancel such a pulse, or the check is
        too strict because the second reset brings its own wake, was not worked out. Run it with
        ``make four-state FOUR_STATE_TEST=pwr_random FOUR_STATE_SEED=63``.
+   * - Planted-fault rows behind their lines
+     - About 20 rows of the planted-fault table name line numbers that later edits moved, in the
+       L2 MSHRs, the fence unit, the walker, both miss queues, the power controller and the
+       counter banks. The runner takes the line with the row's text nearest to that number. Most
+       of these texts occur once in their file, but those of M018, M019 and M040 (DTLB miss queue)
+       occur 7, 2 and 2 times, so those rows may plant their fault in another line than the one
+       drawn. This was not checked.
    * - Largest parameter set simulated outside CI only
      - The set with 8 cores, 64 DTLB entries, 8 walker contexts and a queue depth of 32 runs two
        tests of 5,000 cycles in ``make test-largest``, which is not part of CI because its build
