@@ -105,7 +105,7 @@ gcc-riscv64-unknown-elf and device-tree-compiler, and installs Spike from the Py
 | `make elab` | reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | runs the planted-fault table dv/mutants/mutants.tsv |
 | `make iss` | runs the reference model's walks and faults in the Spike instruction-set simulator with the H extension and compares loaded tags and trap records (in CI) |
-| `make formal` | runs the SymbiYosys proofs of dv/formal/ (replay ordering, hub, walk-kill rule) at two cores and queue depth 4 (in CI, dv/README.rst) |
+| `make formal` | runs the SymbiYosys proofs of dv/formal/ (hub, replay ordering, replay through an overflow, walk-kill rule, walk reach, L2 fill decision, the `nofill` marks of a fence start in the L2 and the L1 miss queues) at two cores (in CI, dv/README.rst) |
 | `make four-state` | runs the cluster test pwr_queue in the four-state simulator with every checker bound (in CI, tools/README.rst) |
 | `make model` | model-checks the hub, fence and sleep protocol (rumur, outside CI) |
 | `make synth` | synthesizes the full-size cluster at 320 MHz and reports timing (outside CI) |
