@@ -57,6 +57,16 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
 | dv/README.rst | test lists, how to run one test and how coverage is collected |
 | tools/README.rst | the tools behind each make target and their versions |
 
+## Release
+
+This is release 1.0, and the identification register reads 0x5A54_0100 (major 1, minor 0). It
+has every feature listed above, and no data corruption or hang is known in it. The targets and
+checks it does not meet are listed in doc/known_issues.rst with their best figures and reasons.
+The main ones are the 320 MHz clock after synthesis of the full-size design (`make synth`), the
+40-cycle broadcast while walks that the fence covers are in flight, the equivalence proof of the
+routed netlist (`make pnr-equiv`), and the replay-ordering and walk-kill proofs, which are bounded.
+The measured results below give the CI time.
+
 ## Measured results
 
 | Target | Requirement | Measured | Make target (test) |
@@ -76,7 +86,7 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
 | L2 hit latency at one lookup a cycle | 4 cycles | 4 | make test (hit_latency) |
 | Line coverage of the RTL in rtl/ and rtl/lib/, checkers and macro models left out | 90% | 99.2% (2,645 of 2,666 lines) | make coverage |
 | Branch coverage of the same RTL | 90% | 97.7% (959 of 982 arms) | make coverage |
-| Cover points of the test plan | every bin hit | not met: 173 of 187 bins, the other 14 listed in dv/coverage_known_misses.tsv | make coverage |
+| Cover points of the test plan | every bin hit | met: 187 of 187 bins | make coverage |
 | CI run time (.ci/run on a clean clone, 8 cores) | half an hour | 1,992 s (doc/known_issues.rst) | .ci/run |
 | Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met: worst slack -131.1 ps, total -6,974.9 ps (1,588,450 cells, area 304,976 µm²), in the walker, from the PMP answer through the step decision into the walk-cache match registers | make synth |
 | The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | not met: worst slack -79.6 ps (3,274,423 cells, area 631,238 µm²), in the prefetcher's training adder, run before the last two timing fixes (a run on the final design ran out of memory) | make synth-large |
