@@ -1007,9 +1007,12 @@ package zt_dir_power;
       int unsigned first;
       int unsigned depth;
       int unsigned delay;
+      bit keep_ret;
 
-      // +delay=N runs one round with the reset N cycles after RUN
+      // +delay=N runs one round with the reset N cycles after RUN, and +keep_ret leaves
+      // core_ret_rst_n high so that the L1s keep their entries through the reset
       if ($value$plusargs("delay=%d", delay)) delays = '{delay};
+      keep_ret = $test$plusargs("keep_ret");
       setup(2);
       watch_ports();
       depth = cfg.sq_depth;
@@ -1029,9 +1032,9 @@ package zt_dir_power;
         while (zt_cycle < ctl(1).run_at + delays[r]) wait_cycles(1);
         require(!port_open[1] && ctl(1).phase == 1,
                 $sformatf("round %0d: core 1 no longer replaying %0d cycles after RUN", r, delays[r]));
-        zt_info($sformatf("round %0d: slice reset with core_ret_rst_n %0d cycles after RUN, %0d fences queued",
-                          r, delays[r], depth));
-        env.core_ret_lost[1] = 1'b1;
+        zt_info($sformatf("round %0d: slice reset%s %0d cycles after RUN, %0d fences queued", r,
+                          keep_ret ? "" : " with core_ret_rst_n", delays[r], depth));
+        env.core_ret_lost[1] = !keep_ret;
         env.core_hold[1] = 6 + 5 * r;
         wait_cycles(2);
         wait_on_ports(1, page_va(first + 1) + 64'h30);
