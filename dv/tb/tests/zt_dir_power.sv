@@ -1045,7 +1045,10 @@ package zt_dir_power;
         wait_ready(1);
         settle();
         expect_status(1, CS_AWAKE, 0, 0, $sformatf("round %0d after the reset", r));
-        check_walked(1, first + 2, depth, $sformatf("round %0d after the reset", r));
+        // Require walks of the fenced pages only with +keep_ret, because the L1s keep the two
+        // pages remapped without a fence
+        check_walked(1, first + 2, keep_ret ? depth - 2 : depth,
+                     $sformatf("round %0d after the reset", r));
         check_pages(1, first, 2, $sformatf("round %0d waiting pages", r));
       end
     endtask
