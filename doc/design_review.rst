@@ -332,6 +332,27 @@ progress of walks that fences kill.
        a gap between the two writes and reads it back after the carry, writes in the cycle of an
        event and reads a pair across a carry. At unit level, perf_load (dv/unit/perf) does the
        same with exact values.
+   * - DR-22
+     - A core woken from RET was reset with ``core_rst_n`` 1 to 6 cycles after RUN reached its
+       power port. The power agent saw the reset only when the clamp rose, three cycles after the
+       ports had closed, and sent the wake pulse in the cycles before, so the pulse reached the
+       slice under the retention freeze and its invalidation was dropped. By reading the
+       specification and the RTL, no fence or invalidation was lost, because the agent wakes the
+       core again after every reset, and a replayed fence whose L1 step meets the freeze is not
+       acknowledged, so the queue collapses to the flush-all marker. The wake-invalidation rule
+       of the interface was broken.
+     - low
+     - The power agent sends no wake pulse while the core's ports are closed for a reset, which
+       they are from the cycle ``core_rst_n`` falls. A wake due meanwhile is sent when the clamp
+       drops after that reset. The power checker asserts that no wake is sent while the ports are
+       closed.
+     - pwr_reset_replay_ret_early (dv/tb) at ``+delay=3``, and run by hand at every delay from
+       1 to 14 cycles after RUN, with ``core_ret_rst_n`` and with ``core_rst_n`` alone
+       (``+keep_ret``, listed as pwr_reset_replay_ret_early_core at delay 3). With
+       ``core_rst_n`` alone the L1s keep the two pages remapped without a fence at delays 1 to
+       6, where the reset now falls before the replay starts, and lose them to the flush-all
+       marker at 7 to 14, where the reset cuts the replay short. Each fenced page is walked
+       again at every delay. The design before the fix was not run with ``core_rst_n`` alone.
 
 An HFENCE.GVMA still kills every V=1 walk of its VMIDs, because combined entries and nested walks
 are not indexed by guest-physical address, so it can wait for a protected guest walk. The

@@ -1223,8 +1223,12 @@ invalidation removes. The slice therefore reports ``woken`` (see `Slice status`_
 invalidation has taken effect in every array, and the power agent keeps the core's lookup and fence
 ports closed until that report of the current wake has reached it. The power agent must send the
 pulse only after the retention freeze of the reset has dropped, because a frozen L1 ignores the
-flush. The slice raises its own ready signals in the first cycle after its reset and invalidates
-nothing before a wake pulse asks for it. A wake pulse that finds the fence unit executing a fence
+flush. It also sends no pulse from the cycle in which ``core_rst_n`` falls and the core's ports
+close (see `Resets`_) until that reset has ended. The freeze rises three cycles after the ports
+close, so a pulse sent in an earlier cycle is on the slice port, registered and flushed before
+the freeze, and a wake that was due meanwhile is sent when the clamp drops after the reset. The
+slice raises its own ready signals in the first cycle after its reset and invalidates nothing
+before a wake pulse asks for it. A wake pulse that finds the fence unit executing a fence
 is held until that fence is done, and ``woken`` waits with it. This cannot happen after a reset.
 
 Slice status

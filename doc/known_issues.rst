@@ -218,6 +218,14 @@ Weaknesses
        issuer number that can name a core beyond the array, which simulation reads as x. No such
        core can issue, but synthesis warns of it and the equivalence check of ``make pnr``
        compares those x values as don't-care.
+   * - Wake hold taken from an asynchronous edge
+     - The power agent holds a wake while the core's ports are closed for a reset, and the ports
+       close as ``core_rst_n`` falls, without a synchronizer. When ``core_rst_n`` falls within the
+       setup time of an edge, the agent's flops can disagree on whether the wake was sent. Either
+       way the clamp rises three cycles later and the agent wakes the core again after the reset,
+       but a pulse sent in that cycle meets the freeze, which the slice checker's wake-after-freeze
+       assertion would report. The testbench drives ``core_rst_n`` between edges, so this case is
+       not simulated.
 
 Simulator cross-check differences
 ---------------------------------
@@ -232,22 +240,7 @@ under Instruction-set simulator cross-check.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Reason
-   * - pwr_reset_replay_ret_early
-     - Core 1 sleeps in RET with 16 fences queued. Its resets are released and RUN follows one
-       cycle later. Three cycles after RUN reaches the port, ``core_rst_n`` and ``core_ret_rst_n``
-       are asserted together for 6 cycles. The slice checker's wake-after-freeze assertion then
-       fails, because the wake pulse reaches the slice while the retention freeze of the new reset
-       is up, which the power agent must never do (interface, Wake invalidation). Run by hand
-       with ``+delay=N`` on seed 67, the reset fails in the same way at 1 to 6 cycles after RUN
-       and passes at 7 to 9, and pwr_reset_replay_ret passes at 10, 12 and 14. A slice reset
-       without ``core_ret_rst_n`` in the same window was not tried. The failing run stops at the
-       assertion, so it adds no coverage data.
+No listed test is failing.
 
 Checks not run
 --------------

@@ -257,6 +257,7 @@ module zt_cluster
         .pwr_pctl_rsp       (pwr_pctl_rsp[core]),
         .rst_pwr_reset      (slice_clamp[core]),
         .rst_pwr_ret_reset  (!slice_ret_rst_n[core]),
+        .rst_pwr_closing    (!slice_ports_open[core]),
         .slice_pwr_status   (slice_pwr_status_q[core]),
         .pwr_slice_ctl      (pwr_slice_ctl[core]),
         .pwr_slice_clamp    (pwr_slice_clamp[core]),

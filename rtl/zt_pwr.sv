@@ -9,6 +9,7 @@ module zt_pwr
     output zt_pwr_rsp_t    pwr_pctl_rsp,
     input  logic           rst_pwr_reset,
     input  logic           rst_pwr_ret_reset,
+    input  logic           rst_pwr_closing,
     input  zt_slice_pwr_t  slice_pwr_status,
     output zt_pwr_slice_t  pwr_slice_ctl,
     output logic           pwr_slice_clamp,
@@ -124,7 +125,9 @@ module zt_pwr
             waking_d = 1'b0;
             accept = want_run;
           end
-        end else if (want_run || auto_wake_q) begin
+        end else if ((want_run || auto_wake_q) && !rst_pwr_closing) begin
+          // The ports close as core_rst_n falls and the freeze follows three cycles later, so a
+          // pulse sent while they are open is flushed by the slice before the freeze
           if (state_q == CS_ASLEEP_RET) begin
             state_d = CS_REPLAY;
             wake_ret = 1'b1;

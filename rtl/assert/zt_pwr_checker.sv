@@ -9,6 +9,9 @@ module zt_pwr_checker
     input zt_pwr_rsp_t    pwr_pctl_rsp,
     input logic           req_sync,
     input logic           rst_pwr_reset,
+    input logic           rst_pwr_closing,
+    input logic           wake_ret,
+    input logic           wake_off,
     input zt_slice_pwr_t  slice_pwr_status,
     input zt_pwr_slice_t  pwr_slice_ctl,
     input logic           pwr_slice_clamp,
@@ -89,6 +92,12 @@ module zt_pwr_checker
       state_q != CS_AWAKE && state_q != CS_DRAINING && state_d == CS_AWAKE |->
       slice_pwr_status.woken && slice_pwr_status.seq == seq_q)
   else $error("AWAKE entered without the wake report");
+
+  // Send no wake once the ports have closed for a reset
+  a_wake_open :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      wake_ret || wake_off |-> !rst_pwr_closing)
+  else $error("wake pulse sent after the ports closed for a reset");
 
   // Number every drain and wake, and send the number with the request
   a_seq_sent :
