@@ -351,8 +351,10 @@ progress of walks that fences kill.
        (``+keep_ret``, listed as pwr_reset_replay_ret_early_core at delay 3). With
        ``core_rst_n`` alone the L1s keep the two pages remapped without a fence at delays 1 to
        6, where the reset now falls before the replay starts, and lose them to the flush-all
-       marker at 7 to 14, where the reset cuts the replay short. Each fenced page is walked
-       again at every delay. The design before the fix was not run with ``core_rst_n`` alone.
+       marker at 7 to 14, where the reset cuts the replay short. Every fenced page answers with
+       its new mapping at every delay. Run by hand on the design before the fix with the
+       simulator's error limit raised, delays 1 to 6 failed the assertion once each, with and
+       without ``core_ret_rst_n``, and passed every other check of the test.
 
 An HFENCE.GVMA still kills every V=1 walk of its VMIDs, because combined entries and nested walks
 are not indexed by guest-physical address, so it can wait for a protected guest walk. The
