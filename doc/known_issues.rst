@@ -214,15 +214,14 @@ Weaknesses
      - A slice in reset or asleep reports level 0, so ``LEVEL0_CYCLES`` also counts the time the
        slice was off.
    * - Wake pulse in the freeze of a second reset
-     - ``pwr_random_2`` (``+test=pwr_random``, seed 63, default build) passes in Verilator but
-       fails ``a_wake_after_freeze`` of the slice checker in the four-state simulator, whose
-       random stream gives other stimulus for the same seed. Core 1 is reset without a handshake,
-       the retention freeze drops for one cycle as the reset ends, a second reset raises it
-       again, and a ``wake_ret`` pulse reaches the slice 2 cycles later, inside the new freeze.
-       The slice reset falls again in the next cycle. The interface allows the pulse only after
-       the freeze has dropped. Whether the power agent must cancel such a pulse, or the check is
-       too strict because the second reset brings its own wake, was not worked out. Run it with
-       ``make four-state FOUR_STATE_TEST=pwr_random FOUR_STATE_SEED=63``.
+     - Before the power agent held its wake while the ports are closed for a reset,
+       ``pwr_random`` (seed 63, default build) failed ``a_wake_after_freeze`` of the slice checker
+       in the four-state simulator, whose random stream gives other stimulus than Verilator for
+       the same seed. Core 1 was reset without a handshake, the retention freeze dropped for one
+       cycle as the reset ended, a second reset raised it again, and a ``wake_ret`` pulse reached
+       the slice inside the new freeze. The ports close whenever the freeze is up, so the wake
+       hold should cover this case, but the four-state run was not repeated on the final RTL. Run
+       it with ``make four-state FOUR_STATE_TEST=pwr_random FOUR_STATE_SEED=63``.
    * - Planted-fault rows behind their lines
      - About 20 rows of the planted-fault table name line numbers that later edits moved, in the
        L2 MSHRs, the fence unit, the walker, both miss queues, the power controller and the
@@ -235,6 +234,20 @@ Weaknesses
        tests of 5,000 cycles in ``make test-largest``, which is not part of CI because its build
        took 3,292 s on a loaded machine (see the README). CI simulates each of its values in another
        build (dv/README.rst, Parameter sets).
+   * - Wake hold taken from an asynchronous edge
+     - The power agent holds a wake while the core's ports are closed for a reset, and the ports
+       close as ``core_rst_n`` falls, without a synchronizer. When ``core_rst_n`` falls within the
+       setup time of an edge, the agent's flops can disagree on whether the wake was sent. Either
+       way the clamp rises three cycles later and the agent wakes the core again after the reset,
+       but a pulse sent in that cycle meets the freeze, which the slice checker's wake-after-freeze
+       assertion would report. The testbench drives ``core_rst_n`` between edges, so this case is
+       not simulated.
+   * - Reset pulse during the exit of a slice reset
+     - The reset sequencer takes a new synchronized ``core_rst_n`` request only in its run
+       state. By reading its RTL, a pulse of ``core_rst_n`` short enough to be synchronized and
+       gone while the sequencer is still leaving an earlier reset would be missed, against the
+       rule that a reset pulse of any width is caught. This was found by reading and is not
+       simulated.
 
 Simulator cross-check differences
 ---------------------------------
@@ -249,24 +262,7 @@ under Instruction-set simulator cross-check.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Reason
-   * - pwr_reset_replay_ret_early
-     - Core 1 sleeps in RET with 16 fences queued. Its resets are released and RUN follows one
-       cycle later. Three cycles after RUN reaches the port, ``core_rst_n`` and ``core_ret_rst_n``
-       are asserted together for 6 cycles. The slice checker's wake-after-freeze assertion then
-       fails, because the wake pulse reaches the slice while the retention freeze of the new reset
-       is up, which the power agent must never do (Zaragoza-TLB interface, Wake invalidation).
-       Run by hand with ``+delay=N`` on seed 67, the reset fails in the same way at 1 to 6 cycles
-       after RUN and passes at 7 to 9, and pwr_reset_replay_ret passes at 10, 12 and 14. A build
-       that left ``core_ret_rst_n`` high failed at 1 to 6 cycles and passed at 7 and 8, so the
-       window does not depend on the retention reset. pwr_resets starts its resets during replay
-       9 cycles after RUN and does not reach it. The failing run stops at the assertion, so it
-       adds no coverage data.
+No listed test is failing.
 
 Checks not run
 --------------
