@@ -22,7 +22,8 @@ module zt_pref_checker
     input logic                                    interval_end,
     input zt_vpn_t        [                   7:0] step_sum,
     input zt_vpn_t        [                   7:0] step_q,
-    input logic           [                   7:0] step_ready_q
+    input logic           [                   7:0] step_ready_q,
+    input logic           [                   7:0] stream_valid_q
 );
 
   logic reset_seen;
@@ -98,10 +99,11 @@ module zt_pref_checker
   else $error("zt_pref: more walker reads outstanding than contexts");
 
   // A stream that may issue holds its next VPN stepped by its stride
+  // An invalid stream holds no defined VPN, so it is left out.
   for (genvar stream = 0; stream < 8; stream++) begin : g_step
     a_step_current :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        step_ready_q[stream] |-> step_q[stream] == step_sum[stream])
+        stream_valid_q[stream] && step_ready_q[stream] |-> step_q[stream] == step_sum[stream])
     else $error("zt_pref: stream %0d issues from a stale stepped VPN", stream);
   end
 
