@@ -357,7 +357,10 @@ progress of walks that fences kill.
        marker at 7 to 14, where the reset cuts the replay short. Every fenced page answers with
        its new mapping at every delay. Run by hand on the design before the fix with the
        simulator's error limit raised, delays 1 to 6 failed the assertion once each, with and
-       without ``core_ret_rst_n``, and passed every other check of the test.
+       without ``core_ret_rst_n``, and passed every other check of the test. A second reset
+       that raised the freeze again one cycle after the first had ended failed the same assertion
+       in the four-state simulator before the fix (pwr_random, seed 63) and passes after it
+       (``make four-state FOUR_STATE_TEST=pwr_random FOUR_STATE_SEED=63``).
 
 An HFENCE.GVMA still kills every V=1 walk of its VMIDs, because combined entries and nested walks
 are not indexed by guest-physical address, so it can wait for a protected guest walk. The

@@ -64,7 +64,8 @@ has every feature listed above, and no data corruption or hang is known in it. T
 checks it does not meet are listed in doc/known_issues.rst with their best figures and reasons.
 The main ones are the 320 MHz clock after synthesis of the full-size design (`make synth`), the
 40-cycle broadcast while walks that the fence covers are in flight, the equivalence proof of the
-routed netlist (`make pnr-equiv`), and the replay-ordering and walk-kill proofs, which are bounded.
+routed netlist (`make pnr-equiv`), four cover bins of the test plan, and the replay-ordering and
+walk-kill proofs, which are bounded.
 The measured results below give the CI time.
 
 ## Measured results
@@ -84,10 +85,10 @@ The measured results below give the CI time.
 | Prefetch cost in demand walk throughput, random stream | at most 5% | none (8.51 to 8.65 walks per 100 cycles off, 8.56 to 8.85 on) | make test (pref_random_rate) |
 | Cycles added by the walker to each read | at most 6 | 6 | make test (ptw_latency) |
 | L2 hit latency at one lookup a cycle | 4 cycles | 4 | make test (hit_latency) |
-| Line coverage of the RTL in rtl/ and rtl/lib/, checkers and macro models left out | 90% | 99.2% (2,645 of 2,666 lines) | make coverage |
-| Branch coverage of the same RTL | 90% | 97.7% (959 of 982 arms) | make coverage |
-| Cover points of the test plan | every bin hit | met: 187 of 187 bins | make coverage |
-| CI run time (.ci/run on a clean clone, 8 cores) | half an hour | 1,992 s (doc/known_issues.rst) | .ci/run |
+| Line coverage of the RTL in rtl/ and rtl/lib/, checkers and macro models left out | 90% | 99.2% (2,678 of 2,699 lines) | make coverage |
+| Branch coverage of the same RTL | 90% | 97.7% (968 of 991 arms) | make coverage |
+| Cover points of the test plan | every bin hit | not met: 183 of 187 bins, the other 4 listed in dv/coverage_known_misses.tsv | make coverage |
+| CI run time (.ci/run on a clean clone, 8 cores) | half an hour | 1,756 s | .ci/run |
 | Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met: worst slack -131.1 ps, total -6,974.9 ps (1,588,450 cells, area 304,976 µm²), in the walker, from the PMP answer through the step decision into the walk-cache match registers | make synth |
 | The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | not met: worst slack -79.6 ps (3,274,423 cells, area 631,238 µm²), in the prefetcher's training adder, run before the last two timing fixes (a run on the final design ran out of memory) | make synth-large |
 | Layout of the small build (1 core, 16 DTLB entries, 2 contexts, depth 4) at 320 MHz, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | met. Worst setup slack +410.5 ps (WC) and +1,358.6 ps (BC), worst hold slack +35.0 ps (WC) and +6.7 ps (BC), 387,727 signal nets all routed, 0 router DRC violations. 385,453 cells and 12 macros, 71,192.5 um2, 43.4% of the core | make pnr-layout, make pnr-report |
