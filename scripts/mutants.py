@@ -383,6 +383,9 @@ def run_row(row, limit, jobs):
     if apply(row, rtl_copy) is None:
         return row, "gone", "the line is no longer in the file"
     result, reason = run_one(row["test"], rtl_copy, work / "out", limit, jobs)
+    # Keep the run logs and drop the copy and the simulator, because each row's build is large
+    shutil.rmtree(rtl_copy, ignore_errors=True)
+    shutil.rmtree(work / "out" / "obj", ignore_errors=True)
     outcome = {"fail": "killed", "pass": "survived", "build": "nobuild",
                "timeout": "timeout"}.get(result, "error")
     return row, outcome, reason

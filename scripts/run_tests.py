@@ -267,7 +267,20 @@ def build_command(build, rtl, obj_dir, jobs):
     return command
 
 
-def run_build(build, rtl, out, jobs, limit):
+def drop_objects(obj_dir):
+    """Remove everything but the linked simulator and the build log, because a cluster build
+    leaves over a gigabyte of generated C++ and objects and a full run holds dozens of builds;
+    the compiler cache keeps the objects that a rebuild needs"""
+    for path in obj_dir.iterdir():
+        if path.name in ("sim", "build.log"):
+            continue
+        if path.is_dir() and not path.is_symlink():
+            shutil.rmtree(path, ignore_errors=True)
+        else:
+            path.unlink(missing_ok=True)
+
+
+def run_build(build, rtl, out, jobs, limit, keep_objects=False):
     obj_dir = out / "obj" / build.key
     obj_dir.mkdir(parents=True, exist_ok=True)
     log = obj_dir / "build.log"
@@ -281,6 +294,8 @@ def run_build(build, rtl, out, jobs, limit):
         build.ok = status == 0 and (obj_dir / "sim").is_file()
         if not build.ok:
             build.reason = f"build error, see {os.path.relpath(log, REPO)}"
+        elif not keep_objects:
+            drop_objects(obj_dir)
     except subprocess.TimeoutExpired:
         build.reason = f"build took over {limit} s"
     except OSError as error:
@@ -363,6 +378,8 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="build with line, branch and covergroup points and keep each "
                              "run's coverage.dat")
+    parser.add_argument("--keep-objects", action="store_true",
+                        help="keep the generated C++ and objects of each build")
     parser.add_argument("--test-timeout", type=int,
                         default=int(os.environ.get("TEST_TIMEOUT", "300")))
     parser.add_argument("--build-timeout", type=int,
@@ -377,6 +394,7 @@ def main():
     summary.unlink(missing_ok=True)
     roots = [Path(root).resolve() for root in (args.search or [str(REPO / "dv")])]
     os.environ.setdefault("CCACHE_DIR", str(CCACHE_DIR))
+    os.environ.setdefault("CCACHE_MAXSIZE", "4G")
 
     # Read every list and pick the tests
     errors = []
@@ -414,7 +432,7 @@ def main():
         order = sorted(builds.values(), key=lambda build: (not build.dir.startswith("dv/tb"),
                                                            -build_cores(build)))
         waiting = {build_pool.submit(run_build, build, rtl, out, jobs_per_build,
-                                     args.build_timeout) for build in order}
+                                     args.build_timeout, args.keep_objects) for build in order}
         while waiting:
             done, waiting = concurrent.futures.wait(
                 waiting, return_when=concurrent.futures.FIRST_COMPLETED)
