@@ -8,6 +8,7 @@ rtl/macros/fakeram7_64x256.sv
 
 // checkers
 rtl/assert/zt_l1_entry_check.sv
+rtl/assert/zt_l1_mark_track.sv
 rtl/assert/zt_dtlb_checker.sv
 rtl/assert/zt_itlb_checker.sv
 rtl/assert/zt_l2tlb_checker.sv

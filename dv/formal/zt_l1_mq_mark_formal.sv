@@ -4,8 +4,7 @@ module zt_l1_mq_mark_formal
   import zt_pkg::*;
 #(
     parameter int unsigned DEPTH = 2,
-    parameter int unsigned KEY_W = VPN_W + 1 + $bits(zt_access_e) + $bits(zt_priv_e),
-    localparam int unsigned INDEX_W = $clog2(DEPTH)
+    localparam int unsigned KEY_W = VPN_W + 1 + $bits(zt_access_e) + $bits(zt_priv_e)
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -24,53 +23,38 @@ module zt_l1_mq_mark_formal
     input logic                  rsp_fill
 );
 
-  // Reference marks: set when a fence start covers the entry or the request
-  logic [DEPTH-1:0] entry_marked_q;
-  logic req_marked_q;
   logic [DEPTH-1:0] covered;
   logic [DEPTH-1:0] waiters;
-  logic [DEPTH-1:0] key_virt;
-  zt_vpn_t [DEPTH-1:0] key_vpn;
-  logic [INDEX_W-1:0] send_index;
-  logic [INDEX_W-1:0] req_index;
+  logic waiter_marked;
+  logic [DEPTH-1:0] entry_marked_q;
+  logic req_marked_q;
   logic started_q = 1'b0;
 
   always_ff @(posedge clk) started_q <= 1'b1;
 
-  // Take VPN and virt from the key, which packs them above the access and privilege
-  always_comb begin
-    for (int unsigned e = 0; e < DEPTH; e++) begin
-      key_vpn[e]  = key[e][KEY_W-1-:VPN_W];
-      key_virt[e] = key[e][$bits(zt_access_e)+$bits(zt_priv_e)];
-    end
-    send_index = send_tag[INDEX_W-1:0];
-    req_index  = l2_req.tag[INDEX_W-1:0];
-  end
-
-  // Find the entries a fence start covers in this cycle
-  always_comb begin
-    for (int unsigned e = 0; e < DEPTH; e++) begin
-      covered[e] = fence_start && valid_q[e] && zt_fence_hits_walk(
-          fence, key_virt[e], zt_ctx_vmid(ctx_q[e], key_virt[e]),
-          zt_ctx_asid(ctx_q[e], key_virt[e]), key_vpn[e], zt_ctx_root_size(ctx_q[e], key_virt[e]));
-    end
-    waiters = l2_rsp.valid ? l2_rsp.waiters[DEPTH-1:0] : '0;
-  end
-
-  // Keep an entry's mark until it is allocated again, and carry it into the request
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      entry_marked_q <= '0;
-      req_marked_q   <= 1'b0;
-    end else begin
-      entry_marked_q <= (entry_marked_q | covered) & ~alloc;
-      if (req_load) begin
-        req_marked_q <= send_found && (entry_marked_q[send_index] || covered[send_index]);
-      end else if (l2_req.valid) begin
-        req_marked_q <= req_marked_q || covered[req_index];
-      end
-    end
-  end
+  // Track the entries and requests a fence start covers, as the L1 checkers do
+  zt_l1_mark_track #(
+      .DEPTH(DEPTH)
+  ) u_mark_track (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fence_start  (fence_start),
+      .fence        (fence),
+      .valid_q      (valid_q),
+      .alloc        (alloc),
+      .key          (key),
+      .ctx_q        (ctx_q),
+      .l2_req       (l2_req),
+      .req_load     (req_load),
+      .send_found   (send_found),
+      .send_tag     (send_tag),
+      .l2_rsp       (l2_rsp),
+      .covered      (covered),
+      .waiters      (waiters),
+      .waiter_marked(waiter_marked),
+      .marked_q     (entry_marked_q),
+      .req_marked_q (req_marked_q)
+  );
 
   // Mark covered entries and requests, and fill from none of them
   always_comb begin
@@ -81,7 +65,7 @@ module zt_l1_mq_mark_formal
       if (l2_req.valid && req_marked_q) assert (l2_req.nofill);
       if (rsp_fill) begin
         assert (l2_rsp.valid && !l2_rsp.nofill);
-        assert ((waiters & valid_q & (entry_marked_q | covered)) == '0);
+        assert (!waiter_marked);
       end
     end
   end

@@ -5,7 +5,6 @@ module zt_itlb_checker
 #(
     localparam int unsigned ENTRIES = ITLB_ENTRIES,
     localparam int unsigned DEPTH   = ITLB_MQ_DEPTH,
-    localparam int unsigned INDEX_W = $clog2(DEPTH),
     localparam int unsigned KEY_W   = VPN_W + 1 + $bits(zt_access_e) + $bits(zt_priv_e)
 ) (
     input logic clk,
@@ -127,46 +126,34 @@ module zt_itlb_checker
   else $error("miss response for tag %0d with no demand waiting", miss_rsp.tag);
 
   // Nofill marks of a fence start in the miss queue
-  logic [DEPTH-1:0] mark_alloc;
-  logic [DEPTH-1:0] mq_marked_q;
-  logic req_marked_q;
   logic [DEPTH-1:0] mq_covered;
   logic [DEPTH-1:0] fill_waiters;
-  logic [DEPTH-1:0] key_virt;
-  zt_vpn_t [DEPTH-1:0] key_vpn;
-  logic [INDEX_W-1:0] send_index;
-  logic [INDEX_W-1:0] req_index;
+  logic fill_waiter_marked;
+  logic [DEPTH-1:0] mq_marked_q;
+  logic req_marked_q;
 
-  // Take VPN and virt from the key, which packs them above the access and privilege
-  always_comb begin
-    mark_alloc = {hint_alloc, demand_alloc};
-    for (int unsigned e = 0; e < DEPTH; e++) begin
-      key_vpn[e]  = mq_key[e][KEY_W-1-:VPN_W];
-      key_virt[e] = mq_key[e][$bits(zt_access_e)+$bits(zt_priv_e)];
-      mq_covered[e] = fence_start && mq_valid_q[e] && zt_fence_hits_walk(
-          fence, key_virt[e], zt_ctx_vmid(mq_ctx_q[e], key_virt[e]),
-          zt_ctx_asid(mq_ctx_q[e], key_virt[e]), key_vpn[e],
-          zt_ctx_root_size(mq_ctx_q[e], key_virt[e]));
-    end
-    send_index = send_tag[INDEX_W-1:0];
-    req_index = l2_req.tag[INDEX_W-1:0];
-    fill_waiters = l2_rsp.valid ? l2_rsp.waiters[DEPTH-1:0] : '0;
-  end
-
-  // Keep an entry's mark until it is allocated again, and carry it into the request
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mq_marked_q  <= '0;
-      req_marked_q <= 1'b0;
-    end else begin
-      mq_marked_q <= (mq_marked_q | mq_covered) & ~mark_alloc;
-      if (req_load) begin
-        req_marked_q <= send_found && (mq_marked_q[send_index] || mq_covered[send_index]);
-      end else if (l2_req.valid) begin
-        req_marked_q <= req_marked_q || mq_covered[req_index];
-      end
-    end
-  end
+  zt_l1_mark_track #(
+      .DEPTH(DEPTH)
+  ) u_mark_track (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fence_start  (fence_start),
+      .fence        (fence),
+      .valid_q      (mq_valid_q),
+      .alloc        ({hint_alloc, demand_alloc}),
+      .key          (mq_key),
+      .ctx_q        (mq_ctx_q),
+      .l2_req       (l2_req),
+      .req_load     (req_load),
+      .send_found   (send_found),
+      .send_tag     (send_tag),
+      .l2_rsp       (l2_rsp),
+      .covered      (mq_covered),
+      .waiters      (fill_waiters),
+      .waiter_marked(fill_waiter_marked),
+      .marked_q     (mq_marked_q),
+      .req_marked_q (req_marked_q)
+  );
 
   a_mq_marked :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -180,8 +167,7 @@ module zt_itlb_checker
 
   a_fill_unmarked :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      rsp_fill |-> l2_rsp.valid && !l2_rsp.nofill &&
-          ((fill_waiters & mq_valid_q & (mq_marked_q | mq_covered)) == '0))
+      rsp_fill |-> l2_rsp.valid && !l2_rsp.nofill && !fill_waiter_marked)
   else $error("filled a response marked nofill or waited for by a fenced entry");
 
 endmodule
