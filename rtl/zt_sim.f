@@ -12,6 +12,7 @@ rtl/assert/zt_l1_mark_track.sv
 rtl/assert/zt_dtlb_checker.sv
 rtl/assert/zt_itlb_checker.sv
 rtl/assert/zt_l2tlb_checker.sv
+rtl/assert/zt_l2tlb_mark_track.sv
 rtl/assert/zt_l2tlb_l3_checker.sv
 rtl/assert/zt_l2tlb_arb_checker.sv
 rtl/assert/zt_l2tlb_fill_checker.sv

@@ -31,14 +31,12 @@ module zt_l2tlb_l3_checker
   logic fill_slot;
   logic killed;
   logic reset_seen;
+  logic [L2_MSHRS-1:0] mshr_covered;
+  logic fill_marked;
+  logic lookup_marked;
   logic [3:1] slot_marked_q;
   logic [L2_MSHRS-1:0] mshr_marked_q;
   logic req_marked_q;
-  logic [3:0] slot_covered;
-  logic [L2_MSHRS-1:0] mshr_covered;
-  logic req_covered;
-  logic alloc_marked;
-  logic fill_marked;
 
   // Stay off until a reset has been seen, because every flop starts random at power-up
   initial reset_seen = 1'b0;
@@ -63,59 +61,33 @@ module zt_l2tlb_l3_checker
           (!itlb_rsp_d.valid || itlb_rsp_d.nofill))
   else $error("killed walk result of MSHR %0d sent to an L1 without nofill", op_l3.mshr);
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic op_covered(input zt_fence_t fence_in, input zt_l2_op_t op);
-    return zt_fence_hits_walk(fence_in, op.virt, op.vmid, op.asid, op.vpn,
-                              zt_ctx_root_size(op.ctx, op.virt));
-  endfunction
-
-  function automatic logic key_covered(input zt_fence_t fence_in, input logic virt,
-                                       input zt_vpn_t vpn, input zt_ctx_t ctx);
-    return zt_fence_hits_walk(fence_in, virt, zt_ctx_vmid(ctx, virt), zt_ctx_asid(ctx, virt),
-                              vpn, zt_ctx_root_size(ctx, virt));
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Find what a fence start covers in this cycle
-  always_comb begin
-    slot_covered[0] = fence_start && op_covered(fence, op_l0);
-    slot_covered[1] = fence_start && op_covered(fence, op_l1);
-    slot_covered[2] = fence_start && op_covered(fence, op_l2);
-    slot_covered[3] = fence_start && op_covered(fence, op_l3);
-    for (int i = 0; i < L2_MSHRS; i++) begin
-      mshr_covered[i] = fence_start && mshr_valid[i] &&
-          key_covered(fence, mshr_virt[i], mshr_vpn[i], mshr_ctx[i]);
-    end
-    req_covered = fence_start && key_covered(fence, l2_ptw_req.virt, l2_ptw_req.vpn,
-                                             l2_ptw_req.ctx);
-    alloc_marked = slot_marked_q[3] || slot_covered[3];
-    fill_marked = op_l3.valid && (op_l3.kind == L2OP_FILL) && mshr_valid[op_l3.mshr] &&
-        mshr_marked_q[op_l3.mshr];
-  end
-
   // Track the marks a fence start owes to slots, MSHRs and the walk request
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_marked_q <= '0;
-      mshr_marked_q <= '0;
-      req_marked_q  <= 1'b0;
-    end else begin
-      slot_marked_q[1] <= slot_covered[0];
-      slot_marked_q[2] <= slot_marked_q[1] || slot_covered[1];
-      slot_marked_q[3] <= slot_marked_q[2] || slot_covered[2];
-      for (int i = 0; i < L2_MSHRS; i++) begin
-        if (alloc_l3 && (free_id == zt_mshr_id_t'(i))) mshr_marked_q[i] <= alloc_marked;
-        else mshr_marked_q[i] <= mshr_marked_q[i] || mshr_covered[i];
-      end
-      if (walk_load) begin
-        req_marked_q <= mshr_marked_q[walk_id] || mshr_covered[walk_id];
-      end else if (walk_xfer) begin
-        req_marked_q <= 1'b0;
-      end else if (l2_ptw_req.valid) begin
-        req_marked_q <= req_marked_q || req_covered;
-      end
-    end
-  end
+  zt_l2tlb_mark_track u_mark_track (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fence_start  (fence_start),
+      .fence        (fence),
+      .op_l0        (op_l0),
+      .op_l1        (op_l1),
+      .op_l2        (op_l2),
+      .op_l3        (op_l3),
+      .alloc_l3     (alloc_l3),
+      .free_id      (free_id),
+      .walk_load    (walk_load),
+      .walk_id      (walk_id),
+      .walk_xfer    (walk_xfer),
+      .mshr_valid   (mshr_valid),
+      .mshr_virt    (mshr_virt),
+      .mshr_vpn     (mshr_vpn),
+      .mshr_ctx     (mshr_ctx),
+      .l2_ptw_req   (l2_ptw_req),
+      .mshr_covered (mshr_covered),
+      .fill_marked  (fill_marked),
+      .lookup_marked(lookup_marked),
+      .slot_marked_q(slot_marked_q),
+      .mshr_marked_q(mshr_marked_q),
+      .req_marked_q (req_marked_q)
+  );
 
   // Mark every covered slot, MSHR and waiting walk request nofill
   a_slot_marked :
@@ -144,7 +116,7 @@ module zt_l2tlb_l3_checker
 
   a_marked_lookup_answer :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      op_l3.valid && (op_l3.kind == L2OP_LOOKUP) && alloc_marked |->
+      lookup_marked |->
           (!dtlb_rsp_d.valid || dtlb_rsp_d.nofill) && (!itlb_rsp_d.valid || itlb_rsp_d.nofill))
   else $error("zt_l2tlb: lookup covered by a fence start answered without nofill");
 
