@@ -25,6 +25,7 @@ rtl/zt_ptw_beat.sv
 rtl/zt_ptw_step.sv
 rtl/zt_ptw_issue.sv
 rtl/zt_ptw.sv
+dv/formal/zt_wcache_ports.svh
 dv/formal/zt_wcache_free.sv
 dv/formal/zt_ptw_formal.sv
 rtl/assert/zt_ptw_kill_track.sv

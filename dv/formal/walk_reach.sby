@@ -24,6 +24,7 @@ rtl/zt_ptw_beat.sv
 rtl/zt_ptw_step.sv
 rtl/zt_ptw_issue.sv
 rtl/zt_ptw.sv
+dv/formal/zt_wcache_ports.svh
 dv/formal/zt_wcache_bounded.sv
 dv/formal/zt_ptw_formal.sv
 dv/formal/zt_ptw_reach_formal.sv
