@@ -7,24 +7,24 @@ module zt_l1_mark_track
     localparam int unsigned INDEX_W = $clog2(DEPTH),
     localparam int unsigned KEY_W   = VPN_W + 1 + $bits(zt_access_e) + $bits(zt_priv_e)
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         fence_start,
-    input  zt_fence_t                    fence,
-    input  logic      [DEPTH-1:0]        valid_q,
-    input  logic      [DEPTH-1:0]        alloc,
-    input  logic      [DEPTH-1:0][KEY_W-1:0] key,
-    input  zt_ctx_t   [DEPTH-1:0]        ctx_q,
-    input  zt_l2_req_t                   l2_req,
-    input  logic                         req_load,
-    input  logic                         send_found,
-    input  zt_mq_tag_t                   send_tag,
-    input  zt_l2_rsp_t                   l2_rsp,
-    output logic      [DEPTH-1:0]        covered,
-    output logic      [DEPTH-1:0]        waiters,
-    output logic                         waiter_marked,
-    output logic      [DEPTH-1:0]        marked_q,
-    output logic                         req_marked_q
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              fence_start,
+    input  zt_fence_t                         fence,
+    input  logic       [DEPTH-1:0]            valid_q,
+    input  logic       [DEPTH-1:0]            alloc,
+    input  logic       [DEPTH-1:0][KEY_W-1:0] key,
+    input  zt_ctx_t    [DEPTH-1:0]            ctx_q,
+    input  zt_l2_req_t                        l2_req,
+    input  logic                              req_load,
+    input  logic                              send_found,
+    input  zt_mq_tag_t                        send_tag,
+    input  zt_l2_rsp_t                        l2_rsp,
+    output logic       [DEPTH-1:0]            covered,
+    output logic       [DEPTH-1:0]            waiters,
+    output logic                              waiter_marked,
+    output logic       [DEPTH-1:0]            marked_q,
+    output logic                              req_marked_q
 );
 
   logic [DEPTH-1:0] key_virt;
