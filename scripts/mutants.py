@@ -25,7 +25,8 @@ HEADER = """\
 # The product RTL never carries these faults. Draws only append rows. A row leaves only when it
 # does not build or its line is gone. Status is drawn, killed or survived (the last recorded run),
 # equivalent: followed by the make target of the equivalence proof, or waived: followed by the
-# reason (at most two rows).
+# reason (at most two rows). A row whose text occurs more than once in its file must name the
+# line that holds it, and a row whose text is unique is planted where the text now is.
 # Only rows of the units listed on the enabled line run in make mutants.
 # enabled:
 """
@@ -329,17 +330,26 @@ def draw(args):
 
 # Running
 def apply(row, rtl_copy):
+    # Plant the fault and give its line number, or None with gone or ambiguous and the reason
     path = rtl_copy.parent / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     wanted = int(row["line"]) - 1
     places = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
     if not places:
-        return None
-    index = min(places, key=lambda place: abs(place - wanted))
+        return None, "gone", "the line is no longer in the file"
+    # Take a moved line only when its text is unique, because a repeated text may be another line
+    if wanted in places:
+        index = wanted
+    elif len(places) == 1:
+        index = places[0]
+    else:
+        return None, "ambiguous", (f"line {row['line']} does not hold the row's text, which occurs "
+                      f"{len(places)} times (lines "
+                      + ", ".join(str(place + 1) for place in places) + ")")
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    return index + 1
+    return index + 1, "", ""
 
 
 def run_one(test, rtl, out, limit, jobs):
@@ -380,15 +390,23 @@ def run_row(row, limit, jobs):
         shutil.rmtree(work)
     rtl_copy = work / "rtl"
     shutil.copytree(REPO / "rtl", rtl_copy)
-    if apply(row, rtl_copy) is None:
-        return row, "gone", "the line is no longer in the file"
+    planted, outcome, problem = apply(row, rtl_copy)
+    if planted is None:
+        shutil.rmtree(work, ignore_errors=True)
+        return row, outcome, problem, None
     result, reason = run_one(row["test"], rtl_copy, work / "out", limit, jobs)
-    # Keep the run logs and drop the copy and the simulator, because each row's build is large
+    # Keep the run and build logs and drop the copy and the simulator, because each row's build
+    # is large and a build error names its build log
     shutil.rmtree(rtl_copy, ignore_errors=True)
-    shutil.rmtree(work / "out" / "obj", ignore_errors=True)
+    for build in (work / "out" / "obj").glob("*"):
+        for path in build.iterdir():
+            if path.is_dir() and not path.is_symlink():
+                shutil.rmtree(path, ignore_errors=True)
+            elif path.name != "build.log":
+                path.unlink(missing_ok=True)
     outcome = {"fail": "killed", "pass": "survived", "build": "nobuild",
                "timeout": "timeout"}.get(result, "error")
-    return row, outcome, reason
+    return row, outcome, reason, planted
 
 
 def run(args):
@@ -428,12 +446,14 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_row, row, args.test_timeout, share) for row in ready]
         for future in concurrent.futures.as_completed(futures):
-            row, outcome, reason = future.result()
+            row, outcome, reason, planted = future.result()
             waived = row["status"].startswith(("waived", "equivalent"))
             if outcome == "survived" and waived:
                 outcome = f"survived ({row['status'].split(':')[0]})"
             counts[outcome] = counts.get(outcome, 0) + 1
+            moved = planted is not None and planted != int(row["line"])
             print(f"{row['id']} {outcome}: {row['file']}:{row['line']} {row['test']}"
+                  + (f" (planted at line {planted}, the row is behind it)" if moved else "")
                   + (f" ({reason})" if reason and outcome != "killed" else ""), flush=True)
             if args.record and not waived and outcome in ("killed", "survived"):
                 row["status"] = outcome
@@ -447,6 +467,8 @@ def run(args):
     if counts.get("nobuild") or counts.get("gone"):
         print("mutants: rows that do not build or whose line is gone leave the table "
               "(scripts/mutants.py prune)")
+    if counts.get("ambiguous"):
+        print("mutants: rows whose text occurs more than once must name the line that holds it")
     return 1 if bad or errors else 0
 
 
@@ -456,8 +478,9 @@ def prune_check(row):
     if work.exists():
         shutil.rmtree(work)
     shutil.copytree(REPO / "rtl", rtl_copy)
-    if apply(row, rtl_copy) is None:
-        return "line gone"
+    planted, outcome, problem = apply(row, rtl_copy)
+    if planted is None:
+        return "line gone" if outcome == "gone" else f"kept, {problem}"
     command = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "--top-module", "zt_cluster", "-f", "rtl/zt_sim.f"]
     done = subprocess.run(command, cwd=work, capture_output=True)
@@ -472,7 +495,10 @@ def prune(args):
         verdicts = list(pool.map(prune_check, rows))
     kept = []
     for row, verdict in zip(rows, verdicts):
-        if verdict:
+        if verdict and verdict.startswith("kept"):
+            print(f"{row['id']} {verdict}")
+            kept.append(row)
+        elif verdict:
             print(f"{row['id']} removed: {verdict}")
         else:
             kept.append(row)
@@ -490,9 +516,9 @@ def copy(args):
     if target.exists():
         shutil.rmtree(target)
     shutil.copytree(REPO / "rtl", target)
-    line = apply(found[0], target)
+    line, _, problem = apply(found[0], target)
     if line is None:
-        sys.exit(f"mutants: the line of {args.id} is no longer in {found[0]['file']}")
+        sys.exit(f"mutants: {args.id} not applied to {found[0]['file']}: {problem}")
     print(f"mutants: {args.id} applied to {target}/{Path(found[0]['file']).name} line {line}")
     return 0
 
