@@ -209,13 +209,25 @@ Weaknesses
    * - Level-0 cycles include sleep
      - A slice in reset or asleep reports level 0, so ``LEVEL0_CYCLES`` also counts the time the
        slice was off.
-   * - Planted-fault rows behind their lines
-     - About 20 rows of the planted-fault table name line numbers that later edits moved, in the
-       L2 MSHRs, the fence unit, the walker, both miss queues, the power controller and the
-       counter banks. The runner takes the line with the row's text nearest to that number. Most
-       of these texts occur once in their file, but those of M018, M019 and M040 (DTLB miss queue)
-       occur 7, 2 and 2 times, so those rows may plant their fault in another line than the one
-       drawn. This was not checked.
+   * - Planted-fault rows and moved lines
+     - Nineteen rows of the planted-fault table named line numbers that later edits had moved:
+       M003, M005, M006, M007, M010, M013, M018, M019, M020, M021, M025, M030, M032, M033, M036,
+       M037, M038, M040 and M047. Each row was followed from the table revision that set its line
+       to the current RTL, and every row now names the line that holds its text. The texts of
+       M018 (7 times), M043 (5), M032 (4), M050 (3), M019, M040, M048 and M062 (2 each) occur more
+       than once in their files. For each of these rows the code around its line where it was
+       drawn was compared with the current file, and the row names the same statement. With the
+       old numbers the runner's nearest-line rule still took the drawn line for every row, so no
+       recorded run planted its fault elsewhere. Every row was applied to a scratch copy with
+       ``scripts/mutants.py copy``, which changed only the row's line. The 19 moved rows were run
+       again (``scripts/mutants.py run --ids`` with those rows, ``--jobs 2``): 17 were caught and
+       M018 and M038 survived as equivalent, as recorded. The runner now refuses a row whose text
+       occurs more than once and not at its line, so such a move fails ``make mutants``. A row
+       whose text is unique still follows its text when it moves, and the run prints its new
+       line. The equivalence proofs of M018 and M038 date from before the walk match of fences
+       and the DTLB event count changed both miss queues, and were not run again. By reading, neither
+       change touches the faulty lines or what they drive, and the demand bit of the ITLB miss
+       queue's demand flags is still read nowhere.
    * - CI run time close to its aim
      - ``.ci/run`` took 1,756 s on a clean clone on 8 cores, against the half-hour aim. The four
        cluster testbench builds with coverage points take most of it (358 s for one core, 1,037 s
@@ -279,8 +291,19 @@ Checks not run
        and its next-page hint, a prefetch walk still reading non-leaf levels, a prefetch MSHR
        still waiting for a walker context, and OFF requests.
    * - Planted fault M050
-     - Waived. The prefetcher's feedback flag, set instead of cleared at the end of an interval,
-       changes no throttle decision by the reasoning in the table. ``make equiv-mutant ID=M050``
-       ran to its end in 14 minutes within its 1,800 s budget and gave no answer (exit 2),
-       because the flag holds a different value in reachable states, so registers paired by name
-       differ, and the equivalence job names no reset. It is not proved.
+     - Waived, because no throttle decision can differ. The prefetcher's feedback flag, set
+       instead of cleared at the end of an interval, is read only by the level choice (and by its
+       own next value). The reset, the enable bit and every interval end clear the flag together
+       with both accuracy scores, and every accuracy report sets it. So whenever the correct flag
+       is clear, no report has come since the scores were cleared and both scores are 0. With both
+       scores at 0 a set flag gives the same level as a clear one: the low score is not below 0,
+       so the level does not drop on accuracy, and the high score reaches 0, so the level rises as
+       it does with no report. The scores, the occupancy count and the interval count do not
+       depend on the flag. The nine tests of the prefetcher's unit testbench, pref_throttle and
+       pref_throttle_c2 among them, pass with the fault planted (``scripts/mutants.py copy M050``
+       and ``scripts/run_tests.py --rtl``), and the testbench compares the level with its model
+       every cycle. No directed test was added, because none can fail. ``make equiv-mutant
+       ID=M050`` ran to its end in 14 minutes within its 1,800 s budget and gave no answer (exit
+       2), because the flag holds a different value in reachable states, so registers paired by
+       name differ, and the equivalence job names no reset. It was not run again. It is not
+       proved.
