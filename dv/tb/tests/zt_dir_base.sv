@@ -4,6 +4,7 @@ package zt_dir_base;
   import zt_pkg::*;
   import zt_ref_pkg::*;
   import zt_tb_pkg::*;
+  import zt_tb_pwr::*;
 
   // Flags in PTE order (D A G U X W R V)
   localparam logic [7:0] FLAGS_RWX = 8'hCF;
@@ -90,6 +91,23 @@ package zt_dir_base;
       checks++;
       if (!condition) zt_error(message);
     endfunction
+
+    function zt_pwr_ctl ctl(int unsigned core);
+      return ctl_of(env, core);
+    endfunction
+
+    // Wake a sleeping core and wait until it is AWAKE with nothing left to do
+    task wake_wait(int unsigned core);
+      longint unsigned limit;
+      ctl(core).wake();
+      limit = zt_cycle + cfg.watchdog;
+      wait_cycles(1);
+      while (ctl(core).view != PV_AWAKE || ctl(core).phase != 0 || ctl(core).actions.size() != 0)
+      begin
+        if (zt_cycle > limit) $fatal(1, "watchdog: core %0d did not wake", core);
+        wait_cycles(1);
+      end
+    endtask
 
     // Wait until the testbench is idle, then a little longer
     task settle();

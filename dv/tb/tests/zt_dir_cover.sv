@@ -41,10 +41,6 @@ package zt_dir_cover;
     endfunction
     static bit registered = zt_test_registry::add(make());
 
-    function zt_pwr_ctl ctl(int unsigned core);
-      return ctl_of(env, core);
-    endfunction
-
     function logic [63:0] page_va(int unsigned page);
       return VA_BASE + 64'(page) * 64'h1000;
     endfunction
@@ -122,18 +118,6 @@ package zt_dir_cover;
       if (!ctl(core).last_accept) $fatal(1, "core %0d RET request was not accepted", core);
     endtask
 
-    task wake(int unsigned core);
-      longint unsigned limit;
-      ctl(core).wake();
-      limit = zt_cycle + cfg.watchdog;
-      wait_cycles(1);
-      while (ctl(core).view != PV_AWAKE || ctl(core).phase != 0 || ctl(core).actions.size() != 0)
-      begin
-        if (zt_cycle > limit) $fatal(1, "watchdog: core %0d did not wake", core);
-        wait_cycles(1);
-      end
-    endtask
-
     task read_status(int unsigned core, output zt_core_status_t status);
       logic [APB_DATA_W-1:0] data;
       bit error;
@@ -182,7 +166,7 @@ package zt_dir_cover;
                           fence_text(fence), env.fence[0].last_latency));
 
         // wake, replay and look the page up again
-        wake(1);
+        wake_wait(1);
         read_status(1, status);
         require(status.state == CS_AWAKE && status.count == 0,
                 $sformatf("%s: CORE_STATUS[1] state %0d and queue count %0d after the wake, expected AWAKE and 0",

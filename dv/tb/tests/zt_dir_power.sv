@@ -18,10 +18,6 @@ package zt_dir_power;
     zt_space space;
     int unsigned page_count = 256;
 
-    function zt_pwr_ctl ctl(int unsigned core);
-      return ctl_of(env, core);
-    endfunction
-
     function logic [63:0] page_va(int unsigned index);
       return PAGE_BASE + 64'(index) * 64'h1000;
     endfunction
@@ -91,18 +87,6 @@ package zt_dir_power;
       count = ctl(core).answers;
       ctl(core).request(state, wanted);
       wait_answer(core, count, accepted);
-    endtask
-
-    task wake_wait(int unsigned core);
-      longint unsigned limit;
-      ctl(core).wake();
-      limit = zt_cycle + cfg.watchdog;
-      wait_cycles(1);
-      while (ctl(core).view != PV_AWAKE || ctl(core).phase != 0 || ctl(core).actions.size() != 0)
-      begin
-        if (zt_cycle > limit) $fatal(1, "watchdog: core %0d did not wake", core);
-        wait_cycles(1);
-      end
     endtask
 
     task wait_ready(int unsigned core);
