@@ -12,19 +12,45 @@ package zt_dir_cover;
   // Shootdown target of the requirements, for one single-address broadcast with four cores awake
   localparam int unsigned TARGET_CYCLES = 40;
 
-  // Each HFENCE kind and filter broadcast from core 0 while core 1 sleeps in RET with the
-  // fenced page in its L1s. The page is moved before the fence, so after core 1 wakes and
-  // replays its queue the scoreboard fails any lookup that still returns the old frame.
+  // Each HFENCE kind and filter broadcast from core 0 while core 1 sleeps in RET, and delivered
+  // to core 2 awake. Before each broadcast both cores hold five entries in their L1s: the fenced
+  // page, a neighbour page of the same guest, the fenced VA under another ASID and under another
+  // VMID, and the same VA with V=0. The fenced page is moved, so the scoreboard fails any lookup
+  // that still returns its old frame. After core 1 wakes and replays its queue, a lookup of each
+  // entry on both cores must miss when the fence covers it and hit when it does not.
   class zt_pwr_hfence_replay extends zt_walk_test;
     localparam zt_asid_t ASID = 16'h0081;
+    localparam zt_asid_t OTHER_ASID = 16'h0082;
     localparam zt_vmid_t VMID = 14'h0081;
+    localparam zt_vmid_t OTHER_VMID = 14'h0083;
     localparam logic [63:0] VA_BASE = 64'h4000_0000;
     localparam logic [63:0] GPA_BASE = 64'h2000_0000;
+    localparam logic [63:0] OTHER_GPA_BASE = 64'h2010_0000;
     localparam logic [PPN_W-1:0] HOST_BASE = 44'h58_0000;
-    localparam int unsigned PAGES = 4;
+    localparam logic [PPN_W-1:0] OTHER_ASID_BASE = 44'h58_1000;
+    localparam logic [PPN_W-1:0] OTHER_VMID_BASE = 44'h58_2000;
+    localparam logic [PPN_W-1:0] V0_BASE = 44'h58_3000;
+    localparam int unsigned ROUNDS = 7;
+
+    // fenced pages are 0 to ROUNDS-1, their neighbours the next ROUNDS
+    localparam int unsigned PAGES = 2 * ROUNDS;
+
+    // entries held before each broadcast
+    typedef enum int unsigned {
+      VIEW_FENCED,
+      VIEW_NEIGHBOUR,
+      VIEW_OTHER_ASID,
+      VIEW_OTHER_VMID,
+      VIEW_V0,
+      VIEW_COUNT
+    } zt_view_e;
 
     zt_guest guest;
+    zt_guest other_guest;
+    zt_satp_t other_vsatp;
     zt_ctx_t ctx;
+    zt_ctx_t other_asid_ctx;
+    zt_ctx_t other_vmid_ctx;
 
     // per page: which of two guest-physical pages the VS leaf names, and which of two host
     // frames the G-stage leaf of that guest-physical page names
@@ -64,33 +90,71 @@ package zt_dir_cover;
     endfunction
 
     virtual function void build();
+      logic [63:0] gpa;
       if (cfg.cores < 3) $fatal(1, "%s needs 3 cores, this build has %0d", name(), cfg.cores);
       guest = new_guest(MODE_SV39, MODE_SV39, ASID, VMID);
+      other_guest = new_guest(MODE_SV39, MODE_SV39, ASID, OTHER_VMID);
+      other_vsatp = world.mem.new_root(MODE_SV39, OTHER_ASID);
+      ctx = guest_ctx(guest);
+      ctx.satp = world.mem.new_root(MODE_SV39, ASID);
+
+      // first-stage leaves of every space, before the pools are mapped
+      for (int p = 0; p < PAGES; p++) map_vs(p);
+      for (int p = 0; p < ROUNDS; p++) begin
+        gpa = OTHER_GPA_BASE + 64'(p) * 64'h1000;
+        world.mem.map(other_vsatp.ppn, MODE_SV39, page_va(p), PPN_W'(gpa >> 12), SIZE_4K,
+                      FLAGS_RWX, 2'd0);
+        world.mem.map(other_guest.vsatp.ppn, MODE_SV39, page_va(p), PPN_W'(page_gpa(p, 0) >> 12),
+                      SIZE_4K, FLAGS_RWX, 2'd0);
+        world.mem.map(ctx.satp.ppn, MODE_SV39, page_va(p), V0_BASE + PPN_W'(p), SIZE_4K, FLAGS_RWX,
+                      2'd0);
+      end
+
+      // G-stage leaves, then the table pools
       for (int p = 0; p < PAGES; p++) begin
-        map_vs(p);
         map_g(p, 0);
         map_g(p, 1);
       end
+      for (int p = 0; p < ROUNDS; p++) begin
+        world.mem.gmap(guest.hgatp.ppn, MODE_SV39, OTHER_GPA_BASE + 64'(p) * 64'h1000,
+                       OTHER_ASID_BASE + PPN_W'(p), SIZE_4K, FLAGS_G_RWX, 2'd0);
+        world.mem.gmap(other_guest.hgatp.ppn, MODE_SV39, page_gpa(p, 0),
+                       OTHER_VMID_BASE + PPN_W'(p), SIZE_4K, FLAGS_G_RWX, 2'd0);
+      end
       world.mem.gmap_pool(guest.hgatp.ppn, MODE_SV39);
-      ctx = guest_ctx(guest);
+      world.mem.gmap_pool(other_guest.hgatp.ppn, MODE_SV39);
+
+      other_asid_ctx = ctx;
+      other_asid_ctx.vsatp = other_vsatp;
+      other_vmid_ctx = ctx;
+      other_vmid_ctx.vsatp = other_guest.vsatp;
+      other_vmid_ctx.hgatp = other_guest.hgatp;
       for (int c = 0; c < cfg.cores; c++) use_ctx(c, ctx);
     endfunction
 
-    // Round r broadcasts kind and filter r; the HFENCE.GVMA rounds move the G-stage leaf, the
-    // HFENCE.VVMA rounds the VS leaf
+    // Round r broadcasts one HFENCE kind and filter; the HFENCE.GVMA rounds move the G-stage
+    // leaf of page r, the HFENCE.VVMA rounds its VS leaf
     function zt_fence_t round_fence(int unsigned round);
       unique case (round)
         0: return make_fence(FENCE_HFENCE_GVMA, 1'b1);
-        1: return make_fence(FENCE_HFENCE_GVMA, 1'b1, 1'b1, page_gpa(round, vs_moved[round]), 1'b0,
+        1: return make_fence(FENCE_HFENCE_GVMA, 1'b1, 1'b0, 0, 1'b0, 0, 1'b1, VMID);
+        2: return make_fence(FENCE_HFENCE_GVMA, 1'b1, 1'b1, page_gpa(round, vs_moved[round]), 1'b0,
                              0, 1'b1, VMID);
-        2: return make_fence(FENCE_HFENCE_VVMA, 1'b1, 1'b0, 0, 1'b0, 0, 1'b1, VMID);
-        default: return make_fence(FENCE_HFENCE_VVMA, 1'b1, 1'b0, 0, 1'b1, ASID, 1'b1, VMID);
+        3: return make_fence(FENCE_HFENCE_VVMA, 1'b1, 1'b0, 0, 1'b0, 0, 1'b1, VMID);
+        4: return make_fence(FENCE_HFENCE_VVMA, 1'b1, 1'b1, page_va(round), 1'b0, 0, 1'b1, VMID);
+        5: return make_fence(FENCE_HFENCE_VVMA, 1'b1, 1'b0, 0, 1'b1, ASID, 1'b1, VMID);
+        default: return make_fence(FENCE_HFENCE_VVMA, 1'b1, 1'b1, page_va(round), 1'b1, ASID, 1'b1,
+                                   VMID);
       endcase
+    endfunction
+
+    function bit is_gstage_round(int unsigned round);
+      return round < 3;
     endfunction
 
     function void move(int unsigned round);
       snapshot_va(ctx, 1'b1, page_va(round));
-      if (round < 2) begin
+      if (is_gstage_round(round)) begin
         g_moved[round][vs_moved[round]] = !g_moved[round][vs_moved[round]];
         map_g(round, vs_moved[round]);
       end else begin
@@ -99,24 +163,31 @@ package zt_dir_cover;
       end
     endfunction
 
-    task wait_power(int unsigned core, longint unsigned count);
-      longint unsigned limit;
-      limit = zt_cycle + cfg.watchdog;
-      while (ctl(core).answers == count || ctl(core).phase != 0) begin
-        if (zt_cycle > limit) $fatal(1, "watchdog: core %0d power request not finished", core);
-        wait_cycles(1);
-      end
-    endtask
+    function zt_ctx_t view_ctx(zt_view_e view);
+      unique case (view)
+        VIEW_OTHER_ASID: return other_asid_ctx;
+        VIEW_OTHER_VMID: return other_vmid_ctx;
+        default: return ctx;
+      endcase
+    endfunction
 
-    task sleep_ret(int unsigned core);
-      longint unsigned count;
-      count = ctl(core).answers;
-      ctl(core).sleep(PWR_RET, 1);
-      wait_power(core, count);
+    function logic [63:0] view_va(zt_view_e view, int unsigned round);
+      return page_va(view == VIEW_NEIGHBOUR ? round + ROUNDS : round);
+    endfunction
 
-      // stop at once, because every later step needs the core asleep
-      if (!ctl(core).last_accept) $fatal(1, "core %0d RET request was not accepted", core);
-    endtask
+    // Whether a fence covers the entry of a view, by the kind and filter rules of Fences
+    function bit covers(zt_fence_t fence, zt_view_e view, int unsigned round);
+      zt_vmid_t vmid;
+      zt_asid_t asid;
+      logic [63:0] va;
+      if (view == VIEW_V0) return 1'b0;
+      vmid = (view == VIEW_OTHER_VMID) ? OTHER_VMID : VMID;
+      asid = (view == VIEW_OTHER_ASID) ? OTHER_ASID : ASID;
+      va = view_va(view, round);
+      if (fence.kind == FENCE_HFENCE_GVMA) return !fence.has_vmid || vmid == fence.vmid;
+      return vmid == fence.vmid && (!fence.has_asid || asid == fence.asid) &&
+             (!fence.has_addr || va[63:12] == fence.addr[63:12]);
+    endfunction
 
     task read_status(int unsigned core, output zt_core_status_t status);
       logic [APB_DATA_W-1:0] data;
@@ -126,19 +197,65 @@ package zt_dir_cover;
       status = decode_core_status(data);
     endtask
 
-    // Look the page up on one core and require the frame the model gives now
-    task check_page(int unsigned core, int unsigned page, string when);
+    task sleep_ret(int unsigned core);
+      longint unsigned count;
+      longint unsigned limit;
+      count = ctl(core).answers;
+      ctl(core).sleep(PWR_RET, 1);
+      limit = zt_cycle + cfg.watchdog;
+      while (ctl(core).answers == count || ctl(core).phase != 0) begin
+        if (zt_cycle > limit) $fatal(1, "watchdog: core %0d power request not finished", core);
+        wait_cycles(1);
+      end
+
+      // stop at once, because every later step needs the core asleep
+      if (!ctl(core).last_accept) $fatal(1, "core %0d RET request was not accepted", core);
+    endtask
+
+    // Bring every view's entry into every L1 of cores 1 and 2
+    task hold_views(int unsigned round);
+      for (int v = 0; v < VIEW_COUNT; v++) begin
+        for (int c = 1; c <= 2; c++) begin
+          use_ctx(c, view_ctx(zt_view_e'(v)));
+          lookup_all_ports(c, view_va(zt_view_e'(v), round) + 64'h10, v != VIEW_V0);
+        end
+        settle();
+      end
+      for (int c = 1; c <= 2; c++) use_ctx(c, ctx);
+      wait_cycles(2);
+    endtask
+
+    // Look up every view on port 0 of one core: a miss where the fence covers the entry, a hit
+    // where it does not, and the frame the model gives now
+    task check_views(int unsigned core, int unsigned round, zt_fence_t fence, string when);
       zt_ref_result_t result;
       zt_lookup_rsp_t rsp;
       zt_miss_rsp_t miss;
-      result = world.model.translate(ctx, 1'b1, PRIV_S, ACC_LOAD, page_va(page) + 64'h28);
-      lookup_wait_virt(core, 0, page_va(page) + 64'h28, ACC_LOAD, PRIV_S, 1'b1, rsp, miss);
-      require(result.fault.exc == EXC_NONE && answer_page(rsp, miss) == result.pa[PA_W-1:12],
-              $sformatf("%s: core %0d page %h answered frame %h (%s), model %s", when, core,
-                        page_va(page), answer_page(rsp, miss), rsp.kind.name(),
-                        world.model.describe(result)));
-      lookup_all_ports(core, page_va(page) + 64'h30, 1'b1);
-      settle();
+      zt_view_e view;
+      logic [63:0] va;
+      bit virt;
+      bit covered;
+      for (int v = 0; v < VIEW_COUNT; v++) begin
+        view = zt_view_e'(v);
+        va = view_va(view, round) + 64'h28;
+        virt = (view != VIEW_V0);
+        covered = covers(fence, view, round);
+        use_ctx(core, view_ctx(view));
+        wait_cycles(2);
+        result = world.model.translate(view_ctx(view), virt, PRIV_S, ACC_LOAD, va);
+        lookup_wait_virt(core, 0, va, ACC_LOAD, PRIV_S, virt, rsp, miss);
+        require(result.fault.exc == EXC_NONE && answer_page(rsp, miss) == result.pa[PA_W-1:12],
+                $sformatf("%s: core %0d %s %h answered frame %h (%s), model %s", when, core,
+                          view.name(), va, answer_page(rsp, miss), rsp.kind.name(),
+                          world.model.describe(result)));
+        require(rsp.kind == (covered ? RSP_MISS : RSP_HIT),
+                $sformatf("%s: core %0d %s %h answered %s, expected %s because the fence %s it",
+                          when, core, view.name(), va, rsp.kind.name(),
+                          covered ? "RSP_MISS" : "RSP_HIT", covered ? "covers" : "does not cover"));
+        settle();
+      end
+      use_ctx(core, ctx);
+      wait_cycles(2);
     endtask
 
     virtual task run();
@@ -146,13 +263,9 @@ package zt_dir_cover;
       zt_fence_t fence;
       set_prefetch(1'b0);
       ctl(1).auto_wake = 1'b0;
-      for (int round = 0; round < PAGES; round++) begin
+      for (int round = 0; round < ROUNDS; round++) begin
         fence = round_fence(round);
-
-        // the page in every L1 of cores 1 and 2
-        lookup_all_ports(1, page_va(round) + 64'h10, 1'b1);
-        lookup_all_ports(2, page_va(round) + 64'h10, 1'b1);
-        settle();
+        hold_views(round);
 
         // move the page and broadcast while core 1 sleeps in RET
         sleep_ret(1);
@@ -165,14 +278,14 @@ package zt_dir_cover;
         zt_info($sformatf("round %0d: %s done in %0d cycles with core 1 asleep in RET", round,
                           fence_text(fence), env.fence[0].last_latency));
 
-        // wake, replay and look the page up again
+        // wake, replay and look every entry up again
         wake_wait(1);
         read_status(1, status);
         require(status.state == CS_AWAKE && status.count == 0,
                 $sformatf("%s: CORE_STATUS[1] state %0d and queue count %0d after the wake, expected AWAKE and 0",
                           fence_text(fence), status.state, status.count));
-        check_page(1, round, $sformatf("after the replay of %s", fence_text(fence)));
-        check_page(2, round, $sformatf("after the delivery of %s", fence_text(fence)));
+        check_views(1, round, fence, $sformatf("after the replay of %s", fence_text(fence)));
+        check_views(2, round, fence, $sformatf("after the delivery of %s", fence_text(fence)));
       end
     endtask
   endclass
