@@ -1158,6 +1158,77 @@ package zt_dir_power;
     endtask
   endclass
 
+  // The cluster reset while core 0 drains a RET or OFF request: the request is never answered,
+  // every core wakes as from OFF with its L1s empty and its queue clear, and the handshake works
+  // again after the reset
+  class zt_pwr_cluster_drain extends zt_power_test;
+    virtual function string name();
+      return "pwr_cluster_drain";
+    endfunction
+
+    static function zt_test_base make();
+      zt_pwr_cluster_drain test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual task run();
+      int unsigned delays[2] = '{6, 11};
+      int unsigned first;
+      longint unsigned count;
+      zt_pwr_state_e state;
+      setup(2);
+      watch_ports();
+      foreach (delays[r]) begin
+        first = 32 * r;
+        state = (r % 2) ? PWR_OFF : PWR_RET;
+
+        // held pages on both cores, two of them changed without a fence
+        hold(0, first, 4);
+        hold(1, first + 8, 4);
+        remap(first);
+        remap(first + 8);
+
+        // cold misses keep the slice busy, so the drain cannot end before the reset
+        for (int k = 0; k < 6; k++) lookup(0, k % 3, page_va(first + 16 + k) + 64'h40, ACC_LOAD);
+        wait_cycles(2);
+        count = ctl(0).answers;
+        ctl(0).sleep(state, -1);
+        wait_cycles(1);
+        while (zt_cycle < ctl(0).since + delays[r]) wait_cycles(1);
+        require(!port_open[0] && ctl(0).phase == 1,
+                $sformatf("round %0d: core 0 not draining %0d cycles after the request", r,
+                          delays[r]));
+        zt_info($sformatf("round %0d: cluster reset %0d cycles into the drain of %s", r, delays[r],
+                          state.name()));
+        env.cluster_hold = 12;
+        wait_cycles(2);
+        for (int c = 0; c < cfg.cores; c++) wait_on_ports(c, page_va(first + 4) + 64'h30);
+        while (env.cluster_hold != 0 || !env.vif.rst_n) wait_cycles(1);
+        for (int c = 0; c < cfg.cores; c++)
+          expect_first_take(c, $sformatf("round %0d cluster reset end", r));
+        for (int c = 0; c < cfg.cores; c++) wait_ready(c);
+        settle();
+        require(ctl(0).answers == count,
+                $sformatf("round %0d: %s request answered across the cluster reset", r,
+                          state.name()));
+        for (int c = 0; c < cfg.cores; c++)
+          expect_status(c, CS_AWAKE, 0, 0, $sformatf("round %0d after the cluster reset", r));
+        check_walked(0, first, 4, $sformatf("round %0d after the cluster reset", r));
+        check_walked(1, first + 8, 4, $sformatf("round %0d after the cluster reset", r));
+        check_pages(0, first + 16, 6, $sformatf("round %0d misses lost to the reset", r));
+
+        // a sleep and wake after the reset
+        hold(0, first + 24, 2);
+        sleep_now(0, state);
+        wake_wait(0);
+        settle();
+        expect_status(0, CS_AWAKE, 0, 0, $sformatf("round %0d after the next wake", r));
+        check_pages(0, first + 24, 2, $sformatf("round %0d after the next wake", r));
+      end
+    endtask
+  endclass
+
   // A demand miss into a prefetch walk's page, swept around a sleep request of the same core. At
   // the ports the prefetch MSHR counts as held at the drain when the prefetch walk's leaf read was
   // issued before the ports closed and its R beat came after the cycle following the close, since
