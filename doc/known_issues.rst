@@ -89,17 +89,6 @@ Rules and figures not met
        L2 fill stays valid and is not allocated again until the fill has passed L3 is not
        proved. A variant of ``l2_mark`` that asserts it, with the walker answering only walks
        that it has accepted and not answered, was undecided after 15 minutes of abc pdr.
-   * - Cover bins not hit
-     - 4 of the 187 bins of the test plan's cover points are not hit in the CI run
-       (dv/README.rst, Coverage): replayed HFENCE.GVMA with a VMID alone, replayed HFENCE.VVMA
-       with an address and with an address and an ASID, and a cluster reset while a core drains.
-       Random power tests hit the first three before their stimulus changed with this release's
-       power controller model, and the fourth only because a request for state 3 was then sampled
-       as a drain. ``pwr_hfence_replay`` covers the four other HFENCE filters of a replayed
-       broadcast and ``pwr_cluster_replay`` the cluster reset during replay, and neither was
-       extended to these four. Each is listed with its reason in ``dv/coverage_known_misses.tsv``,
-       and ``make coverage`` reports those as known misses instead of failing on them, as it does
-       on any other bin not hit.
    * - Broadcast within 40 cycles while covered walks are in flight
      - A single-address broadcast reaches sync done in 18 to 21 cycles with four cores awake
        (``bcast_latency``), and in 21 when the other cores walk in other regions
