@@ -30,7 +30,7 @@ package zt_dir_cover;
     localparam logic [PPN_W-1:0] OTHER_ASID_BASE = 44'h58_1000;
     localparam logic [PPN_W-1:0] OTHER_VMID_BASE = 44'h58_2000;
     localparam logic [PPN_W-1:0] V0_BASE = 44'h58_3000;
-    localparam int unsigned ROUNDS = 7;
+    localparam int unsigned ROUNDS = 8;
 
     // fenced pages are 0 to ROUNDS-1, their neighbours the next ROUNDS
     localparam int unsigned PAGES = 2 * ROUNDS;
@@ -132,24 +132,23 @@ package zt_dir_cover;
       for (int c = 0; c < cfg.cores; c++) use_ctx(c, ctx);
     endfunction
 
-    // Round r broadcasts one HFENCE kind and filter; the HFENCE.GVMA rounds move the G-stage
-    // leaf of page r, the HFENCE.VVMA rounds its VS leaf
-    function zt_fence_t round_fence(int unsigned round);
-      unique case (round)
-        0: return make_fence(FENCE_HFENCE_GVMA, 1'b1);
-        1: return make_fence(FENCE_HFENCE_GVMA, 1'b1, 1'b0, 0, 1'b0, 0, 1'b1, VMID);
-        2: return make_fence(FENCE_HFENCE_GVMA, 1'b1, 1'b1, page_gpa(round, vs_moved[round]), 1'b0,
-                             0, 1'b1, VMID);
-        3: return make_fence(FENCE_HFENCE_VVMA, 1'b1, 1'b0, 0, 1'b0, 0, 1'b1, VMID);
-        4: return make_fence(FENCE_HFENCE_VVMA, 1'b1, 1'b1, page_va(round), 1'b0, 0, 1'b1, VMID);
-        5: return make_fence(FENCE_HFENCE_VVMA, 1'b1, 1'b0, 0, 1'b1, ASID, 1'b1, VMID);
-        default: return make_fence(FENCE_HFENCE_VVMA, 1'b1, 1'b1, page_va(round), 1'b1, ASID, 1'b1,
-                                   VMID);
-      endcase
+    // Rounds 0 to 3 broadcast HFENCE.GVMA and move the G-stage leaf of page r, rounds 4 to 7
+    // HFENCE.VVMA and move its VS leaf. Bit 0 of the round adds the address filter and bit 1
+    // the VMID of HFENCE.GVMA or the ASID of HFENCE.VVMA.
+    function bit is_gstage_round(int unsigned round);
+      return round < 4;
     endfunction
 
-    function bit is_gstage_round(int unsigned round);
-      return round < 3;
+    function zt_fence_t round_fence(int unsigned round);
+      bit has_addr;
+      bit has_id;
+      has_addr = round[0];
+      has_id = round[1];
+      if (is_gstage_round(round))
+        return make_fence(FENCE_HFENCE_GVMA, 1'b1, has_addr, page_gpa(round, vs_moved[round]), 1'b0,
+                          0, has_id, VMID);
+      return make_fence(FENCE_HFENCE_VVMA, 1'b1, has_addr, page_va(round), has_id, ASID, 1'b1,
+                        VMID);
     endfunction
 
     function void move(int unsigned round);
