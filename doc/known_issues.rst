@@ -257,6 +257,16 @@ Weaknesses
        gone while the sequencer is still leaving an earlier reset would be missed, against the
        rule that a reset pulse of any width is caught. This was found by reading and is not
        simulated.
+   * - Walk-cache unit tests look up held keys only
+     - wcache_fence and wcache_flush look up only the keys that their model still holds, so an
+       entry that kept hitting after a fence or a flush would pass them. A planted fault that let
+       invalid G-stage leaf entries hit survived wcache_flush and was killed by ptw_fence_cache.
+       The back-to-back fill in wcache_fill repeats a key that the cache already holds, so a
+       compare that missed the entry written in the cycle before would pass it. Such a fault
+       survived wcache_fill and was killed by ptw_random_kill, ptw_throughput and
+       ptw_nested_random through the one-hit assertion of the walk caches. Both faults were
+       planted in an RTL change for timing that was not kept (see Clock of the full-size
+       design).
 
 Simulator cross-check differences
 ---------------------------------
