@@ -257,15 +257,15 @@ Failing tests
 -------------
 
 The tests below fail on the same cause, a ``core_rst_n`` pulse that the slice misses while it is
-leaving an earlier reset, against the rule of the interface's Resets section that a reset pulse of
-any width is caught. Edges are counted from the first edge at which ``core_rst_n`` is high again
-after the earlier reset, which is a reset without a handshake in the pair tests and the sleep's own
-reset in the wake tests. A pulse missed there shows in two ways. With ``core_ret_rst_n`` asserted
+leaving an earlier reset, against the rule that a reset pulse of any width is caught
+(Zaragoza-TLB interface, Resets). Edges are counted from the first edge at which ``core_rst_n``
+is high again after the earlier reset, which is a reset without a handshake in the pair tests and
+the sleep's own reset in the wake tests. A pulse missed there shows in two ways. With ``core_ret_rst_n`` asserted
 too, the L1 entries held before the pulse still hit after the wake. And for some timings, with or
 without ``core_ret_rst_n``, the slice checker reports a wake pulse during the retention freeze
 (``a_wake_after_freeze``), which stops the run, so a test reports no round after that one.
 The offsets below were found by running each offset and kind on its own with ``+first``, ``+last``
-and ``+kind`` (dv/README.rst, Reset pulse tests). Every other offset and kind of the sweeps
+and ``+kind`` (Verification, Reset pulse tests). Every other offset and kind of the sweeps
 passed, and a second seed (201) failed each test in the same round as its listed seed.
 
 .. list-table::
