@@ -45,12 +45,14 @@ package zt_dir_rst_timing;
     int unsigned gate_errors;
     int unsigned bystander_errors;
     longint unsigned pulses_seen;
+    bit core_rst_n_before = 1'b1;
     zt_pwr_ctl target_ctl;
 
     function void sample_gate();
       if (!env.vif.rst_n) return;
+      if (!env.vif.core_rst_n[TARGET] && core_rst_n_before) pulses_seen++;
+      core_rst_n_before = env.vif.core_rst_n[TARGET];
       if (!env.vif.core_rst_n[TARGET]) begin
-        if (!gate_low_seen) pulses_seen++;
         gate_low_seen = 1'b1;
         edges_since_rise = 0;
       end else if (gate_low_seen) begin
