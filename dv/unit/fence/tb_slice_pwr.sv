@@ -66,6 +66,27 @@ module tb_slice_pwr;
       .pmp_ptw_rsp        ('0)
   );
 
+  // Reset sequencer, driven on its own
+  logic seq_core_rst_n = 1'b1;
+  logic seq_core_ret_rst_n = 1'b1;
+  logic seq_slice_rst_n;
+  logic seq_slice_ret_rst_n;
+  logic seq_slice_clamp;
+  logic seq_slice_ret_hold;
+  logic seq_slice_ports_open;
+
+  zt_slice_rst u_slice_rst (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .core_rst_n      (seq_core_rst_n),
+      .core_ret_rst_n  (seq_core_ret_rst_n),
+      .slice_rst_n     (seq_slice_rst_n),
+      .slice_ret_rst_n (seq_slice_ret_rst_n),
+      .slice_clamp     (seq_slice_clamp),
+      .slice_ret_hold  (seq_slice_ret_hold),
+      .slice_ports_open(seq_slice_ports_open)
+  );
+
   always #5 clk = ~clk;
 
   int cycle;
@@ -299,13 +320,116 @@ module tb_slice_pwr;
              count, last_ack - first);
   endtask
 
+  // Note slice resets and retention resets seen at clock edges since a given cycle
+  int pulse_cycle;
+  bit reset_after;
+  bit ret_reset_after;
+
+  always @(posedge clk) begin
+    if (cycle > pulse_cycle && !seq_slice_rst_n) reset_after <= 1'b1;
+    if (cycle > pulse_cycle && !seq_slice_ret_rst_n) ret_reset_after <= 1'b1;
+  end
+
+  // Pulse the sequencer's resets for a fraction of a cycle, away from the clock edge
+  task automatic short_pulse(input logic with_ret);
+    #1;
+    seq_core_rst_n = 1'b0;
+    if (with_ret) seq_core_ret_rst_n = 1'b0;
+    #2;
+    seq_core_rst_n = 1'b1;
+    seq_core_ret_rst_n = 1'b1;
+  endtask
+
+  // Wait until the sequencer has opened the ports, and return the cycles waited
+  task automatic wait_open(output int waited);
+    waited = 0;
+    while (!seq_slice_ports_open || seq_slice_clamp) begin
+      step(1);
+      waited++;
+      if (waited > 100) begin
+        fail("sequencer did not return to run");
+        return;
+      end
+    end
+  endtask
+
+  // Start a reset of FIRST_WIDTH cycles, then a short pulse of both resets OFFSET cycles after
+  // its start, and require a slice reset and a retention reset after the short pulse
+  localparam int unsigned FIRST_WIDTH = 2;
+
+  task automatic pulse_pair(input int offset, output bit missed);
+    int waited;
+    seq_core_rst_n = 1'b0;
+    step(FIRST_WIDTH);
+    seq_core_rst_n = 1'b1;
+    step(offset - FIRST_WIDTH);
+    pulse_cycle = cycle;
+    reset_after = 1'b0;
+    ret_reset_after = 1'b0;
+    short_pulse(1'b1);
+    step(2);
+    wait_open(waited);
+    step(2);
+    missed = !reset_after || !ret_reset_after;
+    $display("offset %0d: slice reset %0s, retention reset %0s", offset,
+             reset_after ? "seen" : "missed",
+             ret_reset_after ? "seen" : "missed");
+  endtask
+
+  // Sweep a short second pulse over every cycle of a first reset's sequence
+  task automatic check_rst_pulse();
+    int length;
+    int misses;
+    bit missed;
+    wait_open(length);
+
+    // Time one sequence from the fall of core_rst_n to the open ports
+    seq_core_rst_n = 1'b0;
+    step(FIRST_WIDTH);
+    seq_core_rst_n = 1'b1;
+    wait_open(length);
+    length += FIRST_WIDTH;
+    $display("rst_pulse: a reset of %0d cycles keeps the ports closed for %0d cycles", FIRST_WIDTH,
+             length);
+    step(4);
+
+    // Catch one short pulse of both resets on its own
+    pulse_cycle = cycle;
+    reset_after = 1'b0;
+    ret_reset_after = 1'b0;
+    short_pulse(1'b1);
+    wait_open(length);
+    misses = int'(!reset_after || !ret_reset_after);
+    $display("single short pulse: slice reset %0s, retention reset %0s",
+             reset_after ? "seen" : "missed",
+             ret_reset_after ? "seen" : "missed");
+    step(4);
+
+    for (int offset = FIRST_WIDTH; offset <= length + 1; offset++) begin
+      pulse_pair(offset, missed);
+      misses += int'(missed);
+      step(4);
+    end
+    if (misses != 0) fail($sformatf("%0d short pulses missed", misses));
+    else $display("rst_pulse: every short pulse caught at %0d offsets", length + 2 - FIRST_WIDTH);
+  endtask
+
   initial begin
+    string test_name;
     cycle  = 0;
     errors = 0;
-    $display("tb_slice_pwr: start");
+    pulse_cycle = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "ports";
+    $display("tb_slice_pwr: start, test %s", test_name);
     step(4);
     rst_n = 1'b1;
     step(8);
+    if (test_name == "rst_pulse") begin
+      check_rst_pulse();
+      if (errors == 0) $display("PASS tb_slice_pwr");
+      else $fatal(1, "FAIL tb_slice_pwr: %0d errors", errors);
+      $finish;
+    end
     check_pref_cfg();
     check_drain();
     check_idle();
