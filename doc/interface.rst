@@ -1223,11 +1223,12 @@ invalidation removes. The slice therefore reports ``woken`` (see `Slice status`_
 invalidation has taken effect in every array, and the power agent keeps the core's lookup and fence
 ports closed until that report of the current wake has reached it. The power agent must send the
 pulse only after the retention freeze of the reset has dropped, because a frozen L1 ignores the
-flush. It also sends no pulse from the cycle in which ``core_rst_n`` falls and the core's ports
-close (see `Resets`_) until that reset has ended. The freeze rises three cycles after the ports
-close, so a pulse sent in an earlier cycle is on the slice port, registered and flushed before
-the freeze, and a wake that was due meanwhile is sent when the clamp drops after the reset. The
-slice raises its own ready signals in the first cycle after its reset and invalidates nothing
+flush. It also sends no pulse once the core's ports have closed for a reset (see `Resets`_) until
+that reset has ended. The ports close as ``core_rst_n`` falls, at any time in the cycle, and the
+power agent sees the close through a two-stage synchronizer, so it can still send a pulse in the
+first two or three cycles after the close. The freeze rises six cycles after the ports close, so
+such a pulse is on the slice port, registered and flushed before the freeze. A wake that was due
+meanwhile is sent two cycles after the clamp drops at the end of the reset. The slice raises its own ready signals in the first cycle after its reset and invalidates nothing
 before a wake pulse asks for it. A wake pulse that finds the fence unit executing a fence
 is held until that fence is done, and ``woken`` waits with it. This cannot happen after a reset.
 
@@ -1836,12 +1837,21 @@ slice's outputs into the always-on region and the PMP port at 0.
 A slice reset is sequenced from the always-on region, and both of its edges are synchronized. A
 reset pulse of any width is caught. The core's lookup and fence ports of that slice close at once
 when ``core_rst_n`` falls (ready drops and requests are ignored), so no request is taken by a slice
-that is about to be reset. The clamp rises and every retention write is frozen three cycles after
-``core_rst_n`` falls. The slice reset, and the retention reset if ``core_ret_rst_n`` was also
-asserted, follow three cycles after the clamp. Release runs in reverse. The slice resets are
-released five cycles after ``core_rst_n`` rises, and the clamp, the freeze and the port gate drop
-three cycles later. Because the freeze comes first, no retention flop is caught part-way through a
-write. After ``rst_n`` the slices leave reset in the same way. The core's ports open only when its
+that is about to be reset. The clamp rises and every retention write is frozen six cycles after
+``core_rst_n`` falls, which leaves the power agent time to see the closed ports (see
+`Wake invalidation`_). The slice reset follows three cycles after the clamp, and with it the
+retention reset if ``core_ret_rst_n`` was asserted at any time since ``core_rst_n`` fell. Release
+runs in reverse. The slice resets are released five cycles after ``core_rst_n`` rises, and the
+clamp, the freeze and the port gate drop three cycles later. Because the freeze comes first, no
+retention flop is caught part-way through a write.
+
+A pulse of ``core_rst_n`` that comes after the slice resets have been released, while the clamp is
+still up, is held until the release has ended. The slice reset then runs again without dropping
+the clamp, the freeze or the port gate. It follows three cycles after the end of the release, with
+the retention reset if ``core_ret_rst_n`` was asserted in the meantime. A pulse that comes earlier
+in the sequence falls before or inside the slice reset in service and needs no second one.
+
+After ``rst_n`` the slices leave reset in the same way. The core's ports open only when its
 power agent has made it AWAKE, after the wake invalidation or the replay, so a lookup presented in
 the first cycle after a reset is not taken until ready rises.
 
