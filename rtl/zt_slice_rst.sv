@@ -14,15 +14,19 @@ module zt_slice_rst
     output logic slice_ports_open
 );
 
-  // Cycles between the clamp and the reset, on entry and on exit
+  // Cycles between the clamp and the reset, on entry and on exit, less one
   localparam int unsigned GUARD_CYCLES = 2;
-  localparam int unsigned COUNT_W = $clog2(GUARD_CYCLES + 1);
+  // Cycles between the port close and the clamp, less one. The power agent sees the close
+  // through a synchronizer, so a wake pulse it sends before then must pass the slice first.
+  localparam int unsigned CLOSE_CYCLES = 2;
+  localparam int unsigned COUNT_W = $clog2(GUARD_CYCLES + CLOSE_CYCLES + 1);
 
-  typedef enum logic [1:0] {
-    SEQ_RUN = 2'd0,
-    SEQ_ENTER = 2'd1,
-    SEQ_RESET = 2'd2,
-    SEQ_EXIT = 2'd3
+  typedef enum logic [2:0] {
+    SEQ_RUN = 3'd0,
+    SEQ_CLOSE = 3'd1,
+    SEQ_ENTER = 3'd2,
+    SEQ_RESET = 3'd3,
+    SEQ_EXIT = 3'd4
   } seq_state_e;
 
   seq_state_e state_q;
@@ -36,6 +40,9 @@ module zt_slice_rst
   logic core_rst_n_sync;
   logic core_ret_rst_n_sync;
   logic ret_req_q;
+  logic ret_req_d;
+  logic again_q;
+  logic again_d;
 
   // Catch reset pulses of any width, then synchronize both edges for the sequencer
   zt_rst_sync u_hold_core (
@@ -71,15 +78,23 @@ module zt_slice_rst
   assign core_rst_req = !core_rst_n_sync;
   assign core_ret_req = !core_ret_rst_n_sync;
 
-  // Clamp and freeze retention writes first, reset later; release in reverse
+  // Close the ports, then clamp and freeze retention writes, then reset; release in reverse
   always_comb begin
     state_d = state_q;
     count_d = count_q;
     unique case (state_q)
       SEQ_RUN: begin
         if (core_rst_req) begin
+          state_d = SEQ_CLOSE;
+          count_d = COUNT_W'(CLOSE_CYCLES);
+        end
+      end
+      SEQ_CLOSE: begin
+        if (count_q == '0) begin
           state_d = SEQ_ENTER;
           count_d = COUNT_W'(GUARD_CYCLES);
+        end else begin
+          count_d = count_q - 1'b1;
         end
       end
       SEQ_ENTER: begin
@@ -93,10 +108,29 @@ module zt_slice_rst
         end
       end
       SEQ_EXIT: begin
-        if (count_q == '0) state_d = SEQ_RUN;
-        else count_d = count_q - 1'b1;
+        if (count_q != '0) begin
+          count_d = count_q - 1'b1;
+        end else if (again_q || core_rst_req) begin
+          state_d = SEQ_ENTER;
+          count_d = COUNT_W'(GUARD_CYCLES);
+        end else begin
+          state_d = SEQ_RUN;
+        end
       end
       default: state_d = SEQ_RESET;
+    endcase
+  end
+
+  // Hold a request that comes after the slice reset has released, and reset again after the
+  // exit, because the slice already runs. The clamp stays up in between.
+  assign again_d = (state_q == SEQ_EXIT) && (again_q || core_rst_req) && (state_d == SEQ_EXIT);
+
+  // Collect the retention request of the reset in service, and in the exit that of the next one
+  always_comb begin
+    unique case (state_q)
+      SEQ_RUN: ret_req_d = core_rst_req && core_ret_req;
+      SEQ_RESET: ret_req_d = (state_d == SEQ_EXIT) ? 1'b0 : (ret_req_q || core_ret_req);
+      default: ret_req_d = ret_req_q || core_ret_req;
     endcase
   end
 
@@ -105,6 +139,7 @@ module zt_slice_rst
       state_q <= SEQ_RESET;
       count_q <= '0;
       ret_req_q <= 1'b1;
+      again_q <= 1'b0;
       slice_rst_n <= 1'b0;
       slice_ret_rst_n <= 1'b0;
       slice_clamp <= 1'b1;
@@ -112,13 +147,12 @@ module zt_slice_rst
     end else begin
       state_q <= state_d;
       count_q <= count_d;
-      if (state_q == SEQ_ENTER) ret_req_q <= core_ret_req;
-      else if (state_q == SEQ_RESET) ret_req_q <= ret_req_q || core_ret_req;
-      else if (state_q == SEQ_RUN) ret_req_q <= 1'b0;
+      ret_req_q <= ret_req_d;
+      again_q <= again_d;
       slice_rst_n <= !(state_d == SEQ_RESET);
       slice_ret_rst_n <= !(state_d == SEQ_RESET && (ret_req_q || core_ret_req));
-      slice_clamp <= (state_d != SEQ_RUN);
-      slice_ret_hold <= (state_d != SEQ_RUN);
+      slice_clamp <= (state_d != SEQ_RUN) && (state_d != SEQ_CLOSE);
+      slice_ret_hold <= (state_d != SEQ_RUN) && (state_d != SEQ_CLOSE);
     end
   end
 

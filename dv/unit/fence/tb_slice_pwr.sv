@@ -376,12 +376,55 @@ module tb_slice_pwr;
              ret_reset_after ? "seen" : "missed");
   endtask
 
+  // Count the edges until the sequencer's outputs follow core_rst_n, against the Resets section
+  localparam int unsigned CLAMP_CYCLES = 6;
+  localparam int unsigned RESET_CYCLES = 9;
+  localparam int unsigned RELEASE_CYCLES = 5;
+  localparam int unsigned OPEN_CYCLES = 8;
+
+  task automatic check_rst_timing();
+    int clamp_at;
+    int reset_at;
+    int release_at;
+    int open_at;
+    clamp_at = -1;
+    reset_at = -1;
+    seq_core_rst_n = 1'b0;
+    for (int count = 1; count <= 20 && reset_at < 0; count++) begin
+      step(1);
+      if (seq_slice_ports_open) fail("ports open during a core reset");
+      if (seq_slice_clamp && clamp_at < 0) clamp_at = count;
+      if (!seq_slice_rst_n) reset_at = count;
+    end
+    step(2);
+    release_at = -1;
+    open_at = -1;
+    seq_core_rst_n = 1'b1;
+    for (int count = 1; count <= 20 && open_at < 0; count++) begin
+      step(1);
+      if (seq_slice_rst_n && release_at < 0) release_at = count;
+      if (!seq_slice_clamp && seq_slice_ports_open) open_at = count;
+    end
+    if (clamp_at != CLAMP_CYCLES || reset_at != RESET_CYCLES) begin
+      fail($sformatf("clamp %0d and slice reset %0d cycles after the fall, expected %0d and %0d",
+                     clamp_at, reset_at, CLAMP_CYCLES, RESET_CYCLES));
+    end
+    if (release_at != RELEASE_CYCLES || open_at != OPEN_CYCLES) begin
+      fail($sformatf("release %0d and open %0d cycles after the rise, expected %0d and %0d",
+                     release_at, open_at, RELEASE_CYCLES, OPEN_CYCLES));
+    end
+    $display("rst_timing: clamp %0d and slice reset %0d cycles after the fall", clamp_at, reset_at);
+    $display("rst_timing: release %0d and open %0d cycles after the rise", release_at, open_at);
+    step(4);
+  endtask
+
   // Sweep a short second pulse over every cycle of a first reset's sequence
   task automatic check_rst_pulse();
     int length;
     int misses;
     bit missed;
     wait_open(length);
+    check_rst_timing();
 
     // Time one sequence from the fall of core_rst_n to the open ports
     seq_core_rst_n = 1'b0;
