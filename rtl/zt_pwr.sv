@@ -33,6 +33,7 @@ module zt_pwr
   logic seq_q;
   logic seq_d;
   logic req_sync;
+  logic closing_sync;
   logic answered;
   logic request;
   logic want_run;
@@ -54,6 +55,16 @@ module zt_pwr
       .rst_n     (rst_n),
       .data_async(pctl_pwr_req.req),
       .data_sync (req_sync)
+  );
+
+  // Take the port close through one synchronizer, because it falls with core_rst_n at any time
+  zt_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_sync_closing (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .data_async(rst_pwr_closing),
+      .data_sync (closing_sync)
   );
 
   // Decode a request not yet answered. The state field is held stable while req is high, so it
@@ -125,9 +136,9 @@ module zt_pwr
             waking_d = 1'b0;
             accept = want_run;
           end
-        end else if ((want_run || auto_wake_q) && !rst_pwr_closing) begin
-          // The ports close as core_rst_n falls and the freeze follows three cycles later, so a
-          // pulse sent while they are open is flushed by the slice before the freeze
+        end else if ((want_run || auto_wake_q) && !closing_sync) begin
+          // The freeze follows the port close by six cycles, so a pulse sent before the close
+          // has passed the synchronizer is flushed by the slice before the freeze
           if (state_q == CS_ASLEEP_RET) begin
             state_d = CS_REPLAY;
             wake_ret = 1'b1;

@@ -9,7 +9,7 @@ module zt_pwr_checker
     input zt_pwr_rsp_t    pwr_pctl_rsp,
     input logic           req_sync,
     input logic           rst_pwr_reset,
-    input logic           rst_pwr_closing,
+    input logic           closing_sync,
     input logic           wake_ret,
     input logic           wake_off,
     input zt_slice_pwr_t  slice_pwr_status,
@@ -96,7 +96,7 @@ module zt_pwr_checker
   // Send no wake once the ports have closed for a reset
   a_wake_open :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      wake_ret || wake_off |-> !rst_pwr_closing)
+      wake_ret || wake_off |-> !closing_sync)
   else $error("wake pulse sent after the ports closed for a reset");
 
   // Number every drain and wake, and send the number with the request
