@@ -361,6 +361,39 @@ progress of walks that fences kill.
        that raised the freeze again one cycle after the first had ended failed the same assertion
        in the four-state simulator before the fix (pwr_random, seed 63) and passes after it
        (``make four-state FOUR_STATE_TEST=pwr_random FOUR_STATE_SEED=63``).
+   * - DR-23
+     - A short pulse of ``core_rst_n`` that came after the slice resets had been released, while the
+       reset sequencer still held the clamp, was synchronized and gone before the sequencer
+       returned to its run state, which was the only state that took a request. The slice was
+       not reset for it. A short pulse of ``core_rst_n`` and ``core_ret_rst_n`` together also lost
+       its retention reset, because the sequencer kept only the retention request of the last
+       cycle before the slice reset.
+     - medium
+     - The sequencer holds a request that comes during the release and runs the slice reset again
+       when the release ends, with the clamp, the freeze and the port gate kept up. It collects the
+       retention request from the cycle it takes the reset until the slice reset.
+     - slice_rst_pulse (dv/unit/fence) sends a pulse of both resets shorter than a cycle on its
+       own and at each of the 13 cycles from the end of a 2-cycle reset to one cycle after the
+       ports reopen, and requires a slice reset and a retention reset after each. It also checks
+       the cycle counts of the Resets section. On the design before the fix the slice reset was
+       missed at 2 of 10 offsets, and the retention reset at 7 of them and for the pulse alone.
+       Planted faults M070 to M073 (dv/mutants/mutants.tsv).
+   * - DR-24
+     - The power agent held a wake while the core's ports were closed for a reset by reading the
+       port gate, which falls with ``core_rst_n`` at any time in the cycle, without a
+       synchronizer. When ``core_rst_n`` fell within the setup time of an edge, the agent's flops
+       could disagree on whether the wake pulse was sent.
+     - low
+     - The agent takes the port close through a two-stage synchronizer, and the sequencer raises
+       the clamp and the freeze six cycles after the close instead of three, so a pulse sent
+       before the agent sees the close is flushed before the freeze. A wake due after a reset
+       goes out two cycles after the clamp drops. The power checker asserts that no wake is sent
+       while the synchronized close is set.
+     - pwr_reset_replay_ret_early and pwr_reset_replay_ret_early_core (dv/tb), run again by hand
+       at every delay from 1 to 14 cycles after RUN with and without ``+keep_ret``, all passing
+       with the slice checker's wake-after-freeze assertion. The pwr_reset tests of dv/tb and
+       dv/unit/pwr, and planted fault M074. A synchronizer that takes a cycle longer is not
+       simulated (see the known issues).
 
 An HFENCE.GVMA still kills every V=1 walk of its VMIDs, because combined entries and nested walks
 are not indexed by guest-physical address, so it can wait for a protected guest walk. The

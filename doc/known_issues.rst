@@ -228,20 +228,6 @@ Weaknesses
        tests of 5,000 cycles in ``make test-largest``, which is not part of CI because its build
        took 3,292 s on a loaded machine (see the README). CI simulates each of its values in another
        build (dv/README.rst, Parameter sets).
-   * - Wake hold taken from an asynchronous edge
-     - The power agent holds a wake while the core's ports are closed for a reset, and the ports
-       close as ``core_rst_n`` falls, without a synchronizer. When ``core_rst_n`` falls within the
-       setup time of an edge, the agent's flops can disagree on whether the wake was sent. Either
-       way the clamp rises three cycles later and the agent wakes the core again after the reset,
-       but a pulse sent in that cycle meets the freeze, which the slice checker's wake-after-freeze
-       assertion would report. The testbench drives ``core_rst_n`` between edges, so this case is
-       not simulated.
-   * - Reset pulse during the exit of a slice reset
-     - The reset sequencer takes a new synchronized ``core_rst_n`` request only in its run
-       state. By reading its RTL, a pulse of ``core_rst_n`` short enough to be synchronized and
-       gone while the sequencer is still leaving an earlier reset would be missed, against the
-       rule that a reset pulse of any width is caught. This was found by reading and is not
-       simulated.
 
 Simulator cross-check differences
 ---------------------------------
@@ -278,6 +264,15 @@ Checks not run
        wake from 3 on (``make test``, the FIGURE line of pwr_drain_prefetch). Not swept: the ITLB
        and its next-page hint, a prefetch walk still reading non-leaf levels, a prefetch MSHR
        still waiting for a walker context, and OFF requests.
+   * - Port close within the setup time of a clock edge
+     - The power agent and the reset sequencer each take the port close through their own
+       two-stage synchronizer, so either can see it one cycle late when ``core_rst_n`` falls just
+       before an edge. In the worst case only the agent is late, and it can still send a wake
+       pulse two cycles after the cycle of the close. The pulse is then in the slice's register
+       two cycles before the freeze rises at the sixth edge after the close, which meets the slice
+       checker's wake-after-freeze assertion with no cycle to spare. This holds by counting the
+       cycles of the RTL. The testbenches drive ``core_rst_n`` between edges and the simulator
+       does not model a late synchronizer, so that case is not simulated.
    * - Planted fault M050
      - Waived. The prefetcher's feedback flag, set instead of cleared at the end of an interval,
        changes no throttle decision by the reasoning in the table. ``make equiv-mutant ID=M050``
