@@ -19,7 +19,8 @@ module zt_slice_rst
   // Cycles between the port close and the clamp, less one. The power agent sees the close
   // through a synchronizer, so a wake pulse it sends before then must pass the slice first.
   localparam int unsigned CLOSE_CYCLES = 2;
-  localparam int unsigned COUNT_W = $clog2(GUARD_CYCLES + CLOSE_CYCLES + 1);
+  localparam int unsigned COUNT_MAX = (GUARD_CYCLES > CLOSE_CYCLES) ? GUARD_CYCLES : CLOSE_CYCLES;
+  localparam int unsigned COUNT_W = $clog2(COUNT_MAX + 1);
 
   typedef enum logic [2:0] {
     SEQ_RUN = 3'd0,

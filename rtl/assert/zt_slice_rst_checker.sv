@@ -33,6 +33,12 @@ module zt_slice_rst_checker (
       $past(slice_rst_n, 1) && $past(slice_rst_n, 2))
   else $error("clamp or freeze released less than two cycles after the slice reset");
 
+  // Keep the clamp down for five edges after the ports close, for the power agent's synchronizer
+  a_close_before_clamp :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $fell(slice_ports_open) |-> !slice_clamp [* 5])
+  else $error("clamp raised less than six cycles after the ports closed");
+
   // Hold clamp, freeze and closed ports through the slice reset
   a_reset_closed :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
