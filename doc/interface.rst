@@ -1847,9 +1847,10 @@ retention flop is caught part-way through a write.
 
 A pulse of ``core_rst_n`` that comes after the slice resets have been released, while the clamp is
 still up, is held until the release has ended. The slice reset then runs again without dropping
-the clamp, the freeze or the port gate. It follows three cycles after the end of the release, with
-the retention reset if ``core_ret_rst_n`` was asserted in the meantime. A pulse that comes earlier
-in the sequence falls before or inside the slice reset in service and needs no second one.
+the clamp, the freeze or the port gate, so the hub and the power agent see a single reset. It
+follows three cycles after the end of the release, with the retention reset if ``core_ret_rst_n``
+was asserted in the meantime. A pulse that comes earlier in the sequence falls before or inside
+the slice reset in service and needs no second one.
 
 After ``rst_n`` the slices leave reset in the same way. The core's ports open only when its
 power agent has made it AWAKE, after the wake invalidation or the replay, so a lookup presented in
