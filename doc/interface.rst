@@ -1226,9 +1226,10 @@ pulse only after the retention freeze of the reset has dropped, because a frozen
 flush. It also sends no pulse once the core's ports have closed for a reset (see `Resets`_) until
 that reset has ended. The ports close as ``core_rst_n`` falls, at any time in the cycle, and the
 power agent sees the close through a two-stage synchronizer, so it can still send a pulse in the
-cycle of the close and in the one or two cycles after it. The freeze rises six cycles after the ports close, so
-such a pulse is on the slice port, registered and flushed before the freeze. A wake that was due
-meanwhile is sent two cycles after the clamp drops at the end of the reset. The slice raises its own ready signals in the first cycle after its reset and invalidates nothing
+cycle of the close and in the one or two cycles after it. The freeze rises six cycles after the
+ports close, so such a pulse is on the slice port, registered and flushed before the freeze. A
+wake that was due meanwhile is sent two cycles after the clamp drops at the end of the reset. The
+slice raises its own ready signals in the first cycle after its reset and invalidates nothing
 before a wake pulse asks for it. A wake pulse that finds the fence unit executing a fence
 is held until that fence is done, and ``woken`` waits with it. This cannot happen after a reset.
 
