@@ -330,11 +330,6 @@ Checks not run
        checker's wake-after-freeze assertion with no cycle to spare. This holds by counting the
        cycles of the RTL. The testbenches drive ``core_rst_n`` between edges and the simulator
        does not model a late synchronizer, so that case is not simulated.
-   * - Planted faults of the reset sequencer in ``make mutants``
-     - Rows M070 to M073 plant their faults in ``zt_slice_rst``, which is not a unit on the table's
-       ``enabled`` line, so ``make mutants`` does not run them. Each was killed by slice_rst_pulse
-       when run on its own (``scripts/mutants.py run --ids M070,M071,M072,M073``). Enabling them
-       would add four builds of the slice testbench to CI, which is close to its time aim.
    * - Planted fault M050
      - Waived, because no throttle decision can differ. The prefetcher's feedback flag, set
        instead of cleared at the end of an interval, is read only by the level choice (and by its
