@@ -377,7 +377,9 @@ progress of walks that fences kill.
        ports reopen, and requires a slice reset and a retention reset after each. It also checks
        the cycle counts of the Resets section. On the design before the fix the slice reset was
        missed at 2 of 10 offsets, and the retention reset at 7 of them and for the pulse alone.
-       Planted faults M070 to M073 (dv/mutants/mutants.tsv).
+       At the top level, seven of the ten rst_pulse tests (dv/tb) failed on that design for a
+       pulse 3 to 5 edges after an earlier reset ended, and all ten pass after the fix. Planted
+       faults M070 to M073 (dv/mutants/mutants.tsv).
    * - DR-24
      - The power agent held a wake while the core's ports were closed for a reset by reading the
        port gate, which falls with ``core_rst_n`` at any time in the cycle, without a

@@ -268,38 +268,10 @@ under Instruction-set simulator cross-check.
 Failing tests
 -------------
 
-The tests below fail on the same cause, a ``core_rst_n`` pulse that the slice misses while it is
-leaving an earlier reset, against the rule that a reset pulse of any width is caught
-(Zaragoza-TLB interface, Resets). Edges are counted from the first edge at which ``core_rst_n``
-is high again after the earlier reset, which is a reset without a handshake in the pair tests and
-the sleep's own reset in the wake tests. A pulse missed there shows in two ways. With ``core_ret_rst_n`` asserted
-too, the L1 entries held before the pulse still hit after the wake. And for some timings, with or
-without ``core_ret_rst_n``, the slice checker reports a wake pulse during the retention freeze
-(``a_wake_after_freeze``), which stops the run, so a test reports no round after that one.
-The offsets below were found by running each offset and kind on its own with ``+first``, ``+last``
-and ``+kind`` (Verification, Reset pulse tests). Every other offset and kind of the sweeps
-passed, and a second seed (201) failed each test in the same round as its listed seed.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Failing rounds
-   * - rst_pulse_pair_w1, rst_pulse_pair_w2 and rst_pulse_pair_w3 (dv/tb/tests), seeds 101 to
-       103
-     - A second pulse after a 2-cycle pulse. L1 entries kept through a second pulse with
-       ``core_ret_rst_n`` that is low at edge 3 or edge 5 alone, at edges 4 and 5, or at edges 3
-       to 5. The checker report for a second pulse of either kind low at edge 4 alone or at
-       edges 3 and 4.
-   * - rst_pulse_replay_w1, rst_pulse_replay_w2 and rst_pulse_replay_w3 (dv/tb/tests), seeds 107
-       to 109
-     - A pulse 1 to 3 cycles after RUN, in a wake from RET with six fences queued. The same
-       edges, outcomes and kinds as in the pair tests.
-   * - rst_pulse_wake_off (dv/tb/tests), seed 110
-     - A pulse 1 or 2 cycles after RUN, in a wake from OFF. The checker report for a pulse of
-       either kind low at edge 4 alone or at edges 3 and 4. The L1s are empty after a wake from
-       OFF, so a missed ``core_ret_rst_n`` does not show there.
+No listed test is failing. The ``rst_pulse_*`` tests (dv/tb/tests) first failed on a
+``core_rst_n`` pulse 3 to 5 edges after an earlier reset ended, which the slice missed while it
+left that reset. They pass since the reset sequencer holds such a pulse and runs the slice
+reset again (Zaragoza-TLB interface, Resets; DR-23).
 
 Checks not run
 --------------
