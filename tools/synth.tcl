@@ -42,8 +42,20 @@ if {[info exists ::env(ZT_STAGES)] && $::env(ZT_STAGES) ne ""} {
   lappend stage_options -stages $::env(ZT_STAGES)
 }
 
-puts "synth: building zt_cluster ($parameter_options) on $threads threads"
-synthesize {*}$stage_options
+# Take the effort from ZT_EFFORT, high unless set
+set effort high
+if {[info exists ::env(ZT_EFFORT)] && $::env(ZT_EFFORT) ne ""} {
+  set effort $::env(ZT_EFFORT)
+}
+
+# Take the draw from ZT_SEED, 0 unless set
+set seed 0
+if {[info exists ::env(ZT_SEED)] && $::env(ZT_SEED) ne ""} {
+  set seed $::env(ZT_SEED)
+}
+
+puts "synth: building zt_cluster ($parameter_options) on $threads threads at effort $effort, seed $seed"
+synthesize -effort $effort -seed $seed {*}$stage_options
 
 puts "synth: reports"
 report_design_area

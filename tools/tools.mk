@@ -1,6 +1,8 @@
 # Tool commands for elaboration and synthesis
 
 SYNTH_THREADS ?= $(JOBS)
+SYNTH_EFFORT ?= high
+SYNTH_SEED ?= 0
 ASAP7 ?= $(FLOW_HOME)/platforms/asap7
 ASAP7_LIBS := $(addprefix $(ASAP7)/lib/NLDM/, \
   asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -39,7 +41,7 @@ synth-%:
 	@$(call need,gatesyn)
 	@test -d $(ASAP7) || { echo "ASAP7 platform not found at $(ASAP7)"; exit 1; }
 	mkdir -p $(BUILD)/synth-$*
-	set -o pipefail; TMPDIR=/tmp ZT_PARAMS="$(PARAMS_$*)" ZT_STAGES="$(SYNTH_STAGES)" gatesyn tools/synth.tcl $(BUILD)/synth-$* $(CLUSTER_F) \
+	set -o pipefail; TMPDIR=/tmp ZT_PARAMS="$(PARAMS_$*)" ZT_STAGES="$(SYNTH_STAGES)" ZT_EFFORT="$(SYNTH_EFFORT)" ZT_SEED="$(SYNTH_SEED)" gatesyn tools/synth.tcl $(BUILD)/synth-$* $(CLUSTER_F) \
 	  syn/zt_cluster.sdc $(SYNTH_THREADS) $(ASAP7_LIBS) 2>&1 | tee $(BUILD)/synth-$*/synth.log
 	@! grep -q 'SDC-002' $(BUILD)/synth-$*/synth.log || \
 	  { echo "synth: a constraint was not applied (SDC-002), so the timing report is not valid"; exit 1; }
@@ -98,7 +100,7 @@ pnr: pnr-layout
 pnr-layout:
 	@$(call need,laypnr)
 	@test -d $(FLOW_HOME)/platforms/asap7 || { echo "pnr: OpenROAD-flow-scripts not found at FLOW_HOME"; exit 1; }
-	$(MAKE) --no-print-directory synth-$(PNR_SET) SYNTH_THREADS=$(PNR_CORES) \
+	$(MAKE) --no-print-directory synth-$(PNR_SET) SYNTH_THREADS=$(PNR_CORES) SYNTH_EFFORT=medium \
 	  SYNTH_STAGES=$(abspath $(BUILD))/synth-$(PNR_SET)/stages
 	rm -rf $(PNR_WORK)/results $(PNR_WORK)/logs $(PNR_WORK)/reports $(PNR_WORK)/objects
 	mkdir -p $(PNR_RESULTS)
