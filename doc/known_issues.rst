@@ -15,40 +15,36 @@ Rules and figures not met
    * - Item
      - Reason
    * - Clock of the full-size design
-     - ``make synth`` misses 320 MHz at the slow corner. Its last run on the final RTL gave a
-       worst slack of -88.1 ps and a total of -4,229.5 ps (1,568,412 cells, area 303,972 µm²).
-       The synthesis tool's own layout estimate gives +6 ps. The 251 failing endpoints lie in four
-       units. In one core's DTLB, paths from the L1 array's replacement state end at its entries
-       (128). In two cores' walkers, paths from the PMP answer (``pmp_ptw_rsp``) end at the
-       first-stage walk-cache match register (111), and paths from a context through the step
-       arbiter end at the G-stage leaf match register (3). The prefetcher's step adder (8) and the
-       DTLB miss queue's event count (1) fail as well. The run before missed by -131.1 ps with 94
-       failing endpoints in the walker and the DTLB, and the one before that by -26.9 ps in the
-       prefetcher only. Several units were merged between those runs, the walk caches' shared
-       entry store among them, and which change moved the walker paths was not found.
+     - ``make synth`` misses 320 MHz at the slow corner. On the final RTL it gives a worst slack
+       of -42.5 ps and a total of -820.1 ps (1,523,497 cells, area 301,789 µm²), with 54 failing
+       endpoints, all in one core's walker context registers, on the path from the AXI read
+       register through the PTE decode. Synthesis now builds at high effort. The same RTL at two
+       other draws of the synthesis (``make synth SYNTH_SEED=1`` and ``SYNTH_SEED=2``) missed by
+       -157.1 and -194.4 ps, again in the walker's contexts and also in the prefetcher's step
+       adder and the DTLB miss queue. Main's RTL before the reset sequencer's changes, which do
+       not touch those units, met the clock at high effort with +41.7 ps. So the design has no
+       margin at this clock, and the figure of one run moves by about 150 ps with the draw and
+       with small changes of the text. Registering the AXI read beat before the walker's
+       decode would cut the failing path but adds a cycle to every walker read, against the 6
+       cycles per read that the specification gives, and was not tried.
+       At medium effort, the earlier default, the final RTL before those changes missed by
+       -88.1 ps (251 endpoints in the prefetcher's step adder, the walker's walk-cache match
+       registers from the PMP answer, the DTLB array and the DTLB miss queue). Earlier runs
+       missed by -131.1 ps and -26.9 ps with other units failing.
        The prefetcher holds each stream's stepped next VPN in a register. A first run of the
        final prefetcher missed by -437.8 ps in the counter banks, from the APB write data through
        the increment of a counter load, and a byte-wise carry still missed by -367.3 ps. The load
        is now staged for the cycle after the write, and no counter bank path fails.
-       One attempt at the walker let its answered read take part in the AR arbitration before its
-       PMP answer. Its run missed by -239.8 ps with 1,713 failing endpoints, 1,385 of them in one
-       core's DTLB entry array and 15 in the prefetcher, although neither had changed, and the
-       four cores hold the same RTL. The figures of one run therefore move by about 100 ps with
-       small changes of the text, so that change was not kept. The RTL has no path from the PMP
-       answer into the walk caches, but the netlist has one through gates shared with the
-       contexts' next state, and which RTL structure leads synthesis there was not found.
-       A later attempt registered the walk caches' bare key compares and applied the valid bits
-       and the written entries in the cycle after. It also compared the miss queue's port keys
-       with the stored and the staged keys apart, and chose the high bits of the prefetcher's
-       step by an AND-OR. Its run missed by -101.5 ps with 1,051 failing endpoints, nearly all at
-       the DTLB array's entries, and no walk-cache or prefetcher register failed. With the L1
-       array's victim also moved to the end of its slot search and the miss queue's event count
-       formed for each allocation plan, the next run missed by -131.6 ps with 82 failing
-       endpoints. The PMP answer then reached the walk caches' new compare registers through a
-       key bit, and the LSU request reached the miss queue's entry state. Neither run improved
-       the worst slack by the run-to-run spread, so the RTL was left as it was. Every run reports
-       that the synthesis tool judged the clock loose and traded time for area, which built the
-       prefetcher's step from ripple adders. A setting that makes it favour speed was not tried.
+       Three attempts changed the RTL of the failing paths at medium effort without improving
+       the worst slack by more than the spread between runs, and were not kept: the walker's
+       answered read taking part in the AR arbitration before its PMP answer (-239.8 ps), the
+       walk caches' bare key compares registered with the valid bits applied a cycle later,
+       together with split key compares in the DTLB miss queue and an AND-OR step in the
+       prefetcher (-101.5 ps), and that change with the L1 array's victim chosen after its slot
+       search and the miss queue's event count formed for each allocation plan (-131.6 ps). The
+       RTL has no path from the PMP answer into the walk caches, but the medium-effort netlists
+       had one through gates shared with the contexts' next state.
+       The runs are logged in ``tools/synth_timing_log.rst``.
        ``make synth-large`` (8 cores, 64 DTLB entries, 8 contexts, depth 32) missed by -79.6 ps
        (3,274,423 cells, area 631,238 µm²) in the prefetcher's training adder, and by -20.5 ps
        from a walker context's state through the step arbiter into the walk-cache compare. It ran
@@ -171,14 +167,10 @@ Weaknesses
        of the contexts it covers, so fence-heavy code walks cold more often.
    * - Walker timing margin
      - The PMP/PMA answer only selects between prepared outcomes at the walker's context
-       registers and AR request. In the second attempt at the clock the path from a context's
-       state through the step arbiter into the walk-cache compare missed by -77 ps, while the tool
-       built slower logic throughout. The arbiter was then made shallower, and that path met the
-       clock in the run after. In the last run of ``make synth`` on the final RTL the path from
-       the PMP answer through the step decision into the walk-cache match register misses by
-       -68.5 ps. With the valid bits taken off the compare registers the netlist still had a path
-       from the PMP answer into them, which missed by -131.6 ps (see Clock of the full-size
-       design).
+       registers and AR request. At high effort the path from the AXI read register through the
+       PTE decode into the context registers is the worst in every run of the final RTL, from
+       -42.5 to -194.4 ps by the draw (see Clock of the full-size design). At medium effort the
+       path from the PMP answer into the walk-cache match registers missed by up to -131.6 ps.
    * - Demand misses that merge into a hint
      - A fetch that misses on the page of a next-page hint whose request has already left for the
        ITLB waits on the hint, and a DTLB miss on that page merges into the hint's MSHR. Like every
