@@ -1036,6 +1036,7 @@ package zt_tb_pkg;
     zt_apb_op_t op;
     int unsigned phase;
     longint unsigned since;
+    logic [APB_ADDR_W-1:0] last_addr;
     logic [APB_DATA_W-1:0] last_data;
     bit last_error;
     longint unsigned last_start;
@@ -1077,6 +1078,7 @@ package zt_tb_pkg;
         return;
       end
       if (phase == 2 && vif.hub_apb_rsp.pready) begin
+        last_addr = op.addr;
         last_data = vif.hub_apb_rsp.prdata;
         last_error = vif.hub_apb_rsp.pslverr;
         last_start = since;
@@ -1390,6 +1392,7 @@ package zt_tb_pkg;
     zt_world world;
 
     bit reset_from_start;
+    longint unsigned apb_waits;
 
     pure virtual function string name();
 
@@ -1564,9 +1567,11 @@ package zt_tb_pkg;
     task apb_read(logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data,
                   output bit error);
       longint unsigned count;
+      wait_apb_idle();
       count = env.apb.transfers;
       env.apb.read(addr);
       while (env.apb.transfers == count) wait_cycles(1);
+      check_apb_answer(addr);
       data = env.apb.last_data;
       error = env.apb.last_error;
     endtask
@@ -1574,11 +1579,26 @@ package zt_tb_pkg;
     task apb_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data, output bit error,
                    input logic [APB_DATA_W/8-1:0] strb = '1);
       longint unsigned count;
+      wait_apb_idle();
       count = env.apb.transfers;
       env.apb.write(addr, data, strb);
       while (env.apb.transfers == count) wait_cycles(1);
+      check_apb_answer(addr);
       error = env.apb.last_error;
     endtask
+
+    // Let queued transfers finish first, because the answer taken is that of the next transfer
+    // to complete, and the random tests queue reads of their own
+    task wait_apb_idle();
+      if (!env.apb.idle()) apb_waits++;
+      while (!env.apb.idle()) wait_cycles(1);
+    endtask
+
+    function void check_apb_answer(logic [APB_ADDR_W-1:0] addr);
+      if (env.apb.last_addr != addr)
+        zt_error($sformatf("APB answer for %h taken from the transfer to %h", addr,
+                           env.apb.last_addr));
+    endfunction
 
     // Resets, held for a number of cycles
     task reset_cluster(int unsigned cycles);

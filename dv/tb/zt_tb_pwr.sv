@@ -97,6 +97,12 @@ package zt_tb_pwr;
     bit request_hit_by_reset;
     bit run_kept;
 
+    // the wake after an unannounced reset, from its release until the ports open
+    bit reset_waking;
+    longint unsigned reset_open_at;
+    bit raised_waking;
+    longint unsigned runs_waking;
+
     // results a test may read
     bit last_accept;
     bit last_deny;
@@ -222,7 +228,7 @@ package zt_tb_pwr;
                            what, zt_cycle - since - 1, PWR_MIN_ANSWER));
       if (current.wanted == 1 && !accept && !(request_hit_by_reset && !run_kept))
         zt_error($sformatf("%s denied, expected accept", what));
-      if (current.wanted == 0 && accept && !request_hit_by_reset)
+      if (current.wanted == 0 && accept && !request_hit_by_reset && !raised_waking)
         zt_error($sformatf("%s accepted, expected deny", what));
 
       // the unused encoding is denied in every state and changes nothing
@@ -233,6 +239,28 @@ package zt_tb_pwr;
       end
 
       if (state == PWR_RUN) begin
+        // A RUN that reaches the agent while the core still wakes from an unannounced reset is
+        // accepted in the first AWAKE cycle, and one that comes later is denied. The ports open
+        // in the first AWAKE cycle, and the agent takes req three cycles after it is driven, so
+        // either answer is allowed when the ports opened within a cycle of that.
+        if (raised_waking) begin
+          if (accept && !reset_waking && reset_open_at < since + 3)
+            zt_error($sformatf("%s accepted, but the ports opened after the reset %0d cycles before it was taken",
+                               what, since + 3 - reset_open_at));
+          if (!accept && (reset_waking || reset_open_at > since + 4))
+            zt_error($sformatf("%s denied while the core still woke from a reset without a handshake",
+                               what));
+          runs_waking++;
+          if (accept) begin
+            run_accept_at = zt_cycle;
+            wakes++;
+            note($sformatf("RUN raised during the wake after a reset accepted %0d cycles after RUN reached the port",
+                           zt_cycle - since - 1));
+          end else begin
+            note("RUN raised as the wake after a reset ended denied");
+          end
+          return;
+        end
         if (run_kept && !accept)
           zt_error($sformatf("%s raised before a reset without a handshake was denied", what));
         if (view == PV_AWAKE && accept && !request_hit_by_reset)
@@ -296,6 +324,7 @@ package zt_tb_pwr;
         gap_running = 1'b0;
         resetting = 1'b0;
         foreign_reset = 1'b0;
+        reset_waking = 1'b0;
         return;
       end
       if (rsp.accept && rsp.deny) zt_error($sformatf("core %0d power accept and deny together", core));
@@ -320,6 +349,7 @@ package zt_tb_pwr;
           foreign_reset = 1'b0;
           if (foreign_ret_all) forget_stale();
           set_view(PV_AWAKE);
+          reset_waking = 1'b1;
           wake_measured = 1'b0;
           run_at = zt_cycle;
           ready_seen = 1'b0;
@@ -344,6 +374,11 @@ package zt_tb_pwr;
         default: if (rsp.accept || rsp.deny)
             zt_error($sformatf("core %0d power answer with no request", core));
       endcase
+
+      if (reset_waking && view == PV_AWAKE && any_port_ready()) begin
+        reset_waking = 1'b0;
+        reset_open_at = zt_cycle;
+      end
 
       // first ready cycle and first lookup after a wake
       if (view == PV_AWAKE && !wake_measured && run_at != 0) begin
@@ -386,6 +421,7 @@ package zt_tb_pwr;
       current = actions.pop_front();
       request_hit_by_reset = 1'b0;
       run_kept = 1'b0;
+      raised_waking = reset_waking && current.act == ACT_REQUEST && current.state == PWR_RUN;
       unique case (current.act)
         ACT_SLEEP, ACT_REQUEST: begin
           state = current.state;
