@@ -210,11 +210,11 @@ Weaknesses
      - A slice in reset or asleep reports level 0, so ``LEVEL0_CYCLES`` also counts the time the
        slice was off.
    * - RUN at the end of a reset wake checked to a cycle
-     - ``pwr_random`` raises RUN requests at random, and some reach the power agent while the core
-       still wakes from a slice reset without a handshake. The testbench sees the first AWAKE
-       cycle only as the cycle in which the core's ports open, so it takes either answer when the
-       ports opened in the cycle in which the agent takes the request or in the cycle after. An
-       earlier opening must give a deny and a later one an accept.
+     - The random tests raise RUN requests at random, and some reach the power agent while the core
+       still wakes from a cluster reset or from a slice reset without a handshake. The testbench
+       sees the first AWAKE cycle only as the cycle in which the core's ports open, so it takes
+       either answer when the ports opened in the cycle in which the agent takes the request or in
+       the cycle after. An earlier opening must give a deny and a later one an accept.
    * - Random APB reads not compared
      - The random tests read random offsets of the register map and check only the transfer's
        handshake, not PRDATA or PSLVERR. Register values are compared by the ``regs_*`` and

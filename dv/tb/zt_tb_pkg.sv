@@ -969,6 +969,9 @@ package zt_tb_pkg;
     longint unsigned denied;
     longint unsigned accepted;
 
+    // RUN requests raised while the core woke from a reset
+    longint unsigned runs_waking;
+
     function new(zt_vif_t vif, zt_tb_cfg cfg, int unsigned core);
       this.vif = vif;
       this.cfg = cfg;

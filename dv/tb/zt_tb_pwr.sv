@@ -97,11 +97,10 @@ package zt_tb_pwr;
     bit request_hit_by_reset;
     bit run_kept;
 
-    // the wake after an unannounced reset, from its release until the ports open
+    // the wake after a cluster reset or an unannounced slice reset, until the ports open
     bit reset_waking;
     longint unsigned reset_open_at;
     bit raised_waking;
-    longint unsigned runs_waking;
 
     // results a test may read
     bit last_accept;
@@ -239,7 +238,7 @@ package zt_tb_pwr;
       end
 
       if (state == PWR_RUN) begin
-        // A RUN that reaches the agent while the core still wakes from an unannounced reset is
+        // A RUN that reaches the agent while the core still wakes from a reset is
         // accepted in the first AWAKE cycle, and one that comes later is denied. The ports open
         // in the first AWAKE cycle, and the agent takes req three cycles after it is driven, so
         // either answer is allowed when the ports opened within a cycle of that.
@@ -324,7 +323,8 @@ package zt_tb_pwr;
         gap_running = 1'b0;
         resetting = 1'b0;
         foreign_reset = 1'b0;
-        reset_waking = 1'b0;
+        // every core wakes as from OFF after a cluster reset, without a request
+        reset_waking = 1'b1;
         return;
       end
       if (rsp.accept && rsp.deny) zt_error($sformatf("core %0d power accept and deny together", core));

@@ -13,7 +13,6 @@ package zt_rand_power;
     int unsigned status_every = 701;
     bit issued_bcast[CORES_MAX];
     longint unsigned status_reads;
-    longint unsigned runs_waking;
 
     virtual function string name();
       return "pwr_random";
@@ -114,14 +113,7 @@ package zt_rand_power;
       end
       zt_info($sformatf("%0d of %0d cores issued broadcasts, %0d status reads compared", issuers,
                         cfg.cores, status_reads));
-      runs_waking = 0;
-      for (int c = 0; c < cfg.cores; c++) runs_waking += ctl(c).runs_waking;
-      zt_info($sformatf("%0d RUN requests raised while a core woke from a reset, %0d register accesses waited for earlier transfers",
-                        runs_waking, apb_waits));
-
-      // kept seeds name the case they were kept for
-      if ($test$plusargs("need_run_waking") && runs_waking == 0)
-        zt_error("no RUN request was raised while a core woke from a reset");
+      zt_info($sformatf("%0d register accesses waited for earlier transfers", apb_waits));
       if ($test$plusargs("need_apb_wait") && apb_waits == 0)
         zt_error("no register access waited for an earlier transfer");
       if (issuers != cfg.cores && cfg.cores > 1)

@@ -115,6 +115,17 @@ package zt_tb_tests;
     virtual task at_cycle(int unsigned cycle);
     endtask
 
+    // Count the RUN requests that met a wake after a reset, which kept seeds require
+    virtual task finish();
+      longint unsigned runs_waking;
+      super.finish();
+      runs_waking = 0;
+      for (int c = 0; c < cfg.cores; c++) runs_waking += env.pwr[c].runs_waking;
+      zt_info($sformatf("%0d RUN requests raised while a core woke from a reset", runs_waking));
+      if ($test$plusargs("need_run_waking") && runs_waking == 0)
+        zt_error("no RUN request was raised while a core woke from a reset");
+    endtask
+
     virtual task run();
       int unsigned core;
       traffic(1'b1, rate_pct);
