@@ -113,6 +113,9 @@ package zt_rand_power;
       end
       zt_info($sformatf("%0d of %0d cores issued broadcasts, %0d status reads compared", issuers,
                         cfg.cores, status_reads));
+      zt_info($sformatf("%0d register accesses waited for earlier transfers", apb_waits));
+      if ($test$plusargs("need_apb_wait") && apb_waits == 0)
+        zt_error("no register access waited for an earlier transfer");
       if (issuers != cfg.cores && cfg.cores > 1)
         zt_error($sformatf("only %0d of %0d cores issued a broadcast", issuers, cfg.cores));
     endtask
