@@ -45,12 +45,13 @@ Rules and figures not met
        RTL has no path from the PMP answer into the walk caches, but the medium-effort netlists
        had one through gates shared with the contexts' next state.
        The runs are logged in ``tools/synth_timing_log.rst``.
-       ``make synth-large`` (8 cores, 64 DTLB entries, 8 contexts, depth 32) missed by -79.6 ps
-       (3,274,423 cells, area 631,238 µm²) in the prefetcher's training adder, and by -20.5 ps
-       from a walker context's state through the step arbiter into the walk-cache compare. It ran
-       on the design before the fixes of those two paths. A second run on the final design was
-       killed when the machine, shared with other jobs, ran out of its 23 GB of memory, so the
-       largest set has no figure for the final design.
+       ``make synth-large`` (8 cores, 64 DTLB entries, 8 contexts, depth 32) misses by -100.4 ps
+       on the final design at high effort, with a total of -38,185.3 ps (3,216,493 cells, area
+       628,891 µm²) and 2,014 failing endpoints. Most lie in the 64-entry L1 arrays, from the
+       replacement state into the entries (1,682 in the ITLB arrays, worst -39.9 ps, and 156 in
+       the DTLB arrays, worst -44.2 ps). The worst runs in the prefetcher, from its last-written
+       flag into the stream registers (136 endpoints), and 20 are in the walker's contexts from
+       the AXI read register (-18.5 ps). Only draw 0 was run.
    * - Layout run resumed
      - The layout of the small build passes ``make pnr-report`` at 320 MHz at both corners, but
        not from one uninterrupted ``make pnr-layout``. The first run was stopped in detailed

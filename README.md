@@ -90,7 +90,7 @@ The measured results below give the CI time.
 | Cover points of the test plan | every bin hit | 183 of 187 bins in the last full run. The other 4 (replayed HFENCE filters and a cluster reset during a drain) were hit afterwards by pwr_hfence_replay and pwr_cluster_drain, measured on a run of five power tests, and the full run has not been repeated | make coverage, scripts/coverage.py on those tests |
 | CI run time (.ci/run on a clean clone, 8 cores) | half an hour | 1,756 s | .ci/run |
 | Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met: worst slack -42.5 ps, total -820.1 ps (1,523,497 cells, area 301,789 µm²), 54 failing endpoints in one core's walker contexts, from the AXI read register. Other draws of the synthesis missed by up to -194.4 ps, and the RTL before the reset sequencer's last change met it with +41.7 ps, so the design has no margin at this clock | make synth |
-| The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | not met: worst slack -79.6 ps (3,274,423 cells, area 631,238 µm²), in the prefetcher's training adder, run before the last two timing fixes (a run on the final design ran out of memory) | make synth-large |
+| The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | not met: worst slack -100.4 ps, total -38,185.3 ps (3,216,493 cells, area 628,891 µm²), 2,014 failing endpoints, most in the 64-entry L1 arrays' replacement and the worst in the prefetcher's stream registers | make synth-large |
 | Layout of the small build (1 core, 16 DTLB entries, 2 contexts, depth 4) at 320 MHz, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | met. Worst setup slack +410.5 ps (WC) and +1,358.6 ps (BC), worst hold slack +35.0 ps (WC) and +6.7 ps (BC), 387,727 signal nets all routed, 0 router DRC violations. 385,453 cells and 12 macros, 71,192.5 um2, 43.4% of the core | make pnr-layout, make pnr-report |
 | Run time of the layout | none | 7,295 s on 4 threads of a machine shared by 8 workers (load about 40): 5,840 s until the first run was stopped in detailed routing for lack of memory, and 1,455 s for detailed routing, resumed from the global route, the final reports and the GDS merge. Synthesis of the small build took 67 s | make pnr-layout |
 | Synthesized small build leaves reset from X | every control output known | all 19 control outputs known in each of the 200 cycles after reset | make pnr-reset-x |
