@@ -109,6 +109,15 @@ package zt_dir_base;
       end
     endtask
 
+    // Read a core's CORE_STATUS register, which must answer without PSLVERR
+    task read_status(int unsigned core, output zt_core_status_t status);
+      logic [APB_DATA_W-1:0] data;
+      bit error;
+      apb_read(CORE_STATUS_BASE + APB_ADDR_W'(4 * core), data, error);
+      require(!error, $sformatf("CORE_STATUS[%0d] answered PSLVERR", core));
+      status = decode_core_status(data);
+    endtask
+
     // Wait until the testbench is idle, then a little longer
     task settle();
       wait_idle();

@@ -188,14 +188,6 @@ package zt_dir_cover;
              (!fence.has_addr || va[63:12] == fence.addr[63:12]);
     endfunction
 
-    task read_status(int unsigned core, output zt_core_status_t status);
-      logic [APB_DATA_W-1:0] data;
-      bit error;
-      apb_read(CORE_STATUS_BASE + APB_ADDR_W'(4 * core), data, error);
-      require(!error, $sformatf("CORE_STATUS[%0d] answered PSLVERR", core));
-      status = decode_core_status(data);
-    endtask
-
     task sleep_ret(int unsigned core);
       longint unsigned count;
       longint unsigned limit;

@@ -102,14 +102,6 @@ package zt_dir_power;
       while (!env.fence[core].idle()) wait_cycles(1);
     endtask
 
-    task read_status(int unsigned core, output zt_core_status_t status);
-      logic [APB_DATA_W-1:0] data;
-      bit error;
-      apb_read(CORE_STATUS_BASE + APB_ADDR_W'(4 * core), data, error);
-      require(!error, $sformatf("CORE_STATUS[%0d] answered PSLVERR", core));
-      status = decode_core_status(data);
-    endtask
-
     // Compare CORE_STATUS; a count or marker of -1 is not compared
     task expect_status(int unsigned core, zt_core_state_e state, int count, int marker,
                        string when);
