@@ -212,6 +212,12 @@ Weaknesses
        sees the first AWAKE cycle only as the cycle in which the core's ports open, so it takes
        either answer when the ports opened in the cycle in which the agent takes the request or in
        the cycle after. An earlier opening must give a deny and a later one an accept.
+       The case, and that of a CORE_STATUS read queued behind a random APB read, is kept by a
+       random seed (``pwr_random_small_run_waking``, ``pwr_random_small_apb_order`` and
+       ``reset_cluster_pair_run_waking``) that fails when the case no longer occurs. The seeds
+       that first raised them stopped doing so when the slice reset's entry grew by three cycles,
+       and were drawn again: of 180 seeds of ``pwr_random`` on the small build, 3 raised the RUN
+       case and 2 the queued read. A directed test would not depend on the timing.
    * - Random APB reads not compared
      - The random tests read random offsets of the register map and check only the transfer's
        handshake, not PRDATA or PSLVERR. Register values are compared by the ``regs_*`` and
