@@ -216,7 +216,7 @@ Weaknesses
        random seed (``pwr_random_small_run_waking``, ``pwr_random_small_apb_order`` and
        ``reset_cluster_pair_run_waking``) that fails when the case no longer occurs. The seeds
        that first raised them stopped doing so when the slice reset's entry grew by three cycles,
-       and were drawn again: of 180 seeds of ``pwr_random`` on the small build, 3 raised the RUN
+       and were drawn again: of 150 seeds of ``pwr_random`` on the small build, 3 raised the RUN
        case and 2 the queued read. A directed test would not depend on the timing.
    * - Random APB reads not compared
      - The random tests read random offsets of the register map and check only the transfer's
