@@ -242,9 +242,10 @@ Weaknesses
        change touches the faulty lines or what they drive, and the demand bit of the ITLB miss
        queue's demand flags is still read nowhere.
    * - CI run time close to its aim
-     - ``.ci/run`` took 1,756 s on a clean clone on 8 cores, against the half-hour aim. The four
-       cluster testbench builds with coverage points take most of it (358 s for one core, 1,037 s
-       for two, 1,184 s for four and 1,455 s for eight), because the design is flattened into each
+     - ``.ci/run`` took 1,631 s on a clean clone on 8 cores, against the half-hour aim, and an
+       earlier run 1,756 s. The four cluster testbench builds with coverage points take most of it
+       (413 s for one core, 838 s for two, 1,015 s for four and 1,327 s for eight), because the
+       design is flattened into each
        build and its generated code grows with the core count. The runner compiles small files in
        groups and through a compiler cache (Verification, Builds), and hierarchical Verilation,
        which would build a slice once, does not support the timing of the checkers' properties.

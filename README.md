@@ -85,10 +85,10 @@ The measured results below give the CI time.
 | Prefetch cost in demand walk throughput, random stream | at most 5% | none (8.51 to 8.65 walks per 100 cycles off, 8.56 to 8.85 on) | make test (pref_random_rate) |
 | Cycles added by the walker to each read | at most 6 | 6 | make test (ptw_latency) |
 | L2 hit latency at one lookup a cycle | 4 cycles | 4 | make test (hit_latency) |
-| Line coverage of the RTL in rtl/ and rtl/lib/, checkers and macro models left out | 90% | 99.2% (2,678 of 2,699 lines) | make coverage |
-| Branch coverage of the same RTL | 90% | 97.7% (968 of 991 arms) | make coverage |
-| Cover points of the test plan | every bin hit | 183 of 187 bins in the last full run. The other 4 (replayed HFENCE filters and a cluster reset during a drain) were hit afterwards by pwr_hfence_replay and pwr_cluster_drain, measured on a run of five power tests, and the full run has not been repeated | make coverage, scripts/coverage.py on those tests |
-| CI run time (.ci/run on a clean clone, 8 cores) | half an hour | 1,756 s | .ci/run |
+| Line coverage of the RTL in rtl/ and rtl/lib/, checkers and macro models left out | 90% | 99.2% (2,694 of 2,715 lines) | make coverage |
+| Branch coverage of the same RTL | 90% | 97.7% (973 of 996 arms) | make coverage |
+| Cover points of the test plan | every bin hit | 187 of 187 bins | make coverage |
+| CI run time (.ci/run on a clean clone, 8 cores) | half an hour | 1,631 s, with 2.3 GB left in build/ at its end | .ci/run |
 | Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met: worst slack -42.5 ps, total -820.1 ps (1,523,497 cells, area 301,789 µm²), 54 failing endpoints in one core's walker contexts, from the AXI read register. Other draws of the synthesis missed by up to -194.4 ps, and the RTL before the reset sequencer's last change met it with +41.7 ps, so the design has no margin at this clock | make synth |
 | The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | not met: worst slack -100.4 ps, total -38,185.3 ps (3,216,493 cells, area 628,891 µm²), 2,014 failing endpoints, most in the 64-entry L1 arrays' replacement and the worst in the prefetcher's stream registers | make synth-large |
 | Layout of the small build (1 core, 16 DTLB entries, 2 contexts, depth 4) at 320 MHz, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | met. Worst setup slack +410.5 ps (WC) and +1,358.6 ps (BC), worst hold slack +35.0 ps (WC) and +6.7 ps (BC), 387,727 signal nets all routed, 0 router DRC violations. 385,453 cells and 12 macros, 71,192.5 um2, 43.4% of the core | make pnr-layout, make pnr-report |
