@@ -11,6 +11,8 @@ import sys
 import tempfile
 from pathlib import Path
 
+from run_tests import drop_objects
+
 REPO = Path(__file__).resolve().parent.parent
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 COLUMNS = ["id", "file", "line", "old", "new", "test", "status"]
@@ -399,11 +401,7 @@ def run_row(row, limit, jobs):
     # is large and a build error names its build log
     shutil.rmtree(rtl_copy, ignore_errors=True)
     for build in (work / "out" / "obj").glob("*"):
-        for path in build.iterdir():
-            if path.is_dir() and not path.is_symlink():
-                shutil.rmtree(path, ignore_errors=True)
-            elif path.name != "build.log":
-                path.unlink(missing_ok=True)
+        drop_objects(build, keep=("build.log",))
     outcome = {"fail": "killed", "pass": "survived", "build": "nobuild",
                "timeout": "timeout"}.get(result, "error")
     return row, outcome, reason, planted

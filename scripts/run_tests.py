@@ -267,12 +267,12 @@ def build_command(build, rtl, obj_dir, jobs):
     return command
 
 
-def drop_objects(obj_dir):
-    """Remove everything but the linked simulator and the build log, because a cluster build
-    leaves over a gigabyte of generated C++ and objects and a full run holds dozens of builds;
-    the compiler cache keeps the objects that a rebuild needs"""
+def drop_objects(obj_dir, keep=("sim", "build.log")):
+    """Remove everything but the files named in keep, by default the linked simulator and the
+    build log, because a cluster build leaves over a gigabyte of generated C++ and objects and a
+    full run holds dozens of builds; the compiler cache keeps the objects that a rebuild needs"""
     for path in obj_dir.iterdir():
-        if path.name in ("sim", "build.log"):
+        if path.name in keep:
             continue
         if path.is_dir() and not path.is_symlink():
             shutil.rmtree(path, ignore_errors=True)
