@@ -82,7 +82,7 @@ module zt_l1_array
       zt_ppn_t ppn_any;
       zt_ppn_t mask_any;
       logic [1:0] pbmt_any;
-      logic [1:0] size_any;
+      logic [$bits(zt_size_e)-1:0] size_any;
       logic [CHECK_W-1:0] check_any;
       ppn_any   = '0;
       mask_any  = '0;
@@ -111,7 +111,7 @@ module zt_l1_array
         ppn_any |= {PPN_W{match[p][e]}} & entry_q[e].leaf.ppn & ppn_mask(entry_q[e].tag.size);
         mask_any |= {PPN_W{match[p][e]}} & ppn_mask(entry_q[e].tag.size);
         pbmt_any |= {2{match[p][e]}} & entry_q[e].leaf.pbmt;
-        size_any |= {2{match[p][e]}} & entry_q[e].tag.size;
+        size_any |= {$bits(zt_size_e){match[p][e]}} & entry_q[e].tag.size;
         check_any |= {CHECK_W{match[p][e]}} & check;
       end
 

@@ -100,12 +100,19 @@ package zt_pkg;
     PRIV_M = 2'd3
   } zt_priv_e;
 
-  typedef enum logic [1:0] {
-    SIZE_4K = 2'd0,
-    SIZE_2M = 2'd1,
-    SIZE_1G = 2'd2,
-    SIZE_512G = 2'd3
+  // Page sizes in increasing order, so sizes compare by value; a size is not a level
+  typedef enum logic [2:0] {
+    SIZE_4K = 3'd0,
+    SIZE_64K = 3'd1,
+    SIZE_2M = 3'd2,
+    SIZE_1G = 3'd3,
+    SIZE_512G = 3'd4
   } zt_size_e;
+
+  // Per piece of a VPN, whether two VPNs agree there: VPN[3:0], VPN[8:4], then one piece per
+  // level above level 0
+  localparam int unsigned VPN_PIECES = 5;
+  typedef logic [VPN_PIECES-1:0] zt_vpn_equal_t;
 
   typedef enum logic [1:0] {
     EXC_NONE = 2'd0,
@@ -519,9 +526,20 @@ package zt_pkg;
   function automatic zt_vpn_t zt_size_mask(input zt_size_e size);
     unique case (size)
       SIZE_4K: zt_size_mask = '1;
+      SIZE_64K: zt_size_mask = {{(VPN_W - 4) {1'b1}}, 4'd0};
       SIZE_2M: zt_size_mask = {{(VPN_W - 9) {1'b1}}, 9'd0};
       SIZE_1G: zt_size_mask = {{(VPN_W - 18) {1'b1}}, 18'd0};
       default: zt_size_mask = {{(VPN_W - 27) {1'b1}}, 27'd0};
+    endcase
+  endfunction
+
+  // Page size of a leaf at one level of a table (level 0 holds 4 KiB pages)
+  function automatic zt_size_e zt_level_size(input logic [1:0] level);
+    unique case (level)
+      2'd0: return SIZE_4K;
+      2'd1: return SIZE_2M;
+      2'd2: return SIZE_1G;
+      default: return SIZE_512G;
     endcase
   endfunction
 
@@ -758,24 +776,25 @@ package zt_pkg;
     return fence.has_addr && ((fence.kind == FENCE_SFENCE_VMA) || (fence.kind == FENCE_HFENCE_VVMA));
   endfunction
 
-  // Per level, whether two VPNs agree in the index bits of that level (level 3 takes every bit
-  // above level 2)
-  function automatic logic [3:0] zt_vpn_levels_equal(input zt_vpn_t first, input zt_vpn_t second);
-    logic [3:0] equal;
-    equal[0] = (first[8:0] == second[8:0]);
-    equal[1] = (first[17:9] == second[17:9]);
-    equal[2] = (first[26:18] == second[26:18]);
-    equal[3] = (first[VPN_W-1:27] == second[VPN_W-1:27]);
+  // Per piece, whether two VPNs agree (the last piece takes every bit above level 2)
+  function automatic zt_vpn_equal_t zt_vpn_levels_equal(input zt_vpn_t first, input zt_vpn_t second);
+    zt_vpn_equal_t equal;
+    equal[0] = (first[3:0] == second[3:0]);
+    equal[1] = (first[8:4] == second[8:4]);
+    equal[2] = (first[17:9] == second[17:9]);
+    equal[3] = (first[26:18] == second[26:18]);
+    equal[4] = (first[VPN_W-1:27] == second[VPN_W-1:27]);
     return equal;
   endfunction
 
-  // Whether a page of the given size holds both VPNs, from their per-level compare
-  function automatic logic zt_levels_same_page(input logic [3:0] equal, input zt_size_e size);
+  // Whether a page of the given size holds both VPNs, from their per-piece compare
+  function automatic logic zt_levels_same_page(input zt_vpn_equal_t equal, input zt_size_e size);
     unique case (size)
       SIZE_4K: return &equal;
-      SIZE_2M: return &equal[3:1];
-      SIZE_1G: return &equal[3:2];
-      default: return equal[3];
+      SIZE_64K: return &equal[4:1];
+      SIZE_2M: return &equal[4:2];
+      SIZE_1G: return &equal[4:3];
+      default: return equal[4];
     endcase
   endfunction
 
@@ -784,7 +803,7 @@ package zt_pkg;
   function automatic logic zt_fence_hits_walk(input zt_fence_t fence, input logic virt,
                                               input zt_vmid_t vmid, input zt_asid_t asid,
                                               input zt_vpn_t vpn, input zt_size_e reach);
-    logic [3:0] equal;
+    zt_vpn_equal_t equal;
     equal = zt_vpn_levels_equal(vpn, zt_va_vpn(fence.addr));
     return zt_fence_hits_ctx(fence, virt, vmid, asid) &&
         (!zt_fence_va_filter(fence) || zt_levels_same_page(equal, reach));

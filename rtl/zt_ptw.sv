@@ -65,8 +65,8 @@ module zt_ptw
   logic probe_filter_q;
   logic [WALK_CTX-1:0] probe_ctx_d;
   logic [WALK_CTX-1:0] probe_ctx_q;
-  logic [WALK_CTX-1:0][3:0] probe_levels_d;
-  logic [WALK_CTX-1:0][3:0] probe_levels_q;
+  zt_vpn_equal_t [WALK_CTX-1:0] probe_levels_d;
+  zt_vpn_equal_t [WALK_CTX-1:0] probe_levels_q;
   logic [WALK_CTX-1:0] fence_hit;
   logic [WALK_CTX-1:0][1:0] kills_q;
   logic [WALK_CTX-1:0] protect;

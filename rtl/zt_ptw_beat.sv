@@ -85,12 +85,12 @@ module zt_ptw_beat
     end else if (pte_leaf && beat_walk.nested && (beat_walk.stage == STAGE_S1)) begin
       // Keep the VS leaf and translate the final GPA
       next.vs_perm = pte_perm;
-      next.vs_size = zt_size_e'(beat_walk.level);
+      next.vs_size = zt_level_size(beat_walk.level);
       next.vs_pbmt = pte_pbmt;
       next.glob = beat_walk.glob || pte_perm.g;
       next = start_g(next, beat_final_gpa, 1'b1);
     end else if (pte_leaf) begin
-      next = finish_leaf(beat_walk, pte_leaf_ppn, pte_perm, pte_pbmt, zt_size_e'(beat_walk.level));
+      next = finish_leaf(beat_walk, pte_leaf_ppn, pte_perm, pte_pbmt, zt_level_size(beat_walk.level));
     end else if (beat_walk.nested && (beat_walk.stage == STAGE_S1)) begin
       // Translate the GPA of the next VS table entry
       next.glob = beat_walk.glob || pte_perm.g;
@@ -134,7 +134,7 @@ module zt_ptw_beat
   assign gleaf_fill_valid = fill_allowed && pte_leaf && (beat_walk.stage == STAGE_G);
   assign gleaf_fill.vmid = beat_walk.ctx.hgatp.vmid;
   assign gleaf_fill.sv48 = (beat_walk.ctx.hgatp.mode == MODE_SV48);
-  assign gleaf_fill.size = zt_size_e'(beat_walk.level);
+  assign gleaf_fill.size = zt_level_size(beat_walk.level);
   assign gleaf_fill.vpn = beat_vpn;
   assign gleaf_fill.ppn = pte_next_ppn;
   assign gleaf_fill.perm = pte_perm;

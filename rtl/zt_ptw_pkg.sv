@@ -419,9 +419,9 @@ package zt_ptw_pkg;
   // only stage, has reached
   function automatic zt_size_e walk_reach(input walk_ctx_t walk);
     if (walk.nested && (walk.stage == STAGE_G)) begin
-      return walk.g_final ? walk.vs_size : zt_size_e'(walk.vs_level);
+      return walk.g_final ? walk.vs_size : zt_level_size(walk.vs_level);
     end
-    return zt_size_e'(walk.level);
+    return zt_level_size(walk.level);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -85,10 +85,10 @@ module zt_ptw_step
     if (beat_walk.restart) begin
       beat_g_key.vpn = beat_walk.vpn;
     end else if (beat_walk.stage == STAGE_G) begin
-      beat_g_key.size = zt_size_e'(beat_walk.level);
+      beat_g_key.size = zt_level_size(beat_walk.level);
     end else begin
       beat_g_key.vpn = VPN_W
-          '(pte_leaf ? leaf_page(pte_ppn, beat_walk.vpn, zt_size_e'(beat_walk.level)) : pte_ppn);
+          '(pte_leaf ? leaf_page(pte_ppn, beat_walk.vpn, zt_level_size(beat_walk.level)) : pte_ppn);
     end
   end
 
