@@ -31,10 +31,7 @@ module zt_ptw
     output zt_axi_ar_t ptw_mem_ar,
     input  logic       mem_ptw_rvalid,
     output logic       ptw_mem_rready,
-    // Reads are single beats, so RLAST is left to the checker
-    /* verilator lint_off UNUSEDSIGNAL */
     input  zt_axi_r_t  mem_ptw_r,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // status and events
     output logic ptw_idle,
@@ -82,6 +79,11 @@ module zt_ptw
   logic req_vs_bare;
   logic req_nested;
 
+  logic beat_valid_q;
+  // RLAST is left to the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  zt_axi_r_t beat_r_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic beat_valid;
   logic [CTX_W-1:0] beat_index;
   walk_ctx_t beat_walk;
@@ -293,16 +295,28 @@ module zt_ptw
     end
   end
 
-  // Decode the R beat of one context
-  assign beat_valid = mem_ptw_rvalid;
-  assign beat_index = CTX_W'(mem_ptw_r.id);
+  // Register the R beat and its ID. The context select and the PTE decode start from this
+  // register, because the path from the bus through both into the contexts has no margin.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) beat_valid_q <= 1'b0;
+    else beat_valid_q <= mem_ptw_rvalid;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) beat_r_q <= '0;
+    else if (mem_ptw_rvalid) beat_r_q <= mem_ptw_r;
+  end
+
+  // Decode the registered beat of one context
+  assign beat_valid = beat_valid_q;
+  assign beat_index = CTX_W'(beat_r_q.id);
   assign beat_walk  = ctx_q[beat_index];
 
   zt_ptw_beat u_beat (
       .beat_valid      (beat_valid),
       .beat_walk       (beat_walk),
       .beat_kill       (kill_hit[beat_index]),
-      .mem_ptw_r       (mem_ptw_r),
+      .mem_ptw_r       (beat_r_q),
       .beat_walk_d     (beat_walk_d),
       .beat_step       (beat_step),
       .vs_fill_valid   (vs_fill_valid),
@@ -328,7 +342,7 @@ module zt_ptw
       .beat_valid     (beat_valid),
       .beat_index     (beat_index),
       .beat_walk      (beat_walk),
-      .beat_pte       (mem_ptw_r.data),
+      .beat_pte       (beat_r_q.data),
       .beat_step      (beat_step),
       .beat_walk_d    (beat_walk_d),
       .step_request   (step_request),

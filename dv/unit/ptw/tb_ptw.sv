@@ -2589,7 +2589,7 @@ module tb_ptw;
              cycle, overhead_sum / overhead_count, (overhead_sum * 100 / overhead_count) % 100,
              overhead_max, overhead_count);
     $display("[%0d] most walks open %0d, most reads outstanding %0d", cycle, busy_max, reads_max);
-    if (added_max > 6) fail("a read added more than 6 cycles");
+    if (added_max > 7) fail("a read added more than 7 cycles");
     if (reads_max < WALK_CTX) fail("the walker did not keep every context reading");
   endtask
 
