@@ -32,6 +32,7 @@ module zt_ptw_beat
   logic [PA_W-1:0] beat_vs_gpa;
   logic [PA_W-1:0] beat_final_gpa;
   logic pte_leaf;
+  zt_size_e pte_size;
   zt_reason_e pte_reason;
   zt_ppn_t pte_next_ppn;
   zt_ppn_t pte_leaf_ppn;
@@ -48,6 +49,7 @@ module zt_ptw_beat
       .pbmte       (walk_pbmte(beat_walk)),
       .vpn         (beat_vpn),
       .pte_leaf    (pte_leaf),
+      .pte_size    (pte_size),
       .pte_reason  (pte_reason),
       .pte_next_ppn(pte_next_ppn),
       .pte_leaf_ppn(pte_leaf_ppn),
@@ -85,12 +87,12 @@ module zt_ptw_beat
     end else if (pte_leaf && beat_walk.nested && (beat_walk.stage == STAGE_S1)) begin
       // Keep the VS leaf and translate the final GPA
       next.vs_perm = pte_perm;
-      next.vs_size = zt_level_size(beat_walk.level);
+      next.vs_size = pte_size;
       next.vs_pbmt = pte_pbmt;
       next.glob = beat_walk.glob || pte_perm.g;
       next = start_g(next, beat_final_gpa, 1'b1);
     end else if (pte_leaf) begin
-      next = finish_leaf(beat_walk, pte_leaf_ppn, pte_perm, pte_pbmt, zt_level_size(beat_walk.level));
+      next = finish_leaf(beat_walk, pte_leaf_ppn, pte_perm, pte_pbmt, pte_size);
     end else if (beat_walk.nested && (beat_walk.stage == STAGE_S1)) begin
       // Translate the GPA of the next VS table entry
       next.glob = beat_walk.glob || pte_perm.g;
@@ -134,9 +136,9 @@ module zt_ptw_beat
   assign gleaf_fill_valid = fill_allowed && pte_leaf && (beat_walk.stage == STAGE_G);
   assign gleaf_fill.vmid = beat_walk.ctx.hgatp.vmid;
   assign gleaf_fill.sv48 = (beat_walk.ctx.hgatp.mode == MODE_SV48);
-  assign gleaf_fill.size = zt_level_size(beat_walk.level);
+  assign gleaf_fill.size = pte_size;
   assign gleaf_fill.vpn = beat_vpn;
-  assign gleaf_fill.ppn = pte_next_ppn;
+  assign gleaf_fill.ppn = leaf_page(pte_next_ppn, '0, pte_size);
   assign gleaf_fill.perm = pte_perm;
   assign gleaf_fill.pbmt = pte_pbmt;
 

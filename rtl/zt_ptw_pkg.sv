@@ -179,6 +179,24 @@ package zt_ptw_pkg;
     return (first < second) ? first : second;
   endfunction
 
+  // A leaf at level 0 with N set and PPN[3:0] = 1000 maps a 64 KiB page. Every other use of N
+  // is reserved.
+  localparam logic [3:0] NAPOT_64K_PPN = 4'b1000;
+
+  function automatic logic pte_napot(input logic [PTE_W-1:0] pte, input logic [1:0] level);
+    return pte[63] && pte[0] && (pte[1] || pte[3]) && (level == 2'd0) &&
+        (pte[13:10] == NAPOT_64K_PPN);
+  endfunction
+
+  function automatic zt_size_e pte_leaf_size(input logic [PTE_W-1:0] pte, input logic [1:0] level);
+    return pte_napot(pte, level) ? SIZE_64K : zt_level_size(level);
+  endfunction
+
+  // Largest leaf below a table level; level 0 can hold a 64 KiB page
+  function automatic zt_size_e level_reach(input logic [1:0] level);
+    return (level == 2'd0) ? SIZE_64K : zt_level_size(level);
+  endfunction
+
   // PPN of the 4 KiB page inside a leaf, taking the low bits from the VPN
   function automatic zt_ppn_t leaf_page(input zt_ppn_t base, input zt_vpn_t vpn,
                                         input zt_size_e size);
@@ -415,13 +433,17 @@ package zt_ptw_pkg;
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Largest page size the walk can still produce, from the level that its first stage, or its
-  // only stage, has reached
+  // Largest page size the walk can still produce: the VS leaf once it has been read, and before
+  // that the largest leaf of the level that the first stage, or the only stage, has reached.
+  // Level 0 counts as 64 KiB, because its leaf is not known before it is read.
   function automatic zt_size_e walk_reach(input walk_ctx_t walk);
     if (walk.nested && (walk.stage == STAGE_G)) begin
-      return walk.g_final ? walk.vs_size : zt_level_size(walk.vs_level);
+      return walk.g_final ? walk.vs_size : level_reach(walk.vs_level);
     end
-    return zt_level_size(walk.level);
+    if (!walk.nested && (walk.state == CTX_DONE) && (walk.fault.exc == EXC_NONE)) begin
+      return walk.leaf.vs_size;
+    end
+    return level_reach(walk.level);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

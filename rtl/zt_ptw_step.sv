@@ -14,7 +14,7 @@ module zt_ptw_step
     input  logic                     beat_valid,
     input  logic      [   CTX_W-1:0] beat_index,
     input  walk_ctx_t                beat_walk,
-    // The keys use the valid, type, G and PPN bits of the PTE
+    // The keys use the valid, type, G, PPN and N bits of the PTE
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [   PTE_W-1:0] beat_pte,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -85,10 +85,11 @@ module zt_ptw_step
     if (beat_walk.restart) begin
       beat_g_key.vpn = beat_walk.vpn;
     end else if (beat_walk.stage == STAGE_G) begin
-      beat_g_key.size = zt_level_size(beat_walk.level);
+      beat_g_key.size = pte_leaf_size(beat_pte, beat_walk.level);
     end else begin
-      beat_g_key.vpn = VPN_W
-          '(pte_leaf ? leaf_page(pte_ppn, beat_walk.vpn, zt_level_size(beat_walk.level)) : pte_ppn);
+      beat_g_key.vpn = VPN_W'(pte_leaf ? leaf_page(
+          pte_ppn, beat_walk.vpn, pte_leaf_size(beat_pte, beat_walk.level)
+      ) : pte_ppn);
     end
   end
 

@@ -37,6 +37,10 @@ module zt_ptw_checker
     input logic                beat_valid,
     input logic [WALK_CTX-1:0] beat_onehot,
     input logic                wcache_fill,
+    input logic                pointer_fill,
+    input logic                leaf_fill,
+    input zt_size_e            leaf_fill_size,
+    input logic                beat_napot,
     input logic [CTX_W-1:0]    alloc_index,
     input logic [CTX_W-1:0]    beat_index,
     input logic                fill_cancel
@@ -221,6 +225,15 @@ module zt_ptw_checker
       ptw_l2_rsp.valid && walk_killed_q[ptw_l2_rsp.mshr] |-> ptw_l2_rsp.nofill)
   else $error("fillable result of MSHR %0d after a kill", ptw_l2_rsp.mshr);
 
+  // N is kept only in a 64 KiB G leaf, never in a non-leaf cache
+  a_no_napot_pointer_fill :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      pointer_fill |-> !beat_napot);
+
+  a_napot_leaf_fill_size :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      leaf_fill && beat_napot |-> leaf_fill_size == SIZE_64K);
+
   // Page size a walk can still produce (walk_reach), against its level and mode
   logic [WALK_CTX-1:0] root_step;
   zt_size_e [WALK_CTX-1:0] reach;
@@ -254,6 +267,13 @@ module zt_ptw_checker
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         !ctx_idle[i] && !root_step[i] |-> reach[i] <= reach_q[i])
     else $error("reach of walk context %0d grew from %0d to %0d", i, reach_q[i], reach[i]);
+
+    // Until its VS leaf is read, a walk can still produce a 64 KiB page
+    a_reach_napot :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        !ctx_idle[i] && !(ctx_q[i].nested ? ((ctx_q[i].stage == STAGE_G) && ctx_q[i].g_final) :
+                          (ctx_q[i].state == CTX_DONE)) |-> reach[i] >= SIZE_64K)
+    else $error("walk context %0d before its VS leaf has reach %0d", i, reach[i]);
 
     a_reach_leaf :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -296,6 +316,10 @@ bind zt_ptw zt_ptw_checker #(
     .beat_valid             (beat_valid),
     .beat_onehot            (WALK_CTX'(1) << beat_index),
     .wcache_fill            (vs_fill_valid || gnode_fill_valid || gleaf_fill_valid),
+    .pointer_fill           (vs_fill_valid || gnode_fill_valid),
+    .leaf_fill              (gleaf_fill_valid),
+    .leaf_fill_size         (gleaf_fill.size),
+    .beat_napot             (beat_r_q.data[63]),
     .alloc_index            (alloc_index),
     .beat_index             (beat_index),
     .fill_cancel            (fill_cancel)

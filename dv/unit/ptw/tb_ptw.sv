@@ -181,6 +181,8 @@ module tb_ptw;
   int overhead_max;
   int reads_max;
   int reason_seen[16];
+  int size_seen[8];
+  int fractured_seen;
   int dropped_seen;
   int abandoned;
   int event_walks;
@@ -354,6 +356,19 @@ module tb_ptw;
       return entry_address(table_ppn, vpn, level, wide && (level == levels_of(mode) - 1));
     endfunction
 
+    // Page size of a leaf: 64 KiB for N set at level 0 with PPN[3:0] = 1000
+    function zt_size_e leaf_size(input logic [63:0] pte, input int level);
+      if (pte[63] && level == 0 && pte[13:10] == 4'b1000) return SIZE_64K;
+      return zt_level_size(2'(level));
+    endfunction
+
+    // N is reserved except on a leaf at level 0 with PPN[3:0] = 1000
+    function bit napot_reserved(input logic [63:0] pte, input int level);
+      bit leaf;
+      leaf = pte[1] || pte[3];
+      return pte[63] && !(leaf && level == 0 && pte[13:10] == 4'b1000);
+    endfunction
+
     // Reference walk, written from the privileged architecture's walk steps
     function expect_t model_walk(input zt_walk_req_t req);
       expect_t result;
@@ -471,15 +486,16 @@ module tb_ptw;
           continue;
         end
 
-        // Final GPA, filled from the VA below a superpage
+        // Final GPA, filled from the VA below a superpage or a 64 KiB page
         final_gpa = {pte[53:10], 12'd0};
         for (int low = 0; low < 9 * level; low++) final_gpa[12+low] = req.vpn[low];
+        if (leaf_size(pte, level) == SIZE_64K) final_gpa[15:12] = req.vpn[3:0];
         result.exc = EXC_GUEST_PAGE;
         result.fault_gpa = reported_gpa(final_gpa);
         if (!gpa_fits(final_gpa, req.ctx.hgatp.mode)) begin
           result.reason = RSN_GPA_RANGE;
           result.perm_vs = zt_perm_t'(pte[7:1]);
-          result.vs_size = zt_size_e'(level);
+          result.vs_size = leaf_size(pte, level);
           model_reads = total_reads;
           return result;
         end
@@ -487,7 +503,7 @@ module tb_ptw;
         total_reads += model_reads;
         model_reads = total_reads;
         result.perm_vs = zt_perm_t'(pte[7:1]);
-        result.vs_size = zt_size_e'(level);
+        result.vs_size = leaf_size(pte, level);
         if (g.exc == EXC_ACCESS) begin
           result.exc = EXC_ACCESS;
           result.reason = g.reason;
@@ -499,14 +515,14 @@ module tb_ptw;
           return result;
         end
         result = g;
-        result.size = (g.size < zt_size_e'(level)) ? g.size : zt_size_e'(level);
+        result.size = (g.size < leaf_size(pte, level)) ? g.size : leaf_size(pte, level);
         result.perm_vs = zt_perm_t'(pte[7:1]);
         result.pbmt = (pte[62:61] != 0) ? pte[62:61] : g.pbmt;
         result.glob = glob;
         result.s1_bare = 0;
         result.g_bare = 0;
         result.gpa = GPA_W'(final_gpa);
-        result.vs_size = zt_size_e'(level);
+        result.vs_size = leaf_size(pte, level);
         return result;
       end
       model_reads = total_reads;
@@ -521,7 +537,7 @@ module tb_ptw;
       leaf = r || x;
       if (!v) return RSN_INVALID;
       if (w && !r) return RSN_RESERVED_ENC;
-      if (pte[60:54] != 0 || pte[63]) return RSN_RESERVED_BITS;
+      if (pte[60:54] != 0 || napot_reserved(pte, level)) return RSN_RESERVED_BITS;
       if (!leaf) begin
         if (pte[7] || pte[6] || pte[4] || pte[62:61] != 0) return RSN_RESERVED_BITS;
         if (level == 0) return RSN_NONLEAF_LAST;
@@ -606,7 +622,7 @@ module tb_ptw;
           result.reason = RSN_RESERVED_ENC;
           return result;
         end
-        if (pte[60:54] != 0 || n) begin
+        if (pte[60:54] != 0 || napot_reserved(pte, level)) begin
           result.reason = RSN_RESERVED_BITS;
           return result;
         end
@@ -643,9 +659,10 @@ module tb_ptw;
         result.reason = RSN_NONE;
         result.fault_gpa = '0;
         for (int low = 0; low < 9 * level; low++) ppn[low] = req.vpn[low];
+        if (n) ppn[3:0] = req.vpn[3:0];
         result.ppn = ppn;
-        result.size = zt_size_e'(level);
-        result.vs_size = zt_size_e'(level);
+        result.size = leaf_size(pte, level);
+        result.vs_size = leaf_size(pte, level);
         result.perm_vs = regime.g_stage ? 7'h7f : zt_perm_t'(pte[7:1]);
         result.perm_g = regime.g_stage ? zt_perm_t'(pte[7:1]) : 7'h7f;
         result.pbmt = pbmt;
@@ -864,6 +881,8 @@ module tb_ptw;
       end
       return;
     end
+    size_seen[rsp.entry.tag.size]++;
+    if (rsp.entry.tag.size < rsp.entry.leaf.vs_size) fractured_seen++;
     if (rsp.entry.leaf.ppn !== e.ppn || rsp.entry.tag.size !== e.size ||
         rsp.entry.leaf.vs_size !== e.vs_size || rsp.entry.leaf.perm_vs !== e.perm_vs ||
         rsp.entry.leaf.perm_g !== e.perm_g || rsp.entry.leaf.pbmt !== e.pbmt ||
@@ -1627,7 +1646,7 @@ module tb_ptw;
     int unsigned started_at;
     root = tables.new_table();
     vpn = tables.random_vpn(MODE_SV39);
-    other_vpn = vpn ^ zt_vpn_t'(1);
+    other_vpn = vpn ^ zt_vpn_t'(5'h10);
     leaf_addr =
         tables.map_page(root, MODE_SV39, vpn, 0, tables.make_pte(44'h44444, PTE_RWXAD, 2'd0));
     void'(tables.map_page(root, MODE_SV39, other_vpn, 0,
@@ -1648,7 +1667,9 @@ module tb_ptw;
       @(posedge clk);
     end
 
-    // a fence to the neighbouring 4 KiB page cannot hit the walk at level 0, so it starts at once
+    // a fence to the neighbouring 64 KiB page cannot hit the walk at level 0, so it starts at
+    // once. A fence to the neighbouring 4 KiB page would wait, because a level-0 PTE can still
+    // map a 64 KiB page.
     hold_cycles = 0;
     fence_filter(FENCE_SFENCE_VMA, 1'b1, 16'h41, 1'b0, '0, 1'b1, {14'd0, other_vpn, 12'd0});
     while (kill_stage != 0) @(posedge clk);
@@ -2011,7 +2032,13 @@ module tb_ptw;
     host_base = 44'h100000;
     guest_next_table = guest_base + 1;
     g_root = new_root(KIND_G);
-    for (int i = 0; i < GUEST_PAGES / 512; i++) begin
+    if ($test$plusargs("g64k")) begin
+      for (int i = 0; i < GUEST_PAGES; i++) begin
+        void'(tables.map_page(g_root, MODE_SV48, zt_vpn_t'(guest_base + 44'(i)), 0, napot_pte(
+                              host_base + 44'(i), PTE_GUEST, 2'd0), 1));
+      end
+    end
+    for (int i = 0; i < GUEST_PAGES / 512 && !$test$plusargs("g64k"); i++) begin
       void'(tables.map_page(
           g_root,
           MODE_SV48,
@@ -2049,8 +2076,8 @@ module tb_ptw;
     build_guest(ctx);
     if (!$value$plusargs("warm=%d", warm_walks)) warm_walks = 1500;
     if (!$value$plusargs("measure=%d", measured_walks)) measured_walks = 3000;
-    $display("[%0d] G stage maps 256 MiB with 2 MiB pages, path latency %0d cycles", cycle,
-             path_cycles);
+    $display("[%0d] G stage maps 256 MiB with %s pages, path latency %0d cycles", cycle,
+             $test$plusargs("g64k") ? "64 KiB" : "2 MiB", path_cycles);
     for (int count = 0; count < warm_walks + measured_walks; count++) begin
       zt_vpn_t vpn;
       int page;
@@ -2079,7 +2106,15 @@ module tb_ptw;
     $display("[%0d] throughput: %0d.%02d reads per walk, %0d VS table pages", cycle, reads / walks,
              (reads * 100 / walks) % 100, guest_next_table - guest_base);
     drain();
-    if (rate_x100 < 800) fail("fewer than 8 demand walks per 100 cycles");
+
+    // The target is set for 2 MiB G pages. Over 64 KiB G pages the rate is a figure only,
+    // because 256 MiB of random guest pages is far beyond the reach of the G-stage leaf cache.
+    if ($test$plusargs("g64k")) begin
+      $display("[%0d] throughput over 64 KiB G pages is reported beside the target, not held to it",
+               cycle);
+    end else if (rate_x100 < 800) begin
+      fail("fewer than 8 demand walks per 100 cycles");
+    end
   endtask
 
   // Guest address of the level-1 PTE that points at a page's level-0 table
@@ -2593,6 +2628,685 @@ module tb_ptw;
     if (reads_max < WALK_CTX) fail("the walker did not keep every context reading");
   endtask
 
+  // 64 KiB pages
+
+  // A 64 KiB leaf: N set and PPN[3:0] = 1000
+  function automatic logic [63:0] napot_pte(input zt_ppn_t ppn, input logic [7:0] flags,
+                                            input logic [1:0] pbmt);
+    return tables.make_pte({ppn[PPN_W-1:4], 4'b1000}, flags, pbmt) | (64'd1 << 63);
+  endfunction
+
+  // Write one 64 KiB leaf into the 16 PTEs of its page, as software does
+  function automatic bit map_napot(input zt_ppn_t root, input logic [3:0] mode, input zt_vpn_t vpn,
+                                   input logic [63:0] leaf, input bit wide);
+    zt_vpn_t page;
+    for (int slot = 0; slot < 16; slot++) begin
+      page = vpn;
+      page[3:0] = 4'(slot);
+      if (tables.map_page(root, mode, page, 0, leaf, wide) == '0) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit vs_map_napot(input zt_ppn_t vs_root, input logic [3:0] vs_mode,
+                                      input zt_vpn_t vpn, input logic [63:0] leaf,
+                                      input zt_ppn_t g_root, input logic [3:0] g_mode);
+    zt_vpn_t page;
+    for (int slot = 0; slot < 16; slot++) begin
+      page = vpn;
+      page[3:0] = 4'(slot);
+      if (!tables.vs_map_page(vs_root, vs_mode, page, 0, leaf, g_root, g_mode)) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic int size_level(input zt_size_e size);
+    unique case (size)
+      SIZE_2M: return 1;
+      SIZE_1G: return 2;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Map the guest page of a final GPA in the G stage with a leaf of the given size
+  function automatic void g_map_size(input zt_ppn_t g_root, input zt_vpn_t final_vpn,
+                                     input zt_size_e size);
+    zt_vpn_t base;
+    base = final_vpn & zt_size_mask(size);
+    if (size == SIZE_64K) begin
+      void'(map_napot(g_root, MODE_SV39, base, napot_pte(tables.random_ppn(0), PTE_GUEST, 2'd0),
+                      1'b1));
+    end else begin
+      void'(tables.map_page(g_root, MODE_SV39, base, size_level(size), tables.make_pte(
+                            tables.random_ppn(size_level(size)), PTE_GUEST, 2'd0), 1'b1));
+    end
+  endfunction
+
+  function automatic zt_ctx_t nested_ctx(input zt_ppn_t vs_root, input zt_ppn_t g_root,
+                                         input zt_asid_t asid, input zt_vmid_t vmid);
+    zt_ctx_t ctx;
+    ctx = '0;
+    ctx.vsatp.mode = MODE_SV39;
+    ctx.vsatp.asid = asid;
+    ctx.vsatp.ppn = vs_root;
+    ctx.hgatp.mode = MODE_SV39;
+    ctx.hgatp.vmid = vmid;
+    ctx.hgatp.ppn = g_root;
+    ctx.henv_pbmte = 1'b1;
+    ctx.menv_pbmte = 1'b1;
+    return ctx;
+  endfunction
+
+  zt_vpn_t prev_vpn;
+
+  // Nested walks over one pairing of VS and G leaf sizes, two pages in one 64 KiB piece and
+  // one in another where the VS leaf is larger
+  task automatic napot_pair(input zt_size_e vs_size, input zt_size_e g_size);
+    zt_ppn_t g_root;
+    zt_ppn_t vs_root;
+    zt_ppn_t guest_ppn;
+    zt_ctx_t ctx;
+    zt_vpn_t vpn;
+    zt_vpn_t low_mask;
+    logic [63:0] leaf;
+    bit mapped;
+    g_root = new_root(KIND_G);
+    vs_root = tables.new_guest_table(g_root, MODE_SV39);
+    ctx = nested_ctx(vs_root, g_root, new_asid(), 14'h22);
+    low_mask = ~zt_size_mask(vs_size);
+    for (int count = 0; count < 3; count++) begin
+      vpn = tables.random_vpn(MODE_SV39);
+      vpn[3:0] = '0;
+      guest_ppn = zt_ppn_t'($urandom_range(32'h0fff_ffff, 32'h0010_0000));
+      guest_ppn = guest_ppn & {{(PPN_W - VPN_W) {1'b1}}, zt_size_mask(vs_size)};
+      if (vs_size == SIZE_64K) begin
+        mapped = vs_map_napot(vs_root, MODE_SV39, vpn, napot_pte(guest_ppn, PTE_RWXAD | PTE_U, 2'd0),
+                              g_root, MODE_SV39);
+      end else begin
+        leaf = tables.make_pte(guest_ppn, PTE_RWXAD | PTE_U, 2'd0);
+        mapped = tables.vs_map_page(vs_root, MODE_SV39, vpn, size_level(vs_size), leaf, g_root,
+                                    MODE_SV39);
+      end
+      if (!mapped) continue;
+      for (int page = 0; page < 3; page++) begin
+        zt_vpn_t walk_vpn;
+        zt_vpn_t final_vpn;
+        walk_vpn = vpn;
+        if (vs_size != SIZE_4K) begin
+          walk_vpn = (vpn & ~low_mask) | (zt_vpn_t'({$urandom(), $urandom()}) & low_mask);
+          if (page == 1) walk_vpn = prev_vpn ^ zt_vpn_t'(1);
+          if (page == 2 && vs_size != SIZE_64K) walk_vpn = prev_vpn ^ zt_vpn_t'(5'h10);
+        end
+        prev_vpn = walk_vpn;
+        final_vpn = zt_vpn_t'(guest_ppn) | (walk_vpn & low_mask);
+        g_map_size(g_root, final_vpn, g_size);
+        send(ctx, walk_vpn, 1'b0, 1'b0, 1'b1);
+        if (vs_size == SIZE_4K) break;
+      end
+      throttle(8);
+    end
+    $display("[%0d] nested VS %s over G %s walks sent", cycle, vs_size.name(), g_size.name());
+  endtask
+
+  // 64 KiB leaves in each stage alone, then every pairing of sizes across the two stages
+  task automatic test_napot();
+    int seen_before;
+    for (int kind = KIND_HOST; kind <= KIND_G; kind++) begin
+      for (int space = 0; space < 2; space++) begin
+        logic [3:0] mode;
+        zt_ppn_t root;
+        zt_ctx_t ctx;
+        mode = (space == 0) ? MODE_SV39 : MODE_SV48;
+        root = new_root(kind);
+        ctx  = tables.make_space_ctx(kind, mode, root, new_asid(), 14'h21, 1'b1);
+        for (int count = 0; count < 4; count++) begin
+          zt_vpn_t vpn;
+          vpn = tables.space_vpn(kind, mode);
+          vpn[3:0] = '0;
+          if (!map_napot(root, mode, vpn, napot_pte(tables.random_ppn(
+                             0), tables.random_flags() | PTE_U, 2'(count % 2)), kind == KIND_G)) begin
+            continue;
+          end
+          for (int page = count; page < 16; page += 5) begin
+            vpn[3:0] = 4'(page);
+            send(ctx, vpn, 1'b0, 1'b0, kind != KIND_HOST);
+          end
+          throttle(8);
+        end
+        $display("[%0d] %s %s 64 KiB walks sent", cycle,
+                 (kind == KIND_HOST) ? "V=0" : (kind == KIND_VS) ? "VS-stage" : "G-stage",
+                 (mode == MODE_SV48) ? "Sv48" : "Sv39");
+      end
+    end
+    drain();
+    if (size_seen[SIZE_64K] < 40) fail($sformatf("only %0d 64 KiB results", size_seen[SIZE_64K]));
+
+    // every pairing of sizes across the stages, with fracturing where the G leaf is smaller
+    seen_before = fractured_seen;
+    napot_pair(SIZE_64K, SIZE_4K);
+    napot_pair(SIZE_64K, SIZE_64K);
+    napot_pair(SIZE_64K, SIZE_2M);
+    napot_pair(SIZE_4K, SIZE_64K);
+    napot_pair(SIZE_2M, SIZE_64K);
+    napot_pair(SIZE_1G, SIZE_64K);
+    drain();
+    $display("[%0d] %0d results of 64 KiB, %0d fractured", cycle, size_seen[SIZE_64K],
+             fractured_seen);
+    if (fractured_seen - seen_before < 10) fail("too few fractured nested results");
+    if (reason_seen[RSN_NONE] != walks_done) fail("a 64 KiB walk faulted");
+  endtask
+
+  // Reserved uses of N: 0 a pointer at level 1, 1 a pointer at the root, 2 a 2 MiB leaf,
+  // 3 a 2 MiB leaf with PPN[3:0] = 1000, 4 a 1 GiB leaf, 5 to 9 a level-0 leaf with another
+  // PPN[3:0]. Case 10 is the 64 KiB page itself, which translates.
+  localparam int NAPOT_CASES = 11;
+  localparam int NAPOT_GOOD = 10;
+
+  function automatic int napot_leaf_level(input int which);
+    if (which == 2 || which == 3) return 1;
+    if (which == 4) return 2;
+    return 0;
+  endfunction
+
+  function automatic int napot_bad_level(input int which);
+    if (which == 0) return 1;
+    if (which == 1) return 2;
+    return napot_leaf_level(which);
+  endfunction
+
+  function automatic logic [63:0] napot_corrupt(input logic [63:0] pte, input int which);
+    logic [3:0] low[5] = '{4'b0000, 4'b0001, 4'b0111, 4'b1001, 4'b1100};
+    pte[63] = 1'b1;
+    if (which == 3 || which == NAPOT_GOOD) pte[13:10] = 4'b1000;
+    if (which >= 5 && which <= 9) pte[13:10] = low[which-5];
+    return pte;
+  endfunction
+
+  // Host address of a VS PTE of an Sv39 guest, through the guest table pages
+  function automatic logic [PA_W-1:0] vs_pte_address(input zt_ppn_t vs_root, input zt_vpn_t vpn,
+                                                     input int level);
+    zt_ppn_t table_gpa;
+    logic [63:0] pte;
+    table_gpa = vs_root;
+    for (int i = 2; i > level; i--) begin
+      pte = tables.read_word(tables.entry_address(tables.guest_host[table_gpa], vpn, i, 0));
+      table_gpa = pte[53:10];
+    end
+    return tables.entry_address(tables.guest_host[table_gpa], vpn, level, 0);
+  endfunction
+
+  // One nested walk with a reserved N in the VS PTE (target 0), in a G-stage PTE of the final
+  // GPA (target 1) or in a G-stage PTE of the VS root table (target 2)
+  task automatic napot_nested_case(input int target, input int which);
+    zt_ppn_t g_root;
+    zt_ppn_t vs_root;
+    zt_ppn_t guest_ppn;
+    zt_vpn_t vpn;
+    zt_vpn_t final_vpn;
+    logic [PA_W-1:0] addr;
+    int vs_level;
+    int g_level;
+    g_root = new_root(KIND_G);
+    vs_root = tables.new_guest_table(g_root, MODE_SV39);
+    vpn = tables.random_vpn(MODE_SV39);
+    vs_level = (target == 0) ? napot_leaf_level(which) : 0;
+    g_level = (target == 1) ? napot_leaf_level(which) : 0;
+    guest_ppn = zt_ppn_t'($urandom_range(32'h0fff_ffff, 32'h0010_0000));
+    for (int i = 0; i < 9 * vs_level; i++) guest_ppn[i] = 1'b0;
+    if (vs_level == 0) guest_ppn[3:0] = vpn[3:0];
+    void'(tables.vs_map_page(vs_root, MODE_SV39, vpn, vs_level, tables.make_pte(
+                             guest_ppn, PTE_RWXAD | PTE_U, 2'd0), g_root, MODE_SV39));
+    final_vpn = zt_vpn_t'(guest_ppn);
+    for (int i = 0; i < 9 * vs_level; i++) final_vpn[i] = vpn[i];
+    void'(tables.map_page(g_root, MODE_SV39, final_vpn, g_level, tables.make_pte(
+                          tables.random_ppn(g_level), PTE_GUEST, 2'd0), 1'b1));
+    unique case (target)
+      0: addr = vs_pte_address(vs_root, vpn, napot_bad_level(which));
+      1: addr = tables.path_address(g_root, MODE_SV39, final_vpn, napot_bad_level(which), 1'b1);
+      default:
+      addr = tables.path_address(g_root, MODE_SV39, zt_vpn_t'(vs_root), napot_bad_level(which), 1'b1);
+    endcase
+    tables.write_word(addr, napot_corrupt(tables.read_word(addr), which));
+    send(nested_ctx(vs_root, g_root, new_asid(), 14'h24), vpn, 1'b0, 1'b0, 1'b1);
+    throttle(8);
+  endtask
+
+  task automatic test_napot_reserved();
+    int reserved;
+    reserved = 0;
+
+    // single-stage walks: V=0, VS stage alone, G stage alone
+    for (int kind = KIND_HOST; kind <= KIND_G; kind++) begin
+      for (int which = 0; which < NAPOT_CASES; which++) begin
+        zt_ppn_t root;
+        zt_vpn_t vpn;
+        logic [PA_W-1:0] addr;
+        root = new_root(kind);
+        vpn  = tables.space_vpn(kind, MODE_SV39);
+        void'(tables.map_page(root, MODE_SV39, vpn, napot_leaf_level(which), tables.make_pte(
+                              tables.random_ppn(napot_leaf_level(which)), PTE_RWXAD | PTE_U, 2'd0),
+                              kind == KIND_G));
+        addr = tables.path_address(root, MODE_SV39, vpn, napot_bad_level(which), kind == KIND_G);
+        tables.write_word(addr, napot_corrupt(tables.read_word(addr), which));
+        send(tables.make_space_ctx(kind, MODE_SV39, root, new_asid(), 14'h23, 1'b1), vpn, 1'b0,
+             1'b0, kind != KIND_HOST);
+        if (which != NAPOT_GOOD) reserved++;
+        throttle(8);
+      end
+    end
+    $display("[%0d] reserved N in single-stage walks sent", cycle);
+
+    // nested walks: the VS PTE, the G PTEs of the final GPA and of a VS table
+    for (int target = 0; target < 3; target++) begin
+      for (int which = 0; which < NAPOT_CASES; which++) begin
+        if (target == 2 && (napot_leaf_level(which) != 0 || which == NAPOT_GOOD)) continue;
+        napot_nested_case(target, which);
+        if (which != NAPOT_GOOD) reserved++;
+      end
+    end
+    $display("[%0d] reserved N in nested walks sent", cycle);
+    drain();
+    if (reason_seen[RSN_RESERVED_BITS] != reserved) begin
+      fail($sformatf("%0d reserved-bits faults, expected %0d", reason_seen[RSN_RESERVED_BITS],
+                     reserved));
+    end
+    if (size_seen[SIZE_64K] != 3) begin
+      fail($sformatf("%0d 64 KiB results, expected 3", size_seen[SIZE_64K]));
+    end
+  endtask
+
+  // 64 KiB G leaves in the G-stage leaf cache, HFENCE.GVMA by a GPA inside one, and a guest
+  // whose tables lie in one 64 KiB G page
+  task automatic test_napot_gleaf();
+    zt_ppn_t g_root;
+    zt_ppn_t guest;
+    zt_ppn_t host;
+    zt_ppn_t data;
+    zt_ctx_t ctx;
+    zt_vpn_t base;
+    zt_vpn_t vpn;
+    zt_vpn_t other;
+    g_root = new_root(KIND_G);
+    base = tables.random_gpa_vpn(MODE_SV39);
+    base[3:0] = '0;
+    void'(map_napot(g_root, MODE_SV39, base, napot_pte(44'h45670, PTE_GUEST, 2'd0), 1'b1));
+    ctx = tables.make_space_ctx(KIND_G, MODE_SV39, g_root, new_asid(), 14'h25, 1'b1);
+    walk_reads("64 KiB G leaf, cold", ctx, base | 38'h3, 1'b1, 3);
+    walk_reads("64 KiB G leaf hit at page 0", ctx, base, 1'b1, 0);
+    walk_reads("64 KiB G leaf hit at page 9", ctx, base | 38'h9, 1'b1, 0);
+    walk_reads("64 KiB G leaf hit at page 15", ctx, base | 38'hf, 1'b1, 0);
+    fence_filter(FENCE_HFENCE_GVMA, 1'b0, '0, 1'b1, 14'h25, 1'b1, VA_W'({base ^ 38'h10, 12'h0}));
+    step_cycles(4);
+    walk_reads("64 KiB G leaf after HFENCE.GVMA of the next 64 KiB page", ctx, base | 38'h5, 1'b1,
+               0);
+    fence_filter(FENCE_HFENCE_GVMA, 1'b0, '0, 1'b1, 14'h25, 1'b1, VA_W'({base | 38'hb, 12'h0}));
+    step_cycles(4);
+    walk_reads("64 KiB G leaf after HFENCE.GVMA of another of its pages", ctx, base | 38'h5, 1'b1,
+               3);
+
+    // VS tables in guest pages 0x3000 to 0x3003, one 64 KiB G leaf, and data in one 2 MiB G leaf
+    g_root = new_root(KIND_G);
+    guest = 44'h3000;
+    tables.next_free = (tables.next_free + 15) & ~zt_ppn_t'(15);
+    host = tables.next_free;
+    tables.next_free = tables.next_free + 16;
+    for (int page = 0; page < 16; page++) tables.guest_host[guest+44'(page)] = host + 44'(page);
+    void'(map_napot(g_root, MODE_SV39, zt_vpn_t'(guest), napot_pte(host, PTE_GUEST, 2'd0), 1'b1));
+    data = 44'h20000;
+    void'(tables.map_page(g_root, MODE_SV39, zt_vpn_t'(data), 1, tables.make_pte(
+                          44'h600000, PTE_GUEST, 2'd0), 1'b1));
+    vpn = tables.random_vpn(MODE_SV39);
+    other = vpn;
+    other[17:9] = vpn[17:9] ^ 9'h1;
+    tables.write_word(tables.entry_address(host, vpn, 2, 0), tables.make_pte(guest + 1, PTE_V, 2'd0));
+    tables.write_word(tables.entry_address(host + 1, vpn, 1, 0), tables.make_pte(
+                      guest + 2, PTE_V, 2'd0));
+    tables.write_word(tables.entry_address(host + 2, vpn, 0, 0), tables.make_pte(
+                      data + 44'h11, PTE_RWXAD | PTE_U, 2'd0));
+    tables.write_word(tables.entry_address(host + 1, other, 1, 0), tables.make_pte(
+                      guest + 3, PTE_V, 2'd0));
+    tables.write_word(tables.entry_address(host + 3, other, 0, 0), tables.make_pte(
+                      data + 44'h12, PTE_RWXAD | PTE_U, 2'd0));
+    ctx = nested_ctx(guest, g_root, new_asid(), 14'h26);
+    walk_reads("nested, tables in one 64 KiB G page, cold", ctx, vpn, 1'b1, 7);
+    walk_reads("nested, a table page that only the 64 KiB G leaf has mapped", ctx, other, 1'b1, 2);
+  endtask
+
+  // Walker events by cycle, for the sweeps around one read
+  int port_beat_cycles[$];
+  int reg_beat_cycles[$];
+  int ar_cycles[$];
+  logic [PA_W-1:0] ar_addrs[$];
+  int probe_start_cycle = -100;
+  bit probe_prev;
+  bit rsp_nofill_seen;
+  int answer_on_beat[2];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (guard_ptw_rvalid) port_beat_cycles.push_back(cycle);
+      if (u_dut.beat_valid_q) reg_beat_cycles.push_back(cycle);
+      if (ptw_guard_arvalid && guard_ptw_arready) begin
+        ar_cycles.push_back(cycle);
+        ar_addrs.push_back(ptw_guard_ar.addr);
+      end
+      if (fence_ptw_probe.valid && !probe_prev) probe_start_cycle = cycle;
+      probe_prev = fence_ptw_probe.valid;
+      if (ptw_l2_rsp.valid) rsp_nofill_seen = ptw_l2_rsp.nofill;
+      if (pmp_ptw_rsp.valid && u_dut.beat_valid_q && (u_dut.answer_index != u_dut.beat_index)) begin
+        answer_on_beat[pmp_ptw_rsp.allow]++;
+      end
+    end
+  end
+
+  // Send one walk and wait until the walker has taken it
+  task automatic send_accepted(input zt_ctx_t ctx, input zt_vpn_t vpn, input bit virt,
+                               output int accept);
+    int mshr;
+    send(ctx, vpn, 1'b0, 1'b0, virt);
+    mshr = pending[pending.size()-1].mshr;
+    while (pending.size() > 0) @(posedge clk);
+    accept = track[mshr].accept_cycle;
+  endtask
+
+  // Raise a fence so that its probe starts at the given cycle and its kill two cycles later,
+  // unless a protected walk holds it
+  task automatic fence_at(input int probe_cycle, input zt_fence_t fence);
+    while (cycle < probe_cycle - 1) @(negedge clk);
+    kill_fence = fence;
+    kill_now = 1;
+  endtask
+
+  function automatic zt_fence_t make_fence(input zt_fence_kind_e kind, input zt_asid_t asid,
+                                           input zt_vmid_t vmid, input bit has_addr,
+                                           input logic [VA_W-1:0] addr);
+    zt_fence_t fence;
+    fence = '0;
+    fence.kind = kind;
+    fence.has_asid = 1'b1;
+    fence.asid = asid;
+    fence.has_vmid = (kind != FENCE_SFENCE_VMA);
+    fence.vmid = vmid;
+    fence.has_addr = has_addr;
+    fence.addr = addr;
+    return fence;
+  endfunction
+
+  // Empty the walk caches of one walk's context: its first-stage entries, and for a nested
+  // walk the G-stage entries on the way to its final GPA
+  task automatic clear_walk(input zt_fence_t fence, input bit nested, input zt_vpn_t final_vpn);
+    fence_filter(fence.kind, 1'b1, fence.asid, fence.has_vmid, fence.vmid, 1'b0, '0);
+    step_cycles(4);
+    if (nested) begin
+      fence_filter(FENCE_HFENCE_GVMA, 1'b0, '0, 1'b1, fence.vmid, 1'b1, VA_W'({final_vpn, 12'h0}));
+      step_cycles(4);
+    end
+  endtask
+
+  // Start a covering address fence at each cycle of a walk's last read. Every kill up to the
+  // answer must mark the walk, except in the last spare cycles, where the walk may already
+  // hold a leaf that the fence does not cover.
+  task automatic reach_sweep(input string label, input zt_ctx_t ctx, input zt_vpn_t vpn,
+                             input bit virt, input zt_fence_t fence, input bit nested,
+                             input zt_vpn_t final_vpn, input int spare);
+    int accept;
+    int last_ar;
+    int answer;
+    int kills;
+    for (int pass = 0; pass < 2; pass++) begin
+      clear_walk(fence, nested, final_vpn);
+      ar_cycles.delete();
+      send_accepted(ctx, vpn, virt, accept);
+      drain();
+    end
+    last_ar = ar_cycles[$] - accept;
+    answer = response_cycle - accept;
+    kills = 0;
+    for (int offset = last_ar - 2; offset <= answer; offset++) begin
+      clear_walk(fence, nested, final_vpn);
+      send_accepted(ctx, vpn, virt, accept);
+      fence_at(accept + offset - 2, fence);
+      drain();
+      if (kill_cycle != accept + offset) begin
+        fail($sformatf("%s: kill at %0d, not %0d", label, kill_cycle, accept + offset));
+      end
+      if (kill_cycle < response_cycle - spare) begin
+        kills++;
+        if (!rsp_nofill_seen) begin
+          fail($sformatf("%s: fence started %0d cycles before the answer left the walk alive",
+                         label, response_cycle - kill_cycle));
+        end
+      end
+    end
+    $display("[%0d] %s: last read issued %0d cycles after acceptance, answer after %0d, %0d kills",
+             cycle, label, last_ar, answer, kills);
+    if (kills < 40) fail($sformatf("%s: only %0d kills in the last read", label, kills));
+  endtask
+
+  // A walk that has not read its VS leaf reaches at least 64 KiB, and one that has reaches
+  // its VS leaf's size
+  task automatic test_reach();
+    zt_ppn_t root;
+    zt_ppn_t g_root;
+    zt_ppn_t vs_root;
+    zt_ppn_t guest_ppn;
+    zt_ctx_t ctx;
+    zt_vpn_t vpn;
+    zt_vpn_t final_vpn;
+    zt_asid_t asid;
+
+    // V=0, a 4 KiB leaf, fenced at the next 4 KiB page
+    root = tables.new_table();
+    asid = new_asid();
+    vpn = tables.random_vpn(MODE_SV39);
+    vpn[3:0] = 4'h6;
+    void'(tables.map_page(root, MODE_SV39, vpn, 0, tables.make_pte(44'h7100, PTE_RWXAD, 2'd0)));
+    reach_sweep("4 KiB leaf, fence at the next 4 KiB page", tables.make_ctx(
+                MODE_SV39, root, asid, 1'b1), vpn, 1'b0, make_fence(
+                FENCE_SFENCE_VMA, asid, '0, 1'b1, VA_W'({vpn ^ 38'h1, 12'h0})), 1'b0, '0, 1);
+
+    // V=0, a 64 KiB leaf, fenced at another of its pages
+    root = tables.new_table();
+    asid = new_asid();
+    vpn = tables.random_vpn(MODE_SV39);
+    vpn[3:0] = 4'h2;
+    void'(map_napot(root, MODE_SV39, vpn, napot_pte(44'h7200, PTE_RWXAD, 2'd0), 1'b0));
+    reach_sweep("64 KiB leaf, fence at another of its pages", tables.make_ctx(
+                MODE_SV39, root, asid, 1'b1), vpn, 1'b0, make_fence(
+                FENCE_SFENCE_VMA, asid, '0, 1'b1, VA_W'({vpn ^ 38'h5, 12'h0})), 1'b0, '0, 0);
+
+    // nested, a 2 MiB VS leaf over a 64 KiB G leaf, fenced at the 2 MiB base while the walk
+    // reads the G leaf
+    g_root = new_root(KIND_G);
+    vs_root = tables.new_guest_table(g_root, MODE_SV39);
+    asid = new_asid();
+    ctx = nested_ctx(vs_root, g_root, asid, 14'h27);
+    vpn = tables.random_vpn(MODE_SV39);
+    vpn[8:4] = 5'h13;
+    guest_ppn = 44'h0123_4000 & ~44'h1ff;
+    void'(tables.vs_map_page(vs_root, MODE_SV39, vpn, 1, tables.make_pte(
+                             guest_ppn, PTE_RWXAD | PTE_U, 2'd0), g_root, MODE_SV39));
+    final_vpn = zt_vpn_t'(guest_ppn) | zt_vpn_t'(vpn[8:0]);
+    g_map_size(g_root, final_vpn, SIZE_64K);
+    reach_sweep("2 MiB VS leaf over a 64 KiB G leaf, fence at the 2 MiB base", ctx, vpn, 1'b1,
+                make_fence(FENCE_HFENCE_VVMA, asid, 14'h27, 1'b1, VA_W'({
+                           vpn & ~38'h1ff, 12'h0})), 1'b1, final_vpn, 0);
+
+    // nested, a 64 KiB VS leaf over a 4 KiB G leaf, fenced at another page of the VS leaf
+    g_root = new_root(KIND_G);
+    vs_root = tables.new_guest_table(g_root, MODE_SV39);
+    asid = new_asid();
+    ctx = nested_ctx(vs_root, g_root, asid, 14'h28);
+    vpn = tables.random_vpn(MODE_SV39);
+    vpn[3:0] = '0;
+    guest_ppn = 44'h0234_5670;
+    void'(vs_map_napot(vs_root, MODE_SV39, vpn, napot_pte(guest_ppn, PTE_RWXAD | PTE_U, 2'd0),
+                       g_root, MODE_SV39));
+    vpn[3:0] = 4'h9;
+    final_vpn = zt_vpn_t'(guest_ppn) | 38'h9;
+    g_map_size(g_root, final_vpn, SIZE_4K);
+    reach_sweep("64 KiB VS leaf over a 4 KiB G leaf, fence at another VS page", ctx, vpn, 1'b1,
+                make_fence(FENCE_HFENCE_VVMA, asid, 14'h28, 1'b1, VA_W'({vpn ^ 38'h3, 12'h0})),
+                1'b1, final_vpn, 0);
+  endtask
+
+  // Kills around the R beat of each read of a cold Sv39 walk, from two cycles before the beat
+  // reaches the walker to three after. A killed walk restarts from its root and never takes
+  // the beat as a PTE of the restarted walk. A kill in the cycle that the leaf's registered
+  // beat is decoded leaves the result to the waiting miss, without a fill.
+  task automatic test_beat_kill();
+    zt_ctx_t ctx;
+    zt_vpn_t vpn;
+    int accept;
+    int beat_delay[3];
+    int on_register;
+    answer_walk(1'b0, ctx, vpn);
+    port_beat_cycles.delete();
+    reg_beat_cycles.delete();
+    send_accepted(ctx, vpn, 1'b0, accept);
+    drain();
+    if (port_beat_cycles.size() != 3 || reg_beat_cycles.size() != 3) begin
+      fail("the timing walk did not take three beats");
+      return;
+    end
+    $display("[%0d] leaf beat at the walker %0d cycles after acceptance, answer %0d cycles later",
+             cycle, port_beat_cycles[2] - accept, response_cycle - port_beat_cycles[2]);
+    for (int read = 0; read < 3; read++) begin
+      beat_delay[read] = port_beat_cycles[read] - accept;
+      if (reg_beat_cycles[read] != port_beat_cycles[read] + 1) begin
+        fail($sformatf("beat of read %0d registered %0d cycles after it arrived", read,
+                       reg_beat_cycles[read] - port_beat_cycles[read]));
+      end
+    end
+    on_register = 0;
+    for (int read = 0; read < 3; read++) begin
+      for (int offset = -2; offset <= 3; offset++) begin
+        int target;
+        int first_ar;
+        bit restarted;
+        bit expect_restart;
+        answer_walk(1'b0, ctx, vpn);
+        send_accepted(ctx, vpn, 1'b0, accept);
+        target = accept + beat_delay[read] + offset;
+        fence_at(target - 2, make_fence(FENCE_SFENCE_VMA, ctx.satp.asid, '0, 1'b0, '0));
+        while (cycle < target - 1) @(negedge clk);
+        ar_cycles.delete();
+        ar_addrs.delete();
+        reg_beat_cycles.delete();
+        drain();
+        if (kill_cycle != target) fail($sformatf("kill at %0d, not %0d", kill_cycle, target));
+        if (reg_beat_cycles.size() > 0 && reg_beat_cycles[0] == kill_cycle) on_register++;
+        if ((kill_cycle < response_cycle) != rsp_nofill_seen) begin
+          fail($sformatf("read %0d offset %0d: nofill %0b", read, offset, rsp_nofill_seen));
+        end
+
+        // find the first read after the kill
+        restarted = 0;
+        first_ar  = -1;
+        foreach (ar_cycles[i]) begin
+          if (ar_cycles[i] > kill_cycle && !restarted) begin
+            restarted = 1;
+            first_ar  = i;
+          end
+        end
+        expect_restart = !(read == 2 && offset >= 1);
+        if (restarted != expect_restart) begin
+          fail($sformatf("read %0d offset %0d: restart %0b, expected %0b", read, offset, restarted,
+                         expect_restart));
+        end else if (restarted && ar_addrs[first_ar] !=
+                     tables.path_address(ctx.satp.ppn, MODE_SV39, vpn, 2)) begin
+          fail($sformatf("read %0d offset %0d: first read %h after the kill is not the root PTE",
+                         read, offset, ar_addrs[first_ar]));
+        end
+      end
+      $display("[%0d] kills swept around the beat of read %0d", cycle, read);
+    end
+    if (on_register != 3) fail($sformatf("%0d kills met a registered beat, expected 3", on_register));
+  endtask
+
+  // A covering fence whose probe comes in the cycle of a protected walk's registered beat, or
+  // near it, waits until the walk has answered and never kills it
+  task automatic protected_walk(input zt_ctx_t ctx, input zt_vpn_t vpn, output int accept);
+    send_accepted(ctx, vpn, 1'b0, accept);
+    for (int k = 0; k < 2; k++) begin
+      step_cycles(15);
+      fence_filter(FENCE_SFENCE_VMA, 1'b1, ctx.satp.asid, 1'b0, '0, 1'b0, '0);
+      step_cycles(4);
+    end
+  endtask
+
+  task automatic test_beat_probe();
+    zt_ctx_t ctx;
+    zt_vpn_t vpn;
+    int accept;
+    int leaf_beat;
+    int answer;
+    int on_register;
+    answer_walk(1'b0, ctx, vpn);
+    port_beat_cycles.delete();
+    protected_walk(ctx, vpn, accept);
+    drain();
+    leaf_beat = port_beat_cycles[$] - accept;
+    answer = response_cycle - accept;
+    on_register = 0;
+    for (int offset = -3; offset <= 4; offset++) begin
+      int kills_before;
+      int probe;
+      answer_walk(1'b0, ctx, vpn);
+      kills_before = event_kills;
+      protected_walk(ctx, vpn, accept);
+      if (event_kills != kills_before + 2) fail("walk not killed twice");
+      probe = accept + leaf_beat + 1 + offset;
+      reg_beat_cycles.delete();
+      hold_cycles = 0;
+      fence_at(probe, make_fence(FENCE_SFENCE_VMA, ctx.satp.asid, '0, 1'b1, VA_W'({vpn, 12'h0})));
+      drain();
+      while (kill_stage != 0) @(posedge clk);
+      step_cycles(2);
+      if (probe_start_cycle != probe) fail($sformatf("probe at %0d, not %0d", probe_start_cycle,
+                                                     probe));
+      if (reg_beat_cycles.size() > 0 && reg_beat_cycles[$] == probe) on_register++;
+      if (event_kills != kills_before + 2) fail($sformatf("offset %0d: protected walk killed",
+                                                          offset));
+      if (!rsp_nofill_seen) fail($sformatf("offset %0d: protected walk answered with a fill",
+                                           offset));
+      if (kill_cycle < response_cycle) begin
+        fail($sformatf("offset %0d: fence started at %0d, before the answer at %0d", offset,
+                       kill_cycle, response_cycle));
+      end
+      if (probe <= response_cycle - 2 && hold_cycles == 0) begin
+        fail($sformatf("offset %0d: fence not held", offset));
+      end
+    end
+    $display("[%0d] probes swept around the leaf beat of a protected walk, answer after %0d",
+             cycle, answer);
+    if (on_register != 1) fail($sformatf("%0d probes met a registered beat, expected 1",
+                                         on_register));
+  endtask
+
+  // A PMP answer, allowing or denying, in the cycle of another walk's registered beat
+  task automatic test_beat_pmp();
+    for (int deny = 0; deny < 2; deny++) begin
+      for (int gap = 0; gap < 12; gap++) begin
+        zt_ctx_t ctx;
+        zt_vpn_t vpn;
+        answer_walk(deny, ctx, vpn);
+        send(ctx, vpn, 1'b0, 1'b0, 1'b0);
+        step_cycles(gap);
+        answer_walk(1'b0, ctx, vpn);
+        send(ctx, vpn, 1'b0, 1'b0, 1'b0);
+        drain();
+      end
+    end
+    $display("[%0d] answers in the cycle of a registered beat: %0d allowed, %0d denied", cycle,
+             answer_on_beat[1], answer_on_beat[0]);
+    if (answer_on_beat[0] == 0 || answer_on_beat[1] == 0) begin
+      fail("no PMP answer met a registered beat of another walk");
+    end
+    if (reason_seen[RSN_PMP] != 12) fail($sformatf("%0d PMP faults, expected 12",
+                                                   reason_seen[RSN_PMP]));
+  endtask
+
   initial begin
     int walks;
     if (!$value$plusargs("test=%s", test_name)) test_name = "sizes";
@@ -2662,6 +3376,13 @@ module tb_ptw;
       "stale_retry": test_stale_retry();
       "restart_sweep": test_restart_sweep();
       "pmp_kill": test_pmp_kill();
+      "napot": test_napot();
+      "napot_reserved": test_napot_reserved();
+      "napot_gleaf": test_napot_gleaf();
+      "reach": test_reach();
+      "beat_kill": test_beat_kill();
+      "beat_probe": test_beat_probe();
+      "beat_pmp": test_beat_pmp();
       "nested_random": begin
         jitter = 24;
         arready_percent = 70;

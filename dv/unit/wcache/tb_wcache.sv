@@ -88,9 +88,7 @@ module tb_wcache;
 
   function automatic bit gleaf_hits(input wc_gleaf_entry_t entry, input wc_g_key_t key);
     zt_vpn_t mask;
-    mask = '1;
-    for (int l = 0; l < int'(entry.size); l++) mask[9*l+:9] = '0;
-    for (int l = 0; l < int'(key.size); l++) mask[9*l+:9] = '0;
+    mask = zt_size_mask(entry.size) & zt_size_mask(key.size);
     if (entry.vmid != key.vmid || entry.sv48 != key.sv48) return 0;
     return ((entry.vpn ^ key.vpn) & mask) == 0;
   endfunction
@@ -150,8 +148,8 @@ module tb_wcache;
     key.vmid = entry.vmid;
     key.sv48 = entry.sv48;
     key.size = SIZE_4K;
-    key.vpn  = entry.vpn;
-    for (int l = 0; l < int'(entry.size); l++) key.vpn[9*l+:9] = 9'($urandom());
+    key.vpn  = (entry.vpn & zt_size_mask(entry.size)) |
+        (zt_vpn_t'({$urandom(), $urandom()}) & ~zt_size_mask(entry.size));
     return key;
   endfunction
 
@@ -211,11 +209,11 @@ module tb_wcache;
     wc_gleaf_entry_t entry;
     entry.vmid = 14'($urandom_range(3, 0));
     entry.sv48 = 1'($urandom());
-    entry.size = zt_size_e'($urandom_range(9, 0) < 7 ? 0 : $urandom_range(2, 1));
+    entry.size = zt_size_e'($urandom_range(9, 0) < 6 ? SIZE_4K : $urandom_range(SIZE_1G, SIZE_64K));
     entry.vpn  = {$urandom(), $urandom()};
-    for (int l = 0; l < int'(entry.size); l++) entry.vpn[9*l+:9] = '0;
+    entry.vpn  = entry.vpn & zt_size_mask(entry.size);
     entry.ppn = {$urandom(), $urandom()};
-    for (int l = 0; l < int'(entry.size); l++) entry.ppn[9*l+:9] = '0;
+    entry.ppn = entry.ppn & {{(PPN_W - VPN_W) {1'b1}}, zt_size_mask(entry.size)};
     entry.perm = 7'($urandom());
     entry.pbmt = 2'($urandom());
     return entry;
@@ -629,6 +627,98 @@ module tb_wcache;
     check_all("refilled");
   endtask
 
+  // 64 KiB G leaves: every 4 KiB page inside hits at its own size, fills of either size
+  // replace the other, and HFENCE.GVMA by a GPA in any of its pages removes the leaf
+  function automatic wc_gleaf_entry_t napot_leaf(input zt_vmid_t vmid);
+    wc_gleaf_entry_t leaf;
+    leaf = random_gleaf();
+    leaf.vmid = vmid;
+    leaf.size = SIZE_64K;
+    leaf.vpn[3:0] = '0;
+    leaf.ppn[3:0] = '0;
+    return leaf;
+  endfunction
+
+  function automatic wc_g_key_t page_key(input wc_gleaf_entry_t leaf, input logic [3:0] page);
+    wc_g_key_t key;
+    key.vmid = leaf.vmid;
+    key.sv48 = leaf.sv48;
+    key.size = SIZE_4K;
+    key.vpn = leaf.vpn;
+    key.vpn[3:0] = page;
+    return key;
+  endfunction
+
+  task automatic gvma_at(input zt_vmid_t vmid, input zt_vpn_t vpn);
+    zt_fence_t f;
+    f = '0;
+    f.kind = FENCE_HFENCE_GVMA;
+    f.has_vmid = 1'b1;
+    f.vmid = vmid;
+    f.has_addr = 1'b1;
+    f.addr = {14'd0, vpn, 12'h0};
+    send_fence(f);
+    foreach (gleaf_model[i]) if (gleaf_covered(f, gleaf_model[i])) gleaf_model.delete(i);
+  endtask
+
+  task automatic test_napot();
+    wc_gleaf_entry_t leaf;
+    wc_gleaf_entry_t page_leaf;
+    wc_g_result_t answer;
+    wc_g_key_t key;
+    populate(0, 4, 16);
+
+    // every page of a 64 KiB leaf hits, and its neighbours miss
+    leaf = napot_leaf(14'h5);
+    fill_gleaf(leaf);
+    for (int page = 0; page < 16; page++) begin
+      lookup_g(page_key(leaf, 4'(page)), answer);
+      checks++;
+      if (!answer.leaf_hit || answer.leaf_size !== SIZE_64K || answer.leaf_ppn !== leaf.ppn) begin
+        fail($sformatf("page %0d of a 64 KiB leaf answered %p", page, answer));
+      end
+    end
+    key = page_key(leaf, 4'h0);
+    key.vpn = key.vpn ^ zt_vpn_t'(5'h10);
+    check_g(key, "next 64 KiB page");
+    key.vpn = key.vpn ^ zt_vpn_t'(5'h30);
+    check_g(key, "64 KiB page below");
+    $display("[%0d] 64 KiB leaf answers for its 16 pages", cycle);
+
+    // a 4 KiB fill inside the leaf replaces it, and a 64 KiB fill over 4 KiB leaves replaces
+    // them all, so a lookup never hits twice
+    page_leaf = leaf;
+    page_leaf.size = SIZE_4K;
+    page_leaf.vpn[3:0] = 4'h7;
+    page_leaf.ppn = ~leaf.ppn;
+    fill_gleaf(page_leaf);
+    check_g(page_key(leaf, 4'h7), "4 KiB fill inside a 64 KiB leaf");
+    check_g(page_key(leaf, 4'h3), "64 KiB leaf after a 4 KiB fill inside it");
+    page_leaf.vpn[3:0] = 4'h9;
+    fill_gleaf(page_leaf);
+    leaf.ppn = leaf.ppn ^ 44'h100;
+    fill_gleaf(leaf);
+    for (int page = 0; page < 16; page++) check_g(page_key(leaf, 4'(page)), "64 KiB over 4 KiB");
+    $display("[%0d] fills of either size replace the other", cycle);
+
+    // HFENCE.GVMA by a GPA inside the page removes the leaf, at every page of it
+    for (int page = 0; page < 16; page++) begin
+      leaf = napot_leaf(14'h6);
+      fill_gleaf(leaf);
+      gvma_at(14'h6, page_key(leaf, 4'(page)).vpn ^ zt_vpn_t'(5'h10));
+      check_g(page_key(leaf, 4'(page)), "HFENCE.GVMA at the next 64 KiB page");
+      gvma_at(14'h6, page_key(leaf, 4'(page)).vpn);
+      check_g(page_key(leaf, 4'(15 - page)), "HFENCE.GVMA inside a 64 KiB leaf");
+      lookup_g(page_key(leaf, 4'(15 - page)), answer);
+      checks++;
+      if (answer.leaf_hit && answer.leaf_ppn == leaf.ppn) begin
+        fail($sformatf("64 KiB leaf kept after HFENCE.GVMA at its page %0d", page));
+      end
+    end
+    $display("[%0d] HFENCE.GVMA at each page of a 64 KiB leaf", cycle);
+    check_all("at the end");
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "fill";
@@ -650,6 +740,7 @@ module tb_wcache;
       "replace": test_replace();
       "fence": test_fence();
       "flush": test_flush();
+      "napot": test_napot();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("[%0d] %0d lookups checked", cycle, checks);
