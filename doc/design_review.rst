@@ -400,3 +400,77 @@ progress of walks that fences kill.
 An HFENCE.GVMA still kills every V=1 walk of its VMIDs, because combined entries and nested walks
 are not indexed by guest-physical address, so it can wait for a protected guest walk. The
 specification gives that bound.
+
+Review of the Svnapot and walker-budget changes
+-----------------------------------------------
+
+Two changes were made to the plan after release 1.0: 64 KiB pages (Svnapot) in every unit, with L2
+superpage way 2 given to them, and a seventh cycle per walker read to register the R beat. A
+reviewer who had no part in them read the requirements and the whole plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-25
+     - A guest 2 MiB VS page was backed by 64 KiB G pages. An access filled a fractured 64 KiB L1
+       entry for another 64 KiB piece of it. The guest fenced the 2 MiB page by its base, the L1
+       matched the entry at 64 KiB, the entry survived, and the old translation was returned after
+       the done pulse.
+     - high
+     - The L1s match every entry at its VS leaf size, 64 KiB entries included.
+     - dir_napot_fence_vs64_g4k, dir_napot_fence_vs2m_g4k and dir_napot_fence_vs2m_g64
+       (dv/tb/tests) fence fractured 64 KiB and 4 KiB entries under a 64 KiB and a 2 MiB VS leaf
+       by an address in another piece of the leaf.
+   * - DR-26
+     - A nested walk had read its old 2 MiB VS leaf and waited on a G level-0 PTE of a 64 KiB G
+       page. An HFENCE.VVMA at the 2 MiB base compared at the combined 64 KiB size, missed, and
+       the walk filled a stale fractured entry after the fence was done.
+     - high
+     - Walks, MSHRs and miss-queue entries compare at the VS leaf size, which is the leaf's own
+       size once read and at least 64 KiB before, never the combined size.
+     - Walker: ptw_reach (dv/unit/ptw) starts a covering address fence at each cycle of the last
+       read of that walk, of a 64 KiB VS leaf over a 4 KiB G leaf, and of single-stage 4 KiB and
+       64 KiB leaves fenced at another 4 KiB page of their 64 KiB page, and requires every kill
+       up to the answer to mark the walk. The walker checker asserts that a walk has a reach of
+       at least 64 KiB until its VS leaf is read (rtl/assert/zt_ptw_checker.sv), and the
+       walk_reach proof binds the reach rules into the walker. MSHRs: mshr_cover (dv/unit/l2tlb).
+       Top level: dir_napot_fence_vs2m_g64 (dv/tb/tests) with the fence on every cycle of the
+       last read.
+   * - DR-27
+     - The OS remapped a 64 KiB region from 4 KiB pages to a NAPOT page before fencing. A response
+       for the new page arrived while a load of another 4 KiB page of it hit the stale 4 KiB entry
+       in the same cycle, and the one-hot OR mixed two PPNs.
+     - high
+     - Entries that the arriving response overlaps are masked out of that cycle's hits, for every
+       size. The L2 gives its superpage ways a fixed priority, smaller page first.
+     - dir_napot_double_hit (dv/tb/tests), with the multiple-hit assertion of the L1 checkers on.
+       L2 priority: hit_priority (dv/unit/l2tlb).
+   * - DR-28
+     - A fetch at the end of a 64 KiB or 2 MiB page hinted for VA plus the page size, which lies
+       past the next page when the next region uses 4 KiB pages, and the hint was wasted.
+     - low
+     - The hint asks for the page's base plus its size.
+     - dir_napot_hint (dv/tb/tests).
+   * - DR-29
+     - The plan said that no walk cache holds a PTE with N set, so a G-stage leaf cache built that
+       way would not hold 64 KiB G leaves, and a guest over them would walk the G stage for every
+       table page.
+     - low
+     - The G-stage leaf cache holds 64 KiB G leaves with their size. Only the non-leaf caches never
+       hold N.
+     - walk_throughput_napot (dv/tb/tests) measures walker throughput over 64 KiB G pages, and
+       ptw_throughput_g64k (dv/unit/ptw) does the same in the walker testbench. Both figures
+       are given in the Measured figures section of the interface specification. ptw_napot_gleaf (dv/unit/ptw) checks that
+       a 64 KiB G leaf answers for its pages and for a guest table page never walked, and
+       wcache_napot (dv/unit/wcache) checks its fills and HFENCE.GVMA at each of its pages.
+
+The budgets were rechecked without a fault. With 7 cycles per read and 12 per walk on the miss
+path, a miss takes 1.5 x (40 + 7) + 12 = 82.5 cycles, which gives 9.7 walks per 100 cycles with
+eight walks in flight. 2 MiB pages get 128 L2 entries instead of 192, and no target depends on
+them. The 64 KiB compare adds only mask bits kept in flops to the L1 lookup.

@@ -554,8 +554,8 @@ Entries and matching
 
 An entry holds a final translation, from a VA to a host physical page. For V=1 it combines the VS
 stage and the G stage, and its page size is the smaller of the two leaf sizes. Page sizes are 4 KiB,
-2 MiB, 1 GiB and 512 GiB. A 512 GiB page, and a combined entry whose G leaf is smaller than its VS
-leaf, are held in the L1s only.
+64 KiB, 2 MiB, 1 GiB and 512 GiB. A 512 GiB page, and a combined entry whose G leaf is smaller than
+its VS leaf, are held in the L1s only.
 
 .. list-table:: Entry tag
    :header-rows: 1
@@ -583,6 +583,93 @@ leaf, are held in the L1s only.
 An entry is only created from PTEs whose A bit is set. A fill first invalidates every L1 entry of
 the same context whose range overlaps the new entry, whatever the sizes, so one lookup never matches
 two entries, and a translation arriving in the lookup's cycle takes the place of the stored entry.
+
+64 KiB pages
+~~~~~~~~~~~~
+
+The cluster implements Svnapot in both stages. It has no enable bit, so it is always on. A leaf PTE
+at level 0 with N (bit 63) set and PPN[3:0] = 1000 maps a 64 KiB page aligned to 64 KiB. The walk
+replaces PPN[3:0] with VPN[3:0] of the address being translated, which for a G-stage PTE is the
+guest-physical address. The walker reads only the PTE of the 4 KiB page that missed, so you must
+write the same PTE into all 16 entries of the page, as the privileged architecture requires. A walk
+to another 4 KiB page of the same 64 KiB page reads that page's own entry.
+
+Every other use of N is reserved and ends the walk with ``RSN_RESERVED_BITS``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - PTE with N set
+     - Result
+   * - leaf at level 0, PPN[3:0] = 1000
+     - 64 KiB page
+   * - leaf at level 0, any other PPN[3:0]
+     - reserved-bits fault
+   * - leaf at level 1 or above
+     - reserved-bits fault
+   * - pointer
+     - reserved-bits fault
+
+The fault is ``EXC_PAGE`` for a first-stage PTE, that is a VS-stage PTE or a PTE of a walk with
+V=0. It is ``EXC_GUEST_PAGE`` for a G-stage PTE, with ``fault.gpa`` and ``implicit`` as for any
+guest-page fault (see `Fault order`_). N is checked together with bits 60 to 54, so a reserved N
+is reported ahead of a PBMT, alignment or A-bit fault in the same PTE.
+
+A combined entry takes the smaller of its two leaf sizes, as every combined entry does. It is
+fractured when its size is smaller than its VS leaf, and ``leaf.vs_size`` keeps the VS leaf size
+for fences.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 34 18 20
+
+   * - VS leaf
+     - G leaf
+     - Entry size
+     - Fractured
+   * - 64 KiB
+     - 64 KiB or larger
+     - 64 KiB
+     - no
+   * - 64 KiB
+     - 4 KiB
+     - 4 KiB
+     - yes
+   * - 2 MiB or larger
+     - 64 KiB
+     - 64 KiB
+     - yes
+   * - 4 KiB
+     - 64 KiB
+     - 4 KiB
+     - no
+
+A walk with V=0, or with V=1 and vsatp or hgatp Bare, has one leaf, and its entry has that leaf's
+size.
+
+.. list-table:: Where a 64 KiB page is held
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Holding
+   * - L1 DTLB and ITLB
+     - any 64 KiB entry, fractured or not. The entry compares VPN bits above bit 3 and takes
+       PA[15:12] from the VA.
+   * - L2 TLB
+     - unfractured 64 KiB entries in superpage way 2, indexed by VA[21:16]. Fractured ones are
+       held in the L1s only.
+   * - G-stage leaf cache
+     - 64 KiB G leaves with their size. A hit takes PA[15:12] from the GPA.
+   * - Non-leaf walk caches
+     - never a PTE with N set
+
+Because the page size is not known before the walk, two misses to different 4 KiB pages of one
+64 KiB page take two walks, and the second fill replaces the first. An address fence covers a
+64 KiB entry from any of its 4 KiB pages, because every unit matches the address at the entry's VS
+leaf size. An HFENCE.GVMA with an address removes a 64 KiB G leaf when any of its 4 KiB pages holds
+the address.
 
 Permission check
 ~~~~~~~~~~~~~~~~
@@ -653,7 +740,8 @@ Faults
      - W set with R clear
    * - 3
      - ``RSN_RESERVED_BITS``
-     - reserved PTE bits set, or D, A, U or PBMT set in a pointer PTE
+     - reserved PTE bits set, N set other than in a 64 KiB leaf, or D, A, U or PBMT set in a
+       pointer PTE
    * - 4
      - ``RSN_NONLEAF_LAST``
      - a pointer PTE at the last level
@@ -727,7 +815,8 @@ Each PTE is checked in the order of the table below, and the first check that fa
      - W set with R clear
      - ``RSN_RESERVED_ENC``
    * - 5
-     - a bit of 60 to 54, or N, set
+     - a bit of 60 to 54 set, or N set other than in a leaf at level 0 with PPN[3:0] = 1000
+       (see `64 KiB pages`_)
      - ``RSN_RESERVED_BITS``
    * - 6
      - a pointer with D, A, U or a nonzero PBMT
@@ -884,8 +973,9 @@ Walker and walk caches
 Each slice walks page tables with up to ``WALK_CTX`` walks at once, one per walker context. The
 contexts share one step pipeline that takes one step a cycle. A step looks up the walk caches,
 forms the next PTE address, and passes it to the PMP/PMA check and then to the AR arbiter, which
-serves demand walks before prefetch walks. R beats are decoded one a cycle, and a decoded beat
-takes the step pipeline ahead of any waiting context.
+serves demand walks before prefetch walks. Each R beat and its ID are registered in the walker and
+decoded in the next cycle, one a cycle, and a decoded beat takes the step pipeline ahead of any
+waiting context.
 
 The walk caches are three fully associative arrays of flops in each slice.
 
@@ -909,8 +999,8 @@ The walk caches are three fully associative arrays of flops in each slice.
      - next table PPN
    * - G-stage leaf
      - 128
-     - VMID, hgatp mode, GPA page and leaf size
-     - host PPN of the leaf, G-stage permissions (R, W, X, U, G, A, D) and PBMT
+     - VMID, hgatp mode, GPA page and leaf size (64 KiB included)
+     - host PPN of the leaf's base, G-stage permissions (R, W, X, U, G, A, D) and PBMT
 
 ``g_bare`` follows the entry tags of the TLBs. It is 1 for a walk with V=0 and for a walk with
 hgatp Bare, and 0 for a nested walk, because the same vsatp root names host pages in the first
@@ -957,14 +1047,17 @@ A walk writes a cache entry for each PTE it reads that passes the checks in `Fau
 first-stage pointers into the first-stage cache, G-stage pointers into the G-stage non-leaf cache,
 and G-stage leaves into the G-stage leaf cache. First-stage leaves are held only in the TLBs, and no
 fault is ever held. A G-stage leaf is held even when its permissions fail the access that read it,
-because permissions are checked on every use. A walk that is marked no-fill writes nothing, and
-neither does a walk that a fence has killed, even when the kill arrives in the cycle of the PTE's R
-beat or in the cycle after it.
+because permissions are checked on every use. A 64 KiB G leaf is held once, with its size, and
+answers for all 16 of its 4 KiB pages. The non-leaf caches never hold a PTE with N set, because N in
+a pointer is a reserved-bits fault. A walk that is marked no-fill writes nothing, and neither does a
+walk that a fence has killed, even when the kill arrives in the cycle that the PTE's R beat reaches
+the walker or in either of the two cycles after it.
 
 A fill takes the place of any entry that a lookup with the fill's key would hit at the same level,
-so a key is held at most once. A global first-stage fill replaces the entries of every ASID with
-its key. Otherwise a fill goes to an invalid entry, or to the tree pseudo-LRU victim, which is
-updated by hits and fills.
+so a key is held at most once. A G-stage leaf fill compares at its own size, so a 64 KiB leaf
+replaces the 4 KiB leaves inside it and a 4 KiB leaf replaces the 64 KiB leaf around it. A global
+first-stage fill replaces the entries of every ASID with its key. Otherwise a fill goes to an
+invalid entry, or to the tree pseudo-LRU victim, which is updated by hits and fills.
 
 Invalidation
 ~~~~~~~~~~~~
@@ -992,7 +1085,7 @@ The walk caches are invalidated by the fence unit's start signal, in the cycle o
      - none
      - entries of ``fence.vmid``, or all without ``has_vmid``
      - entries of ``fence.vmid``, or all without ``has_vmid``, and with ``has_addr`` only the
-       leaves that contain the GPA page of ``fence.addr``
+       leaves whose page, at the leaf's own size, contains the GPA of ``fence.addr``
    * - FLUSH_ALL
      - all
      - all
@@ -1013,6 +1106,9 @@ caches in one cycle. A slice reset also empties them.
 Walker timing
 ~~~~~~~~~~~~~
 
+Each read adds 7 cycles to the memory latency, from the R beat of one read at the AXI port of the
+slice to the AR of the next read of the same walk at that port (ptw_latency).
+
 .. list-table::
    :header-rows: 1
    :widths: 12 88
@@ -1020,21 +1116,26 @@ Walker timing
    * - Cycle
      - Step of one read
    * - 0
-     - the walk is accepted, or its previous R beat is decoded, and the step compares its key
-       with every entry of the caches it needs
+     - the R beat of the previous read reaches the walker, and the walker registers it with its ID
    * - 1
-     - the deepest hit is chosen and the next PTE address is formed
+     - the beat is decoded, or for the first read the walk is accepted, and the step compares its
+       key with every entry of the caches it needs
    * - 2
-     - the address is presented on the PMP/PMA check port
+     - the deepest hit is chosen and the next PTE address is formed
    * - 3
-     - the check answers and the read enters the AR arbiter
+     - the address is presented on the PMP/PMA check port
    * - 4
+     - the check answers and the read enters the AR arbiter
+   * - 5
      - AR is valid at the walker, and the AXI guard forwards it one cycle later
 
-A step that ends in another lookup, such as the G-stage lookup that follows a first-stage hit in a
-nested walk, returns to the step arbiter and takes two more cycles. A walk that ends with a leaf
-from memory answers the L2 three cycles after its last R beat reaches the walker, and one ending
-with a G-stage leaf hit answers one cycle later than that.
+The beat is registered before the walker selects its context, because the path from the R channel
+through the context select and the PTE decode into the context registers does not fit in one cycle
+at 320 MHz. A step that ends in another lookup, such as the G-stage lookup that follows a
+first-stage hit in a nested walk, returns to the step arbiter and takes two more cycles. A walk
+that ends with a leaf from memory answers the L2 three cycles after the cycle in which its last R
+beat reaches the walker (ptw_beat_kill), and one ending with a G-stage leaf hit answers one cycle
+later than that.
 
 Fences
 ------
@@ -1094,8 +1195,10 @@ Walk kills
 
 A fence kills a walk when it covers the walk's context (V, VMID and ASID, with the kinds of the
 table above) and, for an SFENCE.VMA or HFENCE.VVMA with an address, when the walk's VA lies in the
-fenced page at the largest page size that the walk can still produce. That size follows the level
-that the walk's first stage, or its only stage, has reached.
+fenced page at the largest page size that the walk can still produce. That size is the size of
+the VS leaf (the only leaf of a single-stage walk) once the walk has read it. Before that it
+follows the level that the walk's first stage, or its only stage, has reached, and it is never below
+64 KiB, because a 64 KiB leaf is known only once it is read.
 
 .. list-table::
    :header-rows: 1
@@ -1104,11 +1207,17 @@ that the walk's first stage, or its only stage, has reached.
    * - Walk
      - Largest page size it can still produce
    * - Accepted, restarted, or reading a PTE of the first stage (or of its only stage) at level L
-     - the page size of level L (4 KiB at level 0, 2 MiB, 1 GiB, 512 GiB at level 3)
+     - 64 KiB at level 0, and the page size of level L above it (2 MiB, 1 GiB, 512 GiB at level 3)
    * - Nested, translating a VS PTE address through the G stage
-     - the page size of the VS level being read
+     - the same, for the VS level being read
    * - Nested, translating the final GPA
      - the size of the VS leaf
+   * - Single-stage, answered from its leaf
+     - the size of the leaf
+
+The combined size never counts. A nested walk that has read a 2 MiB VS leaf is covered at 2 MiB
+while it translates the final GPA, even when the G leaf turns out to be 64 KiB or 4 KiB, so a fence
+of any page of the VS leaf kills it.
 
 A walk-cache hit lowers the level at which the walk starts, and a restart raises it to the root
 again. An HFENCE.GVMA kills every V=1 walk of the VMIDs it covers, with or without an address,
@@ -1142,11 +1251,13 @@ them. Replayed fences never wait, because a waking slice has no walk. An HFENCE.
 whose guests walk can wait for their protected walks, since it kills every walk of the VMID
 whatever its address.
 
-A fence applies to a walk accepted in the same cycle as its start. A walk whose last read beat
-arrives in the cycle of the fence start keeps its result for the misses waiting on it, but the
-result is not stored. A walk result that meets a covering clear in the L2, or a covering
-invalidate in an L1, in the same cycle is not written, and its waiting lookups still get their
-miss response.
+A fence applies to a walk accepted in the same cycle as its start. The walker registers each R beat
+and decodes it in the next cycle. A fence that starts in the cycle a beat reaches the walker kills
+the walk as if its read were still out, so the walk restarts from its root once the beat is in and
+never uses that beat. A walk whose last beat is decoded in the cycle of the fence start keeps its
+result for the misses waiting on it, but the result is not stored. A walk result that meets a
+covering clear in the L2, or a covering invalidate in an L1, in the same cycle is not written, and
+its waiting lookups still get their miss response.
 
 Replayed fences
 ~~~~~~~~~~~~~~~
@@ -1886,22 +1997,27 @@ table. A target is the specification's limit for that figure.
      - none set
      - fill_rate (dv/unit/l2tlb)
    * - Walker cycles added to each read, 8 walks in flight
-     - 6
-     - 6
+     - 7
+     - 7
      - ptw_latency (dv/unit/ptw)
    * - Demand walks per 100 cycles, nested Sv48 over Sv48x4, random 4 KiB guest pages over
        256 MiB backed by 2 MiB G-stage pages, 40-cycle memory, warm walk caches, 8 walks open
-     - 10.06
+     - 9.95
      - 8
      - ptw_throughput (dv/unit/ptw)
    * - The same with 12 more cycles between an answer and the next walk in its slot
-     - 9.03
+     - 8.83
      - 8
      - ptw_throughput_path12 (dv/unit/ptw)
    * - Reads per walk in the same two runs
-     - 1.52 and 1.50
+     - 1.51 and 1.51
      - none set
      - ptw_throughput, ptw_throughput_path12 (dv/unit/ptw)
+   * - The first of these runs with the guest memory backed by 64 KiB G-stage pages, and its reads
+       per walk
+     - 4.97 walks per 100 cycles, 3.23 reads per walk
+     - none set (the target of 8 is for 2 MiB G-stage pages)
+     - ptw_throughput_g64k (dv/unit/ptw)
    * - Reads of a cold nested Sv48 over Sv48x4 walk whose tables share no G-stage path
      - 24
      - 24
@@ -1955,8 +2071,10 @@ table. A target is the specification's limit for that figure.
      - none set for the unit (the 64-cycle replay target covers the whole cluster)
      - fence_replay_16 (dv/unit/fence), and slice_pwr at the slice ports
 
-A cold 4-read Sv48 walk takes 27 cycles beyond the memory latency of its reads (ptw_latency). The
+A cold 4-read Sv48 walk takes 31 cycles beyond the memory latency of its reads (ptw_latency). The
 throughput figures come from the walker testbench, which feeds the walker directly and answers
 each read 40 cycles after AR. The second run stands for the rest of the miss path by keeping a
-slot busy for 12 cycles after each answer. Neither run includes the L1 and L2 TLBs of a slice.
+slot busy for 12 cycles after each answer. None of the runs includes the L1 and L2 TLBs of a
+slice. In the run over 64 KiB G-stage pages, the 256 MiB of random guest pages lie far beyond the
+8 MiB that the G-stage leaf cache covers, so most walks also read one or two G-stage PTEs.
 
