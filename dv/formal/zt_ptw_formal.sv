@@ -25,6 +25,7 @@ module zt_ptw_formal
   localparam int unsigned NARROW_PPN_W = 6;
   localparam int unsigned NARROW_ID_W = 2;
   localparam int unsigned PTE_PPN_LSB = 10;
+  localparam int unsigned PTE_N = 63;
 
   logic             ptw_l2_ready;
   logic             ptw_l2_pref_ready;
@@ -147,7 +148,8 @@ module zt_ptw_formal
   end
 
   // Narrow the data that the rule does not depend on, to keep the solver fast: table roots,
-  // PTE PPNs and VPNs keep their low bits only, and ASIDs and VMIDs take four values
+  // PTE PPNs and VPNs keep their low bits only, and ASIDs and VMIDs take four values. N stays
+  // free, so that walks can end in 64 KiB leaves.
   always_comb begin
     if (l2_ptw_req.valid) begin
       assume ((l2_ptw_req.vpn >> NARROW_VPN_W) == '0);
@@ -158,7 +160,7 @@ module zt_ptw_formal
       assume ((l2_ptw_req.ctx.vsatp.asid >> NARROW_ID_W) == '0);
       assume ((l2_ptw_req.ctx.hgatp.vmid >> NARROW_ID_W) == '0);
     end
-    if (mem_ptw_rvalid) assume ((mem_ptw_r.data >> (PTE_PPN_LSB + NARROW_PPN_W)) == '0);
+    if (mem_ptw_rvalid) assume ((mem_ptw_r.data[PTE_N-1:0] >> (PTE_PPN_LSB + NARROW_PPN_W)) == '0);
   end
 
   // Answer the PMP check in the next cycle, and only then

@@ -62,7 +62,7 @@ module zt_ptw_reach_formal
     end
   end
 
-  // Reach a leaf above 4 KiB, a nested leaf and a walk that steps down a level
+  // Reach a leaf above 4 KiB, a nested leaf, a 64 KiB leaf and a walk that steps down a level
   always_comb begin
     if (started_q && rst_n) begin
       for (int i = 0; i < WALK_CTX; i++) begin
@@ -70,6 +70,8 @@ module zt_ptw_reach_formal
                (ctx_q[i].leaf.vs_size != SIZE_4K));
         cover ((ctx_q[i].state == CTX_DONE) && (ctx_q[i].fault.exc == EXC_NONE) &&
                ctx_q[i].nested);
+        cover ((ctx_q[i].state == CTX_DONE) && (ctx_q[i].fault.exc == EXC_NONE) &&
+               (ctx_q[i].leaf.vs_size == SIZE_64K));
         cover (active[i] && !root_step[i] && (reach[i] < reach_q[i]));
       end
     end
