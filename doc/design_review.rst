@@ -425,8 +425,9 @@ reviewer who had no part in them read the requirements and the whole plan.
      - high
      - The L1s match every entry at its VS leaf size, 64 KiB entries included.
      - dir_napot_fence_vs64_g4k, dir_napot_fence_vs2m_g4k and dir_napot_fence_vs2m_g64
-       (dv/tb/tests) fence fractured 64 KiB and 4 KiB entries under a 64 KiB and a 2 MiB VS leaf
-       by an address in another piece of the leaf.
+       (dv/tb/tests) fence fractured 64 KiB and 4 KiB entries under a 64 KiB and a 2 MiB VS leaf,
+       held in the L1s, by an address in another piece of the leaf. Round 2 of pwr_napot_replay
+       (dv/tb/tests) replays the same fence from the sleep queue.
    * - DR-26
      - A nested walk had read its old 2 MiB VS leaf and waited on a G level-0 PTE of a 64 KiB G
        page. An HFENCE.VVMA at the 2 MiB base compared at the combined 64 KiB size, missed, and
@@ -440,8 +441,8 @@ reviewer who had no part in them read the requirements and the whole plan.
        up to the answer to mark the walk. The walker checker asserts that a walk has a reach of
        at least 64 KiB until its VS leaf is read (rtl/assert/zt_ptw_checker.sv), and the
        walk_reach proof binds the reach rules into the walker. MSHRs: mshr_cover (dv/unit/l2tlb).
-       Top level: dir_napot_fence_vs2m_g64 (dv/tb/tests) with the fence on every cycle of the
-       last read.
+       Top level: dir_napot_fence_vs2m_g64 (dv/tb/tests) starts the HFENCE.VVMA on every cycle
+       of that walk's last read, and every 4 cycles elsewhere from the miss to past the fill.
    * - DR-27
      - The OS remapped a 64 KiB region from 4 KiB pages to a NAPOT page before fencing. A response
        for the new page arrived while a load of another 4 KiB page of it hit the stale 4 KiB entry
@@ -449,8 +450,11 @@ reviewer who had no part in them read the requirements and the whole plan.
      - high
      - Entries that the arriving response overlaps are masked out of that cycle's hits, for every
        size. The L2 gives its superpage ways a fixed priority, smaller page first.
-     - dir_napot_double_hit (dv/tb/tests), with the multiple-hit assertion of the L1 checkers on.
-       L2 priority: hit_priority (dv/unit/l2tlb).
+     - dir_napot_double_hit (dv/tb/tests) lets a stale 4 KiB entry hit under a 64 KiB and a
+       2 MiB response and a stale 2 MiB entry under a 1 GiB response on DTLB ports 0, 1 and 2
+       and the ITLB, and a stale 2 MiB entry under a 64 KiB and a 4 KiB response on DTLB ports
+       0 and 1, with the multiple-hit assertion of the L1 checkers on. L2 priority: hit_priority
+       (dv/unit/l2tlb).
    * - DR-28
      - A fetch at the end of a 64 KiB or 2 MiB page hinted for VA plus the page size, which lies
        past the next page when the next region uses 4 KiB pages, and the hint was wasted.
