@@ -87,9 +87,8 @@ module zt_ptw_step
     end else if (beat_walk.stage == STAGE_G) begin
       beat_g_key.size = pte_leaf_size(beat_pte, beat_walk.level);
     end else begin
-      beat_g_key.vpn = VPN_W'(pte_leaf ? leaf_page(
-          pte_ppn, beat_walk.vpn, pte_leaf_size(beat_pte, beat_walk.level)
-      ) : pte_ppn);
+      beat_g_key.vpn = VPN_W'(pte_leaf ? leaf_page(pte_ppn, beat_walk.vpn, pte_leaf_size(
+                                                   beat_pte, beat_walk.level)) : pte_ppn);
     end
   end
 

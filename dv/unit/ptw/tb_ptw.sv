@@ -1383,6 +1383,18 @@ module tb_ptw;
         if (level >= tables.levels_of(space_mode[space])) level = 0;
         flags = tables.random_flags();
         pbmt  = ($urandom_range(9, 0) == 0) ? 2'($urandom()) : 2'd0;
+
+        // make one level-0 mapping in four a 64 KiB page
+        if (level == 0 && $urandom_range(3, 0) == 0) begin
+          vpn[3:0] = '0;
+          if (map_napot(space_root[space], space_mode[space], vpn, napot_pte(
+                        tables.random_ppn(0), flags, pbmt), space_kind[space] == KIND_G)) begin
+            vpn[3:0] = 4'($urandom());
+            mapped_vpn[space].push_back(vpn);
+            mapped_level[space].push_back(0);
+          end
+          continue;
+        end
         if (tables.map_page(
                 space_root[space],
                 space_mode[space],
@@ -3401,6 +3413,9 @@ module tb_ptw;
     $display("[%0d] %0d walks, %0d reads, %0d kill events, %0d prefetches dropped", cycle,
              walks_done, ar_count, event_kills, dropped_seen);
     if (abandoned > 0) $display("[%0d] %0d walks lost to slice resets", cycle, abandoned);
+    $display("[%0d] results by size: %0d of 4 KiB, %0d of 64 KiB, %0d of 2 MiB, %0d of 1 GiB, %0d fractured",
+             cycle, size_seen[SIZE_4K], size_seen[SIZE_64K], size_seen[SIZE_2M], size_seen[SIZE_1G],
+             fractured_seen);
     for (int reason = 0; reason < 16; reason++) begin
       if (reason_seen[reason] > 0) begin
         $display("[%0d] %0d results with reason %s", cycle, reason_seen[reason],
