@@ -427,7 +427,10 @@ reviewer who had no part in them read the requirements and the whole plan.
      - dir_napot_fence_vs64_g4k, dir_napot_fence_vs2m_g4k and dir_napot_fence_vs2m_g64
        (dv/tb/tests) fence fractured 64 KiB and 4 KiB entries under a 64 KiB and a 2 MiB VS leaf,
        held in the L1s, by an address in another piece of the leaf. Round 2 of pwr_napot_replay
-       (dv/tb/tests) replays the same fence from the sleep queue.
+       (dv/tb/tests) replays the same fence from the sleep queue. At unit level, dtlb_napot_fence
+       (dv/unit/dtlb) and itlb_napot_fence (dv/unit/itlb) do the same, with a V=0 64 KiB entry,
+       and dtlb_napot_fence also fences an open miss under a 2 MiB VS leaf at another 64 KiB
+       piece, which must take no merge and no fill.
    * - DR-26
      - A nested walk had read its old 2 MiB VS leaf and waited on a G level-0 PTE of a 64 KiB G
        page. An HFENCE.VVMA at the 2 MiB base compared at the combined 64 KiB size, missed, and
@@ -440,7 +443,10 @@ reviewer who had no part in them read the requirements and the whole plan.
        64 KiB leaves fenced at another 4 KiB page of their 64 KiB page, and requires every kill
        up to the answer to mark the walk. The walker checker asserts that a walk has a reach of
        at least 64 KiB until its VS leaf is read (rtl/assert/zt_ptw_checker.sv), and the
-       walk_reach proof binds the reach rules into the walker. MSHRs: mshr_cover (dv/unit/l2tlb).
+       walk_reach proof binds the reach rules into the walker, with N free in the PTEs it reads.
+       MSHRs: mshr_cover (dv/unit/l2tlb) fences an MSHR of a 64 KiB piece of a 2 MiB VS page by
+       HFENCE.VVMA at another piece. The L2's MSHRs and lookups and the L1 miss queues compare at
+       the root page size of their mode, which is never below the VS leaf size.
        Top level: dir_napot_fence_vs2m_g64 (dv/tb/tests) starts the HFENCE.VVMA on every cycle
        of that walk's last read, and every 4 cycles elsewhere from the miss to past the fill.
    * - DR-27
@@ -453,14 +459,18 @@ reviewer who had no part in them read the requirements and the whole plan.
      - dir_napot_double_hit (dv/tb/tests) lets a stale 4 KiB entry hit under a 64 KiB and a
        2 MiB response and a stale 2 MiB entry under a 1 GiB response on DTLB ports 0, 1 and 2
        and the ITLB, and a stale 2 MiB entry under a 64 KiB and a 4 KiB response on DTLB ports
-       0 and 1, with the multiple-hit assertion of the L1 checkers on. L2 priority: hit_priority
-       (dv/unit/l2tlb).
+       0 and 1, with the multiple-hit assertion of the L1 checkers on. At unit level,
+       dtlb_double_hit (dv/unit/dtlb) covers every size pair on DTLB ports 0, 1 and 2, and
+       itlb_double_hit (dv/unit/itlb) the same on the ITLB. L2 priority: hit_priority
+       (dv/unit/l2tlb) nests entries of four sizes so that one to four ways hit, with the L2
+       checker's smallest-hit assertion on every lookup.
    * - DR-28
      - A fetch at the end of a 64 KiB or 2 MiB page hinted for VA plus the page size, which lies
        past the next page when the next region uses 4 KiB pages, and the hint was wasted.
      - low
      - The hint asks for the page's base plus its size.
-     - dir_napot_hint (dv/tb/tests).
+     - dir_napot_hint (dv/tb/tests), and itlb_hint_napot (dv/unit/itlb) at the end of a 64 KiB
+       and a 2 MiB page followed by 4 KiB pages.
    * - DR-29
      - The plan said that no walk cache holds a PTE with N set, so a G-stage leaf cache built that
        way would not hold 64 KiB G leaves, and a guest over them would walk the G stage for every
