@@ -80,7 +80,7 @@ The measured results below give the CI time.
 | Longest miss answer under fences of every kind 20 to 100 cycles apart, cold nested walks | three walks and the fences between them | 2,831 cycles with 13 fences, against a bound of 4,860 plus 552 a fence | make test (fence_storm_1 to fence_storm_3) |
 | Full sleep queue replay (16 fences), RUN at the power port to the first lookup | 64 cycles | 29 | make test (replay_latency) |
 | The same at queue depth 4 (8 cores) and 32 (2 cores) | none set | 17 and 45 | make test (replay_latency_large, replay_latency_pair) |
-| Demand walks per 100 cycles per slice, warm walk caches | 8 | 8.38 on the slowest of four slices, 1.55 to 1.60 reads per walk | make test (walk_throughput) |
+| Demand walks per 100 cycles per slice, warm walk caches | 8 | 8.26 on the slowest of four slices, 1.53 to 1.60 reads per walk | make test (walk_throughput) |
 | Prefetch cut of demand walks, page-stride stream | at least 50% | 94% to 95% | make test (pref_stride) |
 | Prefetch cost in demand walk throughput, random stream | at most 5% | none (8.51 to 8.65 walks per 100 cycles off, 8.56 to 8.85 on) | make test (pref_random_rate) |
 | Cycles added by the walker to each read | at most 7 | 7 | make test (ptw_latency) |
