@@ -2018,6 +2018,11 @@ table. A target is the specification's limit for that figure.
      - 4.97 walks per 100 cycles, 3.23 reads per walk
      - none set (the target of 8 is for 2 MiB G-stage pages)
      - ptw_throughput_g64k (dv/unit/ptw)
+   * - Demand walks per 100 cycles per slice in the cluster, nested Sv39 over Sv39x4, random
+       4 KiB guest pages over 256 MiB backed by 64 KiB G-stage pages
+     - 4.48 on the slowest of four slices, 3.16 to 3.36 reads per walk
+     - none set (the target of 8 is for 2 MiB G-stage pages)
+     - walk_throughput_napot (dv/tb/tests)
    * - Reads of a cold nested Sv48 over Sv48x4 walk whose tables share no G-stage path
      - 24
      - 24
