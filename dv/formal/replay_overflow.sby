@@ -3,13 +3,13 @@ proof
 cover
 
 [options]
-proof: mode bmc
-proof: depth 22
+proof: mode prove
+proof: depth 3
 cover: mode cover
 cover: depth 22
 
 [engines]
-proof: abc bmc3
+proof: smtbmc yices
 cover: smtbmc yices
 
 [script]

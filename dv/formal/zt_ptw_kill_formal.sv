@@ -15,7 +15,13 @@ module zt_ptw_kill_formal
     input zt_fence_req_t    fence_ptw_kill,
     input logic             ptw_fence_hold,
     input zt_walk_rsp_t     ptw_l2_rsp,
+    input logic             ptw_mem_arvalid,
+    input zt_axi_ar_t       ptw_mem_ar,
     input walk_ctx_t [WALK_CTX-1:0] ctx_q,
+    input logic [WALK_CTX-1:0][1:0] kills_q,
+    input logic             answer_valid,
+    input logic [CTX_W-1:0] answer_index,
+    input logic             step_valid,
     input logic [CTX_W-1:0] alloc_index,
     input logic [CTX_W-1:0] step_index,
     input logic [CTX_W-1:0] beat_index,
@@ -26,18 +32,18 @@ module zt_ptw_kill_formal
 );
 
   localparam int unsigned MSHRS = 2 ** MSHR_W;
+  localparam int unsigned IDS = 2 ** AXI_ID_W;
+  localparam logic [IDS-1:0] CTX_IDS = IDS'((64'd1 << WALK_CTX) - 1);
 
   logic req_accept;
   logic [WALK_CTX-1:0] slot_covered;
   logic [WALK_CTX-1:0] slot_killed_d;
+  logic [WALK_CTX-1:0] slot_killed_q;
   logic [MSHRS-1:0] walk_killed_q;
   logic fill_q;
   logic [CTX_W-1:0] fill_index_q;
-  logic started_q = 1'b0;
 
   assign req_accept = l2_ptw_req.valid && (l2_ptw_req.prefetch ? ptw_l2_pref_ready : ptw_l2_ready);
-
-  always_ff @(posedge clk) started_q <= 1'b1;
 
   // Track the walks the kill covers, as the walker checker does
   zt_ptw_kill_track #(
@@ -54,26 +60,69 @@ module zt_ptw_kill_formal
       .wcache_fill   (vs_fill_valid || gnode_fill_valid || gleaf_fill_valid),
       .slot_covered  (slot_covered),
       .slot_killed_d (slot_killed_d),
+      .slot_killed_q (slot_killed_q),
       .walk_killed_q (walk_killed_q),
       .fill_q        (fill_q),
       .fill_index_q  (fill_index_q)
   );
 
+  // Keep the kill marks of every live walk in its context
+  for (genvar i = 0; i < WALK_CTX; i++) begin : g_ctx
+    logic live;
+
+    assign live = (ctx_q[i].state != CTX_IDLE);
+
+    always_comb begin
+      if (rst_n) begin
+        if (live && slot_killed_q[i]) assert (ctx_q[i].killed);
+        if (live && walk_killed_q[ctx_q[i].mshr]) assert (ctx_q[i].killed);
+        if (live && (kills_q[i] != '0)) assert (ctx_q[i].killed);
+        if (live) assert (zt_ptw_formal.walk_open_q[ctx_q[i].mshr]);
+        for (int j = i + 1; j < WALK_CTX; j++) begin
+          if (live && (ctx_q[j].state != CTX_IDLE)) assert (ctx_q[i].mshr != ctx_q[j].mshr);
+        end
+      end
+    end
+  end
+
+  // Open reads belong to contexts in READ
+  always_comb begin
+    if (rst_n) begin
+      assert ((zt_ptw_formal.read_open_q & ~CTX_IDS) == '0);
+      for (int i = 0; i < WALK_CTX; i++) begin
+        if (zt_ptw_formal.read_open_q[i]) assert (ctx_q[i].state == CTX_READ);
+      end
+      if (ptw_mem_arvalid) begin
+        assert ((ptw_mem_ar.id >> CTX_W) == '0);
+        assert (ctx_q[ptw_mem_ar.id[CTX_W-1:0]].state == CTX_READ);
+        assert (!zt_ptw_formal.read_open_q[ptw_mem_ar.id]);
+      end
+    end
+  end
+
+  // Hold every step and PMP answer in flight against a context waiting for it
+  always_comb begin
+    if (rst_n) begin
+      if (step_valid) assert (ctx_q[step_index].state == CTX_LOOK);
+      if (answer_valid) assert (ctx_q[answer_index].state == CTX_PMP);
+    end
+  end
+
   // Write no walk cache from a killed walk, up to the cycle of the write
   always_comb begin
-    if (started_q && rst_n && fill_q) assert (fill_cancel || !slot_killed_d[fill_index_q]);
+    if (rst_n && fill_q) assert (fill_cancel || !slot_killed_d[fill_index_q]);
   end
 
   // Send no fillable result of a killed walk to the L2
   always_comb begin
-    if (started_q && rst_n && ptw_l2_rsp.valid && walk_killed_q[ptw_l2_rsp.mshr]) begin
+    if (rst_n && ptw_l2_rsp.valid && walk_killed_q[ptw_l2_rsp.mshr]) begin
       assert (ptw_l2_rsp.nofill);
     end
   end
 
   // Reach a cancelled fill, a response of a killed walk, an address kill and a held fence
   always_comb begin
-    if (started_q && rst_n) begin
+    if (rst_n) begin
       cover (fill_q && slot_killed_d[fill_index_q]);
       cover (ptw_l2_rsp.valid && walk_killed_q[ptw_l2_rsp.mshr]);
       cover (ptw_l2_rsp.valid && !ptw_l2_rsp.nofill);
@@ -96,7 +145,13 @@ bind zt_ptw zt_ptw_kill_formal #(
     .fence_ptw_kill   (fence_ptw_kill),
     .ptw_fence_hold   (ptw_fence_hold),
     .ptw_l2_rsp       (ptw_l2_rsp),
+    .ptw_mem_arvalid  (ptw_mem_arvalid),
+    .ptw_mem_ar       (ptw_mem_ar),
     .ctx_q            (ctx_q),
+    .kills_q          (kills_q),
+    .answer_valid     (answer_valid),
+    .answer_index     (answer_index),
+    .step_valid       (step_valid),
     .alloc_index      (alloc_index),
     .step_index       (step_index),
     .beat_index       (beat_index),

@@ -19,6 +19,7 @@ module zt_hub_checker
     input logic           [CORES-1:0] core_request,
     input logic           [CORES-1:0] core_asleep,
     input logic                       busy_q,
+    input logic           [CORES-1:0] core_ack_open_q,
     input logic                       orphan_q,
     input logic          [CORE_W-1:0] issuer_q,
     input zt_apb_req_t                apb_hub_req,
@@ -118,7 +119,12 @@ module zt_hub_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       service_start |-> !(|pwr_hub_commit));
 
-  // One broadcast in service at a time
+  // One broadcast in service at a time, and a delivery open only inside it
+  a_delivery_in_service :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (|core_ack_open_q) |-> busy_q)
+  else $error("delivery open with no broadcast in service");
+
   a_one_service :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (|delivery) |-> !(|delivered_q));
   a_one_sync :

@@ -39,10 +39,16 @@ module zt_ptw_checker
     input logic                wcache_fill,
     input logic [CTX_W-1:0]    alloc_index,
     input logic [CTX_W-1:0]    beat_index,
-    input logic                fill_cancel
+    input logic                fill_cancel,
+    input logic [WALK_CTX-1:0][1:0] kills_q,
+    input logic                step_valid,
+    input logic [CTX_W-1:0]    step_index,
+    input logic                answer_valid,
+    input logic [CTX_W-1:0]    answer_index
 );
 
   localparam int unsigned IDS = 2 ** AXI_ID_W;
+  localparam logic [IDS-1:0] CTX_IDS = IDS'((64'd1 << WALK_CTX) - 1);
 
   // Random start values mean nothing until a reset has been seen, because a reset held from
   // time zero gives no falling edge. The checker alone uses an initial value for this.
@@ -187,6 +193,7 @@ module zt_ptw_checker
   // Track the walks covered by a kill. Protected walks count as covered.
   logic [WALK_CTX-1:0] slot_covered;
   logic [WALK_CTX-1:0] slot_killed_d;
+  logic [WALK_CTX-1:0] slot_killed_q;
   logic [MSHRS-1:0] walk_killed_q;
   logic fill_q;
   logic [CTX_W-1:0] fill_index_q;
@@ -205,6 +212,7 @@ module zt_ptw_checker
       .wcache_fill   (wcache_fill),
       .slot_covered  (slot_covered),
       .slot_killed_d (slot_killed_d),
+      .slot_killed_q (slot_killed_q),
       .walk_killed_q (walk_killed_q),
       .fill_q        (fill_q),
       .fill_index_q  (fill_index_q)
@@ -220,6 +228,50 @@ module zt_ptw_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ptw_l2_rsp.valid && walk_killed_q[ptw_l2_rsp.mshr] |-> ptw_l2_rsp.nofill)
   else $error("fillable result of MSHR %0d after a kill", ptw_l2_rsp.mshr);
+
+  // Keep the kill marks of every live walk in its context, one walk to an MSHR
+  for (genvar i = 0; i < WALK_CTX; i++) begin : g_kill_mark
+    a_kill_marked :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        !ctx_idle[i] && (slot_killed_q[i] || walk_killed_q[ctx_q[i].mshr] || (kills_q[i] != '0))
+            |-> ctx_q[i].killed)
+    else $error("walk context %0d covered by a kill without its mark", i);
+
+    a_ctx_walk_open :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        !ctx_idle[i] |-> walk_open_q[ctx_q[i].mshr])
+    else $error("walk context %0d holds MSHR %0d with no open walk", i, ctx_q[i].mshr);
+
+    for (genvar j = i + 1; j < WALK_CTX; j++) begin : g_other
+      a_ctx_mshr_unique :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          !ctx_idle[i] && !ctx_idle[j] |-> ctx_q[i].mshr != ctx_q[j].mshr)
+      else $error("walk contexts %0d and %0d hold MSHR %0d", i, j, ctx_q[i].mshr);
+    end
+
+    a_read_in_read_state :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        read_open_q[i] |-> ctx_q[i].state == CTX_READ)
+    else $error("read of walk context %0d open outside READ", i);
+  end
+
+  // Hold every read, step and PMP answer in flight against a context waiting for it
+  a_read_id_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (read_open_q & ~CTX_IDS) == '0);
+
+  a_ar_in_read_state :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ptw_mem_arvalid |-> ctx_q[CTX_W'(ptw_mem_ar.id)].state == CTX_READ &&
+          !read_open_q[ptw_mem_ar.id]);
+
+  a_step_in_look :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      step_valid |-> ctx_q[step_index].state == CTX_LOOK);
+
+  a_answer_in_pmp :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      answer_valid |-> ctx_q[answer_index].state == CTX_PMP);
 
   // Page size a walk can still produce (walk_reach), against its level and mode
   logic [WALK_CTX-1:0] root_step;
@@ -298,5 +350,10 @@ bind zt_ptw zt_ptw_checker #(
     .wcache_fill            (vs_fill_valid || gnode_fill_valid || gleaf_fill_valid),
     .alloc_index            (alloc_index),
     .beat_index             (beat_index),
-    .fill_cancel            (fill_cancel)
+    .fill_cancel            (fill_cancel),
+    .kills_q                (kills_q),
+    .step_valid             (step_valid),
+    .step_index             (step_index),
+    .answer_valid           (answer_valid),
+    .answer_index           (answer_index)
 );

@@ -19,13 +19,13 @@ module zt_ptw_kill_track
     input  logic                         wcache_fill,
     output logic          [WALK_CTX-1:0] slot_covered,
     output logic          [WALK_CTX-1:0] slot_killed_d,
+    output logic          [WALK_CTX-1:0] slot_killed_q,
     output logic          [   MSHRS-1:0] walk_killed_q,
     output logic                         fill_q,
     output logic          [   CTX_W-1:0] fill_index_q
 );
 
   logic req_covered;
-  logic [WALK_CTX-1:0] slot_killed_q;
 
   // Find the walks the kill covers, by context and, for an address fence, at the page size the
   // walk can still produce. A protected walk is covered the same way, though not killed.
