@@ -146,8 +146,8 @@ Architecture review
      - pwr_replay_end (dv/unit/pwr) starts a broadcast at 48 offsets around the end of replay, and
        the checkers assert the start interlock (rtl/assert/zt_hub_checker.sv) and the exit from
        REPLAY (rtl/assert/zt_pwr_checker.sv). ``make model`` in both models. ``make formal``
-       (``formal-replay``) proves replay ordering to depth 22 at two cores and queue depth 4,
-       ``formal-replay_overflow`` to depth 22 at queue depth 2 through an overflow, and
+       (``formal-replay``) proves replay ordering without a bound at two cores and queue depth
+       4, ``formal-replay_overflow`` the same at queue depth 2, and
        the hub's replay checker (rtl/assert/zt_hub_replay_checker.sv) asserts the same in every
        test.
        pwr_replay_sweep and pwr_replay_sweep_full (dv/tb), and the same sweep at queue depths 4

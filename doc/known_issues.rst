@@ -75,30 +75,19 @@ Rules and figures not met
        Liberty models, so that the stages were read, and was stopped with no answer after 920 s
        to leave memory for the router. The equivalence guide advises a design this size to be
        checked unit by unit, which needs a layout that keeps the units' hierarchy.
-   * - Replay-ordering and walk-kill proofs bounded only
-     - ``make formal`` proves without a bound the hub's sync done, broadcast hold and DR-4 rule,
-       the L2's fill decision, the ``nofill`` marks that a fence start sets on the L2's pipeline
-       slots, MSHRs and walk request, the L1 miss queues' fill rule, and the walker's reach
-       (``walk_reach``) against its level and mode. Replay ordering is proved to depth 22 and
-       the walk-kill rule in the walker to depth 12, at two cores, and nothing past those
-       depths. At queue depth 4 the replay depth reaches a full queue but not its overflow. A
-       run of the same proof at depth 28 (sby on a copy of ``dv/formal/replay.sby``) had not
-       finished its 23rd step after 5 minutes, with step 22 at 141 s of solver time. Its cover
-       task run to depth 32 on a copy reached the first overflow at cycle 23 and the replay of
-       the flush-all marker after it at cycle 25, so a proof at queue depth 4 needs a depth of
-       at least 25. A variant of the harness without slice resets reached the overflow only at
-       cycle 29. The
-       overflow is therefore proved only by ``replay_overflow`` at queue depth 2, below the
-       range of ``SQ_DEPTH``, where depth 22 reaches an overflow, the replay of the flush-all
-       marker and the wake after it. Unbounded runs of ``replay`` and ``walk_kill``
-       with abc pdr had not finished after 30 and 15 minutes. The replay proofs take the power
-       agents' state rules in place of their RTL, the hub proof models the slices, and the
-       walker proofs narrow addresses and IDs and bound or free the walk-cache answers
-       (dv/README.rst, Formal proofs). The mark proofs decide coverage with the design's own
-       rule, give the L2 arrays free contents and leave out the L1 arrays. That the MSHR of an
-       L2 fill stays valid and is not allocated again until the fill has passed L3 is not
-       proved. A variant of ``l2_mark`` that asserts it, with the walker answering only walks
-       that it has accepted and not answered, was undecided after 15 minutes of abc pdr.
+   * - Proofs under assumptions
+     - ``make formal`` proves every property of dv/formal/ without a bound, replay ordering and
+       the walk-kill rule by k-induction with invariants that the checkers also assert
+       (dv/README.rst, Formal proofs). The replay proofs take the power agents' state rules in
+       place of their RTL, the hub proof models the slices, and the walker proofs narrow
+       addresses and IDs and bound or free the walk-cache answers. The replay proof holds its
+       queued fences to SFENCE.VMA broadcasts with a 3-bit tag, so a fault that shows only in
+       other fields of a queued fence is left to the replay checker in simulation. The mark
+       proofs decide coverage with the design's own rule, give the L2 arrays free contents and
+       leave out the L1 arrays. That the MSHR of an L2 fill stays valid and is not allocated
+       again until the fill has passed L3 is not proved. A variant of ``l2_mark`` that asserts
+       it, with the walker answering only walks that it has accepted and not answered, was
+       undecided after 15 minutes of abc pdr.
    * - Broadcast within 40 cycles while covered walks are in flight
      - A single-address broadcast reaches sync done in 18 to 21 cycles with four cores awake
        (``bcast_latency``), and in 21 when the other cores walk in other regions

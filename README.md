@@ -63,9 +63,8 @@ This is release 1.0, and the identification register reads 0x5A54_0100 (major 1,
 has every feature listed above, and no data corruption or hang is known in it. The targets and
 checks it does not meet are listed in doc/known_issues.rst with their best figures and reasons.
 The main ones are the 320 MHz clock after synthesis of the full-size design (`make synth`), the
-40-cycle broadcast while walks that the fence covers are in flight, the equivalence proof of the
-routed netlist (`make pnr-equiv`), and the replay-ordering and walk-kill proofs, which are
-bounded.
+40-cycle broadcast while walks that the fence covers are in flight, and the equivalence proof of
+the routed netlist (`make pnr-equiv`).
 The measured results below give the CI time.
 
 ## Measured results
@@ -96,6 +95,7 @@ The measured results below give the CI time.
 | Synthesized small build leaves reset from X | every control output known | all 19 control outputs known in each of the 200 cycles after reset | make pnr-reset-x |
 | One cluster test on the synthesized netlist | passes | pwr_drain (seed 23) passes in 7,151 cycles, as on the RTL | make pnr-netlist-test |
 | Routed netlist equal to the RTL | proved | not proved (see doc/known_issues.rst) | make pnr-equiv |
+| Replay ordering and the walk-kill rule, two cores, queue depth 4 | SymbiYosys proofs | proved without a bound by k-induction at depth 3 (replay 6 s, walk_kill 41 s) | make formal (formal-replay, formal-walk_kill) |
 
 ## Running
 
@@ -116,7 +116,7 @@ gcc-riscv64-unknown-elf and device-tree-compiler, and installs Spike from the Py
 | `make elab` | reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | runs the planted-fault table dv/mutants/mutants.tsv |
 | `make iss` | runs the reference model's walks and faults in the Spike instruction-set simulator with the H extension and compares loaded tags and trap records (in CI) |
-| `make formal` | runs the SymbiYosys proofs of dv/formal/ (hub, replay ordering, replay through an overflow, walk-kill rule, walk reach, L2 fill decision, the `nofill` marks of a fence start in the L2 and the L1 miss queues) at two cores (in CI, dv/README.rst) |
+| `make formal` | runs the SymbiYosys proofs of dv/formal/ (hub, replay ordering at queue depths 4 and 2, walk-kill rule, walk reach, L2 fill decision, the `nofill` marks of a fence start in the L2 and the L1 miss queues) at two cores (in CI, dv/README.rst) |
 | `make four-state` | runs the cluster test pwr_queue in the four-state simulator with every checker bound (in CI, tools/README.rst) |
 | `make model` | model-checks the hub, fence and sleep protocol (rumur, outside CI) |
 | `make synth` | synthesizes the full-size cluster at 320 MHz and reports timing (outside CI) |
