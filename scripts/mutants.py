@@ -11,7 +11,7 @@ import sys
 import tempfile
 from pathlib import Path
 
-from run_tests import drop_objects
+from run_tests import drop_objects, list_files, read_lists
 
 REPO = Path(__file__).resolve().parent.parent
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
@@ -386,6 +386,14 @@ def run_many(tests, rtl, out, limit, jobs):
     return found
 
 
+def testbench_groups(tests):
+    # Map each named test to its testbench build, which the tests of one testbench share
+    errors = []
+    listed = read_lists(list_files([REPO / "dv"], None), errors)
+    return {test.name: (test.dir, test.top, ",".join(test.params) or "-")
+            for test in listed if test.name in tests}
+
+
 def run_row(row, limit, jobs):
     work = REPO / "build" / "mutants" / row["id"]
     if work.exists():
@@ -421,40 +429,54 @@ def run(args):
         print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
         errors += 1
 
-    # Every named test must pass on the unchanged RTL first
-    tests = sorted({row["test"] for row in chosen})
-    baseline = {}
-    named = [test for test in tests if test != "-"]
-    if "-" in tests:
-        baseline["-"] = ("error", "no test named")
-    # Run them in one runner call, so that tests sharing a testbench share its build
-    if named:
-        baseline.update(run_many(named, REPO / "rtl", REPO / "build" / "mutants" / "baseline",
-                                 args.test_timeout, args.jobs))
-    for test in named:
-        print(f"baseline {test}: {baseline[test][0]} {baseline[test][1]}", flush=True)
-
+    # Every named test must pass on the unchanged RTL first. Each testbench's baseline runs as
+    # one task beside the rows, so that the rows of a testbench start once its own tests pass.
     counts = {}
-    ready = [row for row in chosen if baseline[row["test"]][0] == "pass"]
+    groups = testbench_groups(sorted({row["test"] for row in chosen}))
     for row in chosen:
-        if row not in ready:
-            print(f"{row['id']} error: test {row['test']} does not pass on the unchanged RTL")
+        if row["test"] not in groups:
+            problem = "no test named" if row["test"] == "-" else "test not in any tests.list"
+            print(f"{row['id']} error: {problem}")
             counts["error"] = counts.get("error", 0) + 1
-    share = max(1, args.jobs // max(1, min(len(ready), args.jobs)))
+    base_share = max(1, args.jobs // max(1, min(len(set(groups.values())), args.jobs)))
+    row_share = max(1, args.jobs // max(1, min(len(chosen), args.jobs)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_row, row, args.test_timeout, share) for row in ready]
-        for future in concurrent.futures.as_completed(futures):
-            row, outcome, reason, planted = future.result()
-            waived = row["status"].startswith(("waived", "equivalent"))
-            if outcome == "survived" and waived:
-                outcome = f"survived ({row['status'].split(':')[0]})"
-            counts[outcome] = counts.get(outcome, 0) + 1
-            moved = planted is not None and planted != int(row["line"])
-            print(f"{row['id']} {outcome}: {row['file']}:{row['line']} {row['test']}"
-                  + (f" (planted at line {planted}, the row is behind it)" if moved else "")
-                  + (f" ({reason})" if reason and outcome != "killed" else ""), flush=True)
-            if args.record and not waived and outcome in ("killed", "survived"):
-                row["status"] = outcome
+        waiting = set()
+        for key in sorted(set(groups.values())):
+            tests = sorted(test for test, bench in groups.items() if bench == key)
+            name = ".".join([Path(key[0]).name, key[1]] + ([key[2]] if key[2] != "-" else []))
+            out = REPO / "build" / "mutants" / "baseline" / name
+            waiting.add(pool.submit(run_many, tests, REPO / "rtl", out, args.test_timeout,
+                                    base_share))
+        while waiting:
+            done, waiting = concurrent.futures.wait(
+                waiting, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                value = future.result()
+                if isinstance(value, dict):
+                    for test, result in sorted(value.items()):
+                        print(f"baseline {test}: {result[0]} {result[1]}", flush=True)
+                    for row in chosen:
+                        if row["test"] not in value:
+                            continue
+                        if value[row["test"]][0] == "pass":
+                            waiting.add(pool.submit(run_row, row, args.test_timeout, row_share))
+                        else:
+                            print(f"{row['id']} error: test {row['test']} does not pass on "
+                                  "the unchanged RTL")
+                            counts["error"] = counts.get("error", 0) + 1
+                    continue
+                row, outcome, reason, planted = value
+                waived = row["status"].startswith(("waived", "equivalent"))
+                if outcome == "survived" and waived:
+                    outcome = f"survived ({row['status'].split(':')[0]})"
+                counts[outcome] = counts.get(outcome, 0) + 1
+                moved = planted is not None and planted != int(row["line"])
+                print(f"{row['id']} {outcome}: {row['file']}:{row['line']} {row['test']}"
+                      + (f" (planted at line {planted}, the row is behind it)" if moved else "")
+                      + (f" ({reason})" if reason and outcome != "killed" else ""), flush=True)
+                if args.record and not waived and outcome in ("killed", "survived"):
+                    row["status"] = outcome
     if args.record:
         write_table(header, rows)
 
