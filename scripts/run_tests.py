@@ -433,18 +433,32 @@ def main():
                                                            -build_cores(build)))
         waiting = {build_pool.submit(run_build, build, rtl, out, jobs_per_build,
                                      args.build_timeout, args.keep_objects) for build in order}
+
+        # Hand out tests as workers free up, those of the cluster builds with the most cores
+        # first, so that the tests of the build that finishes last do not wait behind the many
+        # tests of a build that finished earlier
+        ready = []
+        queued = 0
+        running = 0
         while waiting:
             done, waiting = concurrent.futures.wait(
                 waiting, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
                 value = future.result()
                 if isinstance(value, Build):
+                    rank = (not value.dir.startswith("dv/tb"), -build_cores(value))
                     for test in value.tests:
-                        waiting.add(test_pool.submit(run_test, test, value, out,
-                                                     args.test_timeout))
+                        ready.append((rank, queued, test, value))
+                        queued += 1
                 else:
+                    running -= 1
                     counter += 1
                     report(value, counter, len(tests))
+            ready.sort(key=lambda item: item[:2])
+            while ready and running < args.jobs:
+                _, _, test, build = ready.pop(0)
+                waiting.add(test_pool.submit(run_test, test, build, out, args.test_timeout))
+                running += 1
 
     # Write the results for other scripts
     with open(out / "results.tsv", "w") as handle:
