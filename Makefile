@@ -28,7 +28,8 @@ endef
 
 all: ci
 
-ci: lint test elab mutants iss coverage formal four-state
+# Start the longest checks first, because make -j takes prerequisites in this order
+ci: test mutants four-state iss formal coverage lint elab
 
 # Names of the checks that lint and elab record
 ci-checks:
