@@ -238,6 +238,20 @@ Weaknesses
        build and its generated code grows with the core count. The runner compiles small files in
        groups and through a compiler cache (Verification, Builds), and hierarchical Verilation,
        which would build a slice once, does not support the timing of the checkers' properties.
+       The tests themselves take seconds: the six cluster tests run on the one-core set took
+       0.2 to 2.2 s and the 57 hub and walker unit tests at most 9.3 s, so the run is bound by
+       the builds and by the processor time that the checks beside them take. On the build
+       machine at a load average of about 30, the one-core cluster build without coverage
+       points took 881 s with two jobs (685 s of processor time), unit testbench builds 23 to
+       281 s, and the planted faults M017 and M052 built their unit testbenches in 38 and 240 s
+       with one job each and failed their tests within a second. Since the 1,631 s run, the
+       replay and walk-kill proofs take 6, 4 and 63 s in place of 144, 57 and 90 s, which saves
+       about 200 s of processor time. The planted faults of a testbench start when its own
+       baseline passes, where they waited for the baselines of all testbenches, the eight-core
+       build's tests are handed out ahead of the default build's, and ``make ci`` starts the
+       long checks first. These three shorten waits of the planted-fault run and the test run
+       but do not cut processor time. No whole CI run was made after them, so their saving is
+       an estimate: about 30 to 60 s of the CI time, most of it from the proofs.
    * - Largest parameter set simulated outside CI only
      - The set with 8 cores, 64 DTLB entries, 8 walker contexts and a queue depth of 32 runs two
        tests of 5,000 cycles in ``make test-largest``, which is not part of CI because its build
