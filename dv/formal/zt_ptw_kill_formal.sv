@@ -25,6 +25,8 @@ module zt_ptw_kill_formal
     input logic [CTX_W-1:0] alloc_index,
     input logic [CTX_W-1:0] step_index,
     input logic [CTX_W-1:0] beat_index,
+    input logic             beat_valid,
+    input logic [AXI_ID_W-1:0] beat_id,
     input logic             vs_fill_valid,
     input logic             gnode_fill_valid,
     input logic             gleaf_fill_valid,
@@ -85,7 +87,7 @@ module zt_ptw_kill_formal
     end
   end
 
-  // Open reads belong to contexts in READ
+  // Open reads and the registered R beat belong to contexts in READ
   always_comb begin
     if (rst_n) begin
       assert ((zt_ptw_formal.read_open_q & ~CTX_IDS) == '0);
@@ -96,6 +98,12 @@ module zt_ptw_kill_formal
         assert ((ptw_mem_ar.id >> CTX_W) == '0);
         assert (ctx_q[ptw_mem_ar.id[CTX_W-1:0]].state == CTX_READ);
         assert (!zt_ptw_formal.read_open_q[ptw_mem_ar.id]);
+      end
+      if (beat_valid) begin
+        assert ((beat_id >> CTX_W) == '0);
+        assert (ctx_q[beat_index].state == CTX_READ);
+        assert (!zt_ptw_formal.read_open_q[beat_id]);
+        assert (!(ptw_mem_arvalid && (ptw_mem_ar.id == beat_id)));
       end
     end
   end
@@ -155,6 +163,8 @@ bind zt_ptw zt_ptw_kill_formal #(
     .alloc_index      (alloc_index),
     .step_index       (step_index),
     .beat_index       (beat_index),
+    .beat_valid       (beat_valid),
+    .beat_id          (beat_r_q.id),
     .vs_fill_valid    (vs_fill_valid),
     .gnode_fill_valid (gnode_fill_valid),
     .gleaf_fill_valid (gleaf_fill_valid),

@@ -37,8 +37,13 @@ module zt_ptw_checker
     input logic                beat_valid,
     input logic [WALK_CTX-1:0] beat_onehot,
     input logic                wcache_fill,
+    input logic                pointer_fill,
+    input logic                leaf_fill,
+    input zt_size_e            leaf_fill_size,
+    input logic                beat_napot,
     input logic [CTX_W-1:0]    alloc_index,
     input logic [CTX_W-1:0]    beat_index,
+    input logic [AXI_ID_W-1:0] beat_id,
     input logic                fill_cancel,
     input logic [WALK_CTX-1:0][1:0] kills_q,
     input logic                step_valid,
@@ -265,6 +270,12 @@ module zt_ptw_checker
       ptw_mem_arvalid |-> ctx_q[CTX_W'(ptw_mem_ar.id)].state == CTX_READ &&
           !read_open_q[ptw_mem_ar.id]);
 
+  // The registered R beat belongs to a context in READ whose read is no longer open
+  a_beat_in_read_state :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      beat_valid |-> int'(beat_id) < WALK_CTX && ctx_q[beat_index].state == CTX_READ &&
+          !read_open_q[beat_id] && !(ptw_mem_arvalid && (ptw_mem_ar.id == beat_id)));
+
   a_step_in_look :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       step_valid |-> ctx_q[step_index].state == CTX_LOOK);
@@ -272,6 +283,15 @@ module zt_ptw_checker
   a_answer_in_pmp :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       answer_valid |-> ctx_q[answer_index].state == CTX_PMP);
+
+  // N is kept only in a 64 KiB G leaf, never in a non-leaf cache
+  a_no_napot_pointer_fill :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      pointer_fill |-> !beat_napot);
+
+  a_napot_leaf_fill_size :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      leaf_fill && beat_napot |-> leaf_fill_size == SIZE_64K);
 
   // Page size a walk can still produce (walk_reach), against its level and mode
   logic [WALK_CTX-1:0] root_step;
@@ -306,6 +326,13 @@ module zt_ptw_checker
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         !ctx_idle[i] && !root_step[i] |-> reach[i] <= reach_q[i])
     else $error("reach of walk context %0d grew from %0d to %0d", i, reach_q[i], reach[i]);
+
+    // Until its VS leaf is read, a walk can still produce a 64 KiB page
+    a_reach_napot :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        !ctx_idle[i] && !(ctx_q[i].nested ? ((ctx_q[i].stage == STAGE_G) && ctx_q[i].g_final) :
+                          (ctx_q[i].state == CTX_DONE)) |-> reach[i] >= SIZE_64K)
+    else $error("walk context %0d before its VS leaf has reach %0d", i, reach[i]);
 
     a_reach_leaf :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -348,8 +375,13 @@ bind zt_ptw zt_ptw_checker #(
     .beat_valid             (beat_valid),
     .beat_onehot            (WALK_CTX'(1) << beat_index),
     .wcache_fill            (vs_fill_valid || gnode_fill_valid || gleaf_fill_valid),
+    .pointer_fill           (vs_fill_valid || gnode_fill_valid),
+    .leaf_fill              (gleaf_fill_valid),
+    .leaf_fill_size         (gleaf_fill.size),
+    .beat_napot             (beat_r_q.data[63]),
     .alloc_index            (alloc_index),
     .beat_index             (beat_index),
+    .beat_id                (beat_r_q.id),
     .fill_cancel            (fill_cancel),
     .kills_q                (kills_q),
     .step_valid             (step_valid),
