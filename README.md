@@ -95,7 +95,7 @@ The measured results below give the CI time.
 | Synthesized small build leaves reset from X | every control output known | all 19 control outputs known in each of the 200 cycles after reset | make pnr-reset-x |
 | One cluster test on the synthesized netlist | passes | pwr_drain (seed 23) passes in 7,151 cycles, as on the RTL | make pnr-netlist-test |
 | Routed netlist equal to the RTL | proved | not proved (see doc/known_issues.rst) | make pnr-equiv |
-| Replay ordering and the walk-kill rule, two cores, queue depth 4 | SymbiYosys proofs | proved without a bound by k-induction at depth 3 (replay 6 s, walk_kill 63 s) | make formal (formal-replay, formal-walk_kill) |
+| Replay ordering and the walk-kill rule, two cores, queue depth 4 | SymbiYosys proofs | proved without a bound by k-induction at depth 3 (replay 6 s, walk_kill 45 s) | make formal (formal-replay, formal-walk_kill) |
 
 ## Running
 
