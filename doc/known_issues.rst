@@ -251,7 +251,11 @@ Weaknesses
        build's tests are handed out ahead of the default build's, and ``make ci`` starts the
        long checks first. These three shorten waits of the planted-fault run and the test run
        but do not cut processor time. No whole CI run was made after them, so their saving is
-       an estimate: about 30 to 60 s of the CI time, most of it from the proofs.
+       an estimate: about 30 to 60 s of the CI time, most of it from the proofs. Compiling the
+       planted faults' builds at -O0 in place of -O1 was measured on ``tb_hub`` without the
+       compiler cache: 55 in place of 72 s of processor time, with its tests up to seven times
+       slower (1.4 in place of 0.2 s). It was not adopted, because a fault caught by a
+       testbench's cycle watchdog would run that much longer against the wall-clock limit.
    * - Largest parameter set simulated outside CI only
      - The set with 8 cores, 64 DTLB entries, 8 walker contexts and a queue depth of 32 runs two
        tests of 5,000 cycles in ``make test-largest``, which is not part of CI because its build
