@@ -383,6 +383,106 @@ module tb_wcache;
     foreach (gleaf_model[i]) check_g(gleaf_key_of(gleaf_model[i]), label);
   endtask
 
+  // Keys one field away from an entry, which the model must answer as a miss unless another
+  // entry covers them
+  int misses_expected;
+  int misses_checked;
+
+  function automatic bit vs_model_hits(input wc_vs_key_t key);
+    foreach (vs_model[i]) if (vs_hits(vs_model[i], key)) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit g_model_hits(input wc_g_key_t key);
+    foreach (gleaf_model[i]) if (gleaf_hits(gleaf_model[i], key)) return 1;
+    foreach (gnode_model[i]) if (gnode_hits(gnode_model[i], key)) return 1;
+    return 0;
+  endfunction
+
+  task automatic check_vs_miss(input wc_vs_key_t key, input string label);
+    if (!vs_model_hits(key)) misses_expected++;
+    misses_checked++;
+    check_vs(key, label);
+  endtask
+
+  task automatic check_g_miss(input wc_g_key_t key, input string label);
+    if (!g_model_hits(key)) misses_expected++;
+    misses_checked++;
+    check_g(key, label);
+  endtask
+
+  // Other VMID, ASID, stage, mode and prefix of a VS entry
+  task automatic vs_near_misses(input wc_vs_entry_t entry, input string label);
+    wc_vs_key_t key;
+    int group;
+    key = vs_key_of(entry);
+    key.vmid = key.vmid ^ 14'h1;
+    if (entry.virt) check_vs_miss(key, {label, ", other VMID"});
+    key = vs_key_of(entry);
+    key.asid = key.asid ^ 16'h4;
+    check_vs_miss(key, {label, entry.glob ? ", global under another ASID" : ", other ASID"});
+    key = vs_key_of(entry);
+    key.virt = !key.virt;
+    check_vs_miss(key, {label, ", other stage"});
+    key = vs_key_of(entry);
+    key.g_bare = !key.g_bare;
+    check_vs_miss(key, {label, ", other G-stage mode"});
+    key = vs_key_of(entry);
+    key.sv48 = !key.sv48;
+    check_vs_miss(key, {label, ", other mode"});
+
+    // lowest and highest index the entry's level compares
+    key = vs_key_of(entry);
+    group = entry.level - 1;
+    key.prefix[9*group+$urandom_range(8, 0)] ^= 1'b1;
+    check_vs_miss(key, {label, ", other prefix at its level"});
+    key = vs_key_of(entry);
+    key.prefix[VS_PREFIX_W-1-$urandom_range(8, 0)] ^= 1'b1;
+    check_vs_miss(key, {label, ", other top prefix"});
+  endtask
+
+  task automatic gnode_near_misses(input wc_gnode_entry_t entry, input string label);
+    wc_g_key_t key;
+    key = gnode_key_of(entry);
+    key.vmid = key.vmid ^ 14'h1;
+    check_g_miss(key, {label, ", other VMID"});
+    key = gnode_key_of(entry);
+    key.sv48 = !key.sv48;
+    check_g_miss(key, {label, ", other mode"});
+    key = gnode_key_of(entry);
+    key.vpn[9*int'(entry.level)+$urandom_range(8, 0)] ^= 1'b1;
+    check_g_miss(key, {label, ", other prefix at its level"});
+  endtask
+
+  // A leaf misses in the lowest index above its size
+  task automatic gleaf_near_misses(input wc_gleaf_entry_t entry, input string label);
+    wc_g_key_t key;
+    key = gleaf_key_of(entry);
+    key.vmid = key.vmid ^ 14'h1;
+    check_g_miss(key, {label, ", other VMID"});
+    key = gleaf_key_of(entry);
+    key.sv48 = !key.sv48;
+    check_g_miss(key, {label, ", other mode"});
+    key = gleaf_key_of(entry);
+    key.vpn[9*int'(entry.size)+$urandom_range(8, 0)] ^= 1'b1;
+    check_g_miss(key, {label, ", other page above its size"});
+  endtask
+
+  task automatic check_near_misses(input string label);
+    foreach (vs_model[i]) vs_near_misses(vs_model[i], label);
+    foreach (gnode_model[i]) gnode_near_misses(gnode_model[i], label);
+    foreach (gleaf_model[i]) gleaf_near_misses(gleaf_model[i], label);
+  endtask
+
+  // A test that looked up no key its model had to miss has not checked misses
+  task automatic require_misses(input int minimum);
+    $display("[%0d] %0d near keys looked up, %0d of them misses by the model", cycle,
+             misses_checked, misses_expected);
+    if (misses_expected < minimum)
+      fail($sformatf("only %0d lookups had to miss, expected at least %0d", misses_expected,
+                     minimum));
+  endtask
+
   // Fill below capacity, so the model knows every entry
   task automatic populate(input int vs_count, input int gnode_count, input int gleaf_count);
     for (int i = 0; i < vs_count; i++) fill_vs(random_vs());
@@ -409,6 +509,7 @@ module tb_wcache;
     $display("[%0d] filled %0d, %0d and %0d entries", cycle, vs_model.size(), gnode_model.size(),
              gleaf_model.size());
     check_all("after fills");
+    check_near_misses("near a held key");
     for (int i = 0; i < 200; i++) begin
       key = vs_key_of(random_vs());
       check_vs(key, "random VS key");
@@ -449,6 +550,49 @@ module tb_wcache;
     vs_model.push_back(entry);
     check_vs(vs_key_of(entry), "key filled on two cycles in a row");
 
+    // A new key filled on two cycles in a row, so that the second compare must find the entry
+    // that the first wrote in the cycle before
+    for (int round = 0; round < 8; round++) begin
+      wc_gleaf_entry_t fresh_leaf;
+      entry = random_vs();
+      entry.asid = 16'h100 + 16'(round);
+      entry.glob = 1'b0;
+      @(negedge clk);
+      idle();
+      vs_fill_valid = 1'b1;
+      vs_fill = entry;
+      vs_compare_key = vs_fill_key(entry);
+      @(negedge clk);
+      entry.ppn = entry.ppn ^ zt_ppn_t'(3);
+      vs_fill = entry;
+      @(negedge clk);
+      idle();
+      @(negedge clk);
+      key = vs_key_of(entry);
+      foreach (vs_model[i])
+        if (vs_model[i].level == entry.level && vs_hits(vs_model[i], key)) vs_model.delete(i);
+      vs_model.push_back(entry);
+      check_vs(vs_key_of(entry), "new key filled on two cycles in a row");
+      vs_near_misses(entry, "new key filled on two cycles in a row");
+
+      fresh_leaf = random_gleaf();
+      fresh_leaf.vmid = 14'h100 + 14'(round);
+      @(negedge clk);
+      idle();
+      gleaf_fill_valid = 1'b1;
+      gleaf_fill = fresh_leaf;
+      g_compare_key = gleaf_fill_key(fresh_leaf);
+      @(negedge clk);
+      fresh_leaf.ppn = fresh_leaf.ppn ^ (zt_ppn_t'(1) << (9 * int'(fresh_leaf.size)));
+      gleaf_fill = fresh_leaf;
+      @(negedge clk);
+      idle();
+      @(negedge clk);
+      gleaf_model.push_back(fresh_leaf);
+      check_g(gleaf_key_of(fresh_leaf), "new G leaf filled on two cycles in a row");
+      gleaf_near_misses(fresh_leaf, "new G leaf filled on two cycles in a row");
+    end
+
     // A global fill replaces the entries of other ASIDs at its level
     entry = random_vs();
     entry.glob = 1'b0;
@@ -476,6 +620,8 @@ module tb_wcache;
     fill_gleaf(leaf, 1'b1);
     check_g(gleaf_key_of(leaf), "cancelled G fill");
     check_all("at the end");
+    check_near_misses("at the end");
+    require_misses(100);
   endtask
 
   // The entry used last is never the next victim, and a full array keeps its size
@@ -555,6 +701,25 @@ module tb_wcache;
     if (held < VS_ENTRIES * 3 / 4) fail($sformatf("only %0d VS entries held", held));
   endtask
 
+  // Entries a fence or flush removed; their own keys must miss unless the model holds another
+  wc_vs_entry_t vs_gone[$];
+  wc_gnode_entry_t gnode_gone[$];
+  wc_gleaf_entry_t gleaf_gone[$];
+  int gone_checked;
+  int globals_kept;
+
+  function automatic string fence_filter(input zt_fence_t f);
+    return $sformatf("%s%s%s%s", f.kind.name(), f.has_asid ? " asid" : "",
+                     f.has_vmid ? " vmid" : "", f.has_addr ? " addr" : "");
+  endfunction
+
+  task automatic check_gone(input string label);
+    foreach (vs_gone[i]) check_vs_miss(vs_key_of(vs_gone[i]), label);
+    foreach (gnode_gone[i]) check_g_miss(gnode_key_of(gnode_gone[i]), label);
+    foreach (gleaf_gone[i]) check_g_miss(gleaf_key_of(gleaf_gone[i]), label);
+    gone_checked += vs_gone.size() + gnode_gone.size() + gleaf_gone.size();
+  endtask
+
   // Every fence kind with every filter against a known population
   task automatic test_fence();
     for (int round = 0; round < 120; round++) begin
@@ -576,16 +741,42 @@ module tb_wcache;
         f.addr = {$urandom(), $urandom()};
       end
       send_fence(f);
+      vs_gone.delete();
+      gnode_gone.delete();
+      gleaf_gone.delete();
+      foreach (vs_model[i]) if (vs_covered(f, vs_model[i])) vs_gone.push_back(vs_model[i]);
+      foreach (gnode_model[i]) if (g_covered(f, gnode_model[i].vmid)) gnode_gone.push_back(gnode_model[i]);
+      foreach (gleaf_model[i]) if (gleaf_covered(f, gleaf_model[i])) gleaf_gone.push_back(gleaf_model[i]);
       foreach (vs_model[i]) if (vs_covered(f, vs_model[i])) vs_model.delete(i);
       foreach (gnode_model[i]) if (g_covered(f, gnode_model[i].vmid)) gnode_model.delete(i);
       foreach (gleaf_model[i]) if (gleaf_covered(f, gleaf_model[i])) gleaf_model.delete(i);
       check_all($sformatf("after fence %s", f.kind.name()));
+      check_gone($sformatf("invalidated by fence %s", fence_filter(f)));
+      check_near_misses($sformatf("after fence %s", f.kind.name()));
+
+      // global entries under the fence's ASID stay, its other entries are gone
+      if (f.has_asid && (f.kind == FENCE_SFENCE_VMA || f.kind == FENCE_HFENCE_VVMA)) begin
+        foreach (vs_model[i]) begin
+          wc_vs_key_t key;
+          key = vs_key_of(vs_model[i]);
+          key.asid = f.asid;
+          if (vs_model[i].glob) begin
+            check_vs(key, $sformatf("global entry under ASID filter of %s", fence_filter(f)));
+            globals_kept++;
+          end
+        end
+      end
       if (vs_model.size() > VS_ENTRIES / 2 || gleaf_model.size() > GLEAF_ENTRIES / 2 ||
           gnode_model.size() > GNODE_ENTRIES / 2) begin
         flush_model();
       end
       if (round % 20 == 19) $display("[%0d] %0d fences checked", cycle, round + 1);
     end
+    $display("[%0d] %0d invalidated entries and %0d global entries under an ASID filter looked up",
+             cycle, gone_checked, globals_kept);
+    if (gone_checked == 0 || globals_kept == 0)
+      fail("no invalidated entry or no global entry under an ASID filter was looked up");
+    require_misses(500);
   endtask
 
   // A flush empties all three arrays for a lookup in the next cycle, and a fill in the
@@ -596,6 +787,9 @@ module tb_wcache;
     zt_fence_t f;
     populate(VS_ENTRIES / 2, GNODE_ENTRIES / 2, GLEAF_ENTRIES / 2);
     check_all("before the flush");
+    vs_gone = vs_model;
+    gnode_gone = gnode_model;
+    gleaf_gone = gleaf_model;
     f = '0;
     f.kind = FENCE_FLUSH_ALL;
     entry = random_vs();
@@ -623,10 +817,15 @@ module tb_wcache;
     vs_model.push_back(entry);
     $display("[%0d] flushed", cycle);
     check_all("after the flush");
+    check_gone("held before the flush");
+    vs_gone = vs_model;
     flush_model();
     check_all("after a second flush");
+    check_gone("filled in the flush cycle, after a second flush");
     populate(VS_ENTRIES / 2, GNODE_ENTRIES / 2, GLEAF_ENTRIES / 2);
     check_all("refilled");
+    check_near_misses("refilled");
+    require_misses(50);
   endtask
 
   initial begin
