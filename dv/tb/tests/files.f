@@ -20,5 +20,6 @@ dv/tb/tests/zt_dir_storm.sv
 dv/tb/tests/zt_dir_power.sv
 dv/tb/tests/zt_rand_power.sv
 dv/tb/tests/zt_dir_rst_timing.sv
+dv/tb/tests/zt_dir_race.sv
 dv/tb/tests/zt_dir_cover.sv
 dv/tb/tb_cluster.sv

@@ -1251,7 +1251,17 @@ package zt_dir_power;
     longint unsigned close_at;
     zt_page stream_pages[$];
 
+    // variants: an OFF request, the swept miss a fetch, and the prefetch walk caught while it
+    // still reads the pointer of a new 2 MiB region
+    bit off;
+    bit fetch;
+    bit early;
+
+    // Each round has a stream of its own. With early, the stream's fourth page opens a new 2 MiB
+    // region, so that its prefetch walk reads a pointer PTE before the leaf.
     function logic [63:0] stream_va(int unsigned round, int unsigned index);
+      if (early)
+        return STREAM_BASE + 64'h40_0000 * 64'(round + 1) + 64'h1000 * 64'(index) - 64'h3000;
       return STREAM_BASE + 64'(round) * 64'h20_0000 + 64'(index) * 64'h1000;
     endfunction
 
@@ -1298,7 +1308,16 @@ package zt_dir_power;
       zt_info($sformatf("round %0d: prefetch level still %0d", round, data[1:0]));
     endtask
 
+    function string plusarg_name();
+      return $sformatf("pwr_drain_prefetch%s%s%s", off ? " off" : "", fetch ? " fetch" : "",
+                       early ? " early" : "");
+    endfunction
+
     virtual task run();
+      logic [PA_W-1:0] trigger;
+      int unsigned port;
+      zt_access_e access;
+      longint unsigned answers_before;
       int first_offset;
       int last_offset;
       int offset;
@@ -1324,6 +1343,13 @@ package zt_dir_power;
       setup(1);
       watch_ports();
       watch_reads();
+      off = $test$plusargs("off");
+      fetch = $test$plusargs("fetch");
+      early = $test$plusargs("early");
+      port = fetch ? ITLB_PORT : 0;
+      access = fetch ? ACC_FETCH : ACC_LOAD;
+      zt_info($sformatf("%s request, swept miss on the %s, sleep timed from the prefetch walk's %s read",
+                        off ? "OFF" : "RET", fetch ? "ITLB" : "DTLB", early ? "pointer" : "leaf"));
       first_offset = -12;
       last_offset = 6;
       void'($value$plusargs("first=%d", first_offset));
@@ -1352,52 +1378,64 @@ package zt_dir_power;
         lookup_wait(0, 0, stream_va(round, 0) + 64'h28, ACC_LOAD, PRIV_S, rsp, miss);
         lookup_wait(0, 0, stream_va(round, 1) + 64'h28, ACC_LOAD, PRIV_S, rsp, miss);
         leaf = world.mem.pte_addr(space.satp.ppn, space.satp.mode, stream_va(round, 3), 0);
+        trigger = early ? world.mem.pte_addr(space.satp.ppn, space.satp.mode, stream_va(round, 3),
+                                             1) : leaf;
         lookup(0, 0, stream_va(round, 2) + 64'h28, ACC_LOAD);
 
-        // the prefetch walk of the next page reads its leaf PTE
+        // the prefetch walk of the next page reads its leaf PTE, or with early its pointer PTE
         limit = zt_cycle + 400;
-        while (!leaf_reads.exists(leaf) && zt_cycle < limit) wait_cycles(1);
-        seen = leaf_reads.exists(leaf);
+        while (!leaf_reads.exists(trigger) && zt_cycle < limit) wait_cycles(1);
+        seen = leaf_reads.exists(trigger);
         if (seen) found++;
         else zt_info($sformatf("offset %0d: no prefetch walk of page %h seen", offset,
                                stream_va(round, 3)));
 
         // the demand miss and the sleep request, each at its own cycle
         start = zt_cycle;
-        answers = env.answers[0][0];
+        answers = env.answers[0][port];
         count = ctl(0).answers;
         for (int n = 0; n <= REQUEST_LEAD + 12; n++) begin
-          if (n == int'(REQUEST_LEAD) + offset) lookup(0, 0, stream_va(round, 3) + 64'h30, ACC_LOAD);
+          if (n == int'(REQUEST_LEAD) + offset) lookup(0, port, stream_va(round, 3) + 64'h30, access);
           if (n == int'(REQUEST_LEAD)) begin
-            ctl(0).sleep(PWR_RET, 1);
+            ctl(0).sleep(off ? PWR_OFF : PWR_RET, 1);
             close_at = 0;
             close_armed = 1'b1;
           end
           wait_cycles(1);
         end
         wait_answer(0, count, accepted);
-        taken = (env.answers[0][0] != answers);
-        held = seen && close_at != 0 && leaf_ar_at[leaf] < close_at &&
+        require(accepted, $sformatf("offset %0d: %s request denied", offset, off ? "OFF" : "RET"));
+        taken = (env.answers[0][port] != answers);
+        held = seen && close_at != 0 && leaf_ar_at[trigger] < close_at &&
             (!leaf_r_at.exists(leaf) || leaf_r_at[leaf] > close_at + 1);
         if (held) held_count++;
         wake_wait(0);
         settle();
+
+        // the swept miss has its one answer; a second miss response is a scoreboard error
+        require(env.answers[0][port] == answers + 1 && env.answered[0][port].kind != RSP_RETRY,
+                $sformatf("offset %0d: swept lookup answered %0d times, last %s", offset,
+                          env.answers[0][port] - answers, env.answered[0][port].kind.name()));
+        require(env.sb.open_tags() == 0,
+                $sformatf("offset %0d: %0d miss tags still open after the wake", offset,
+                          env.sb.open_tags()));
         if (!taken) after_wake++;
         else if (leaf_reads.exists(leaf) && leaf_reads[leaf] == 1) merged++;
         else own_walk++;
-        zt_info($sformatf("offset %0d: sleep %s, ports closed %0d cycles after the prefetch leaf read, prefetch MSHR %s at the drain, demand %s, %0d leaf reads",
-                          offset, accepted ? "accepted" : "denied",
-                          seen ? longint'(close_at) - longint'(leaf_ar_at[leaf]) : -1,
+        zt_info($sformatf("offset %0d: sleep %s, ports closed %0d cycles after the prefetch's %s read, prefetch MSHR %s at the drain, demand %s, %0d leaf reads",
+                          offset, accepted ? "accepted" : "denied", early ? "pointer" : "leaf",
+                          seen ? longint'(close_at) - longint'(leaf_ar_at[trigger]) : -1,
                           held ? "held" : "not held",
                           !taken ? "taken after the wake" : "taken before the close",
                           leaf_reads.exists(leaf) ? leaf_reads[leaf] : 0));
-        lookup_wait(0, 1, stream_va(round, 3) + 64'h38, ACC_LOAD, PRIV_S, rsp, miss);
+        lookup_wait(0, fetch ? ITLB_PORT : 1, stream_va(round, 3) + 64'h38, access, PRIV_S, rsp,
+                    miss);
         require(answer_page(rsp, miss) == stream_pages[round * STREAM_PAGES + 3].ppn,
                 $sformatf("offset %0d: page %h answered frame %h after the wake", offset,
                           stream_va(round, 3), answer_page(rsp, miss)));
       end
-      $display("FIGURE pwr_drain_prefetch %0d offsets, prefetch walk seen in %0d, prefetch MSHR held at the drain in %0d, demand served by the prefetch walk in %0d, by its own walk in %0d, after the wake in %0d",
-               rounds, found, held_count, merged, own_walk, after_wake);
+      $display("FIGURE %s %0d offsets, prefetch walk seen in %0d, prefetch MSHR held at the drain in %0d, demand served by the prefetch walk in %0d, by its own walk in %0d, after the wake in %0d",
+               plusarg_name(), rounds, found, held_count, merged, own_walk, after_wake);
     endtask
   endclass
 
