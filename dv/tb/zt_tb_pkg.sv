@@ -1023,6 +1023,17 @@ package zt_tb_pkg;
     endfunction
   endclass
 
+  // Register model hook: sees every cycle and every completed transfer, and compares the reads
+  // it was asked to check
+  virtual class zt_apb_observer;
+    pure virtual function void cycle();
+    pure virtual function void transfer(bit write, logic [APB_ADDR_W-1:0] addr,
+                                        logic [APB_DATA_W-1:0] wdata,
+                                        logic [APB_DATA_W/8-1:0] strb,
+                                        logic [APB_DATA_W-1:0] rdata, bit error,
+                                        longint unsigned setup, longint unsigned done, bit checked);
+  endclass
+
   // APB4 master
   class zt_apb_driver;
     zt_vif_t vif;
@@ -1033,7 +1044,10 @@ package zt_tb_pkg;
       logic [APB_ADDR_W-1:0] addr;
       logic [APB_DATA_W-1:0] data;
       logic [APB_DATA_W/8-1:0] strb;
+      bit checked;
     } zt_apb_op_t;
+
+    zt_apb_observer observer;
 
     zt_apb_op_t queue[$];
     zt_apb_op_t op;
@@ -1074,6 +1088,7 @@ package zt_tb_pkg;
     endfunction
 
     function void sample();
+      if (observer != null) observer.cycle();
       if (!vif.rst_n && phase == 2 && vif.hub_apb_rsp.pready)
         zt_error($sformatf("APB transfer to %h saw PREADY during the hub reset", op.addr));
       if (!vif.rst_n && !hold_through_reset) begin
@@ -1089,6 +1104,9 @@ package zt_tb_pkg;
         wait_states = zt_cycle - since - 2;
         transfers++;
         phase = 0;
+        if (observer != null)
+          observer.transfer(op.write, op.addr, op.data, op.strb, last_data, last_error, since + 1,
+                            zt_cycle, op.checked);
       end else if (phase == 2 && zt_cycle - since > 256) begin
         zt_error($sformatf("APB transfer to %h got no PREADY in 256 cycles", op.addr));
         phase = 0;
@@ -1129,22 +1147,25 @@ package zt_tb_pkg;
       vif.apb_hub_req = req;
     endfunction
 
-    function void read(logic [APB_ADDR_W-1:0] addr);
+    // A checked read is compared with the register model, when the test has installed one
+    function void read(logic [APB_ADDR_W-1:0] addr, bit checked = 1'b0);
       zt_apb_op_t read_op;
       read_op.write = 1'b0;
       read_op.addr = addr;
       read_op.data = '0;
       read_op.strb = '0;
+      read_op.checked = checked;
       queue.push_back(read_op);
     endfunction
 
     function void write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data,
-                        logic [APB_DATA_W/8-1:0] strb = '1);
+                        logic [APB_DATA_W/8-1:0] strb = '1, bit checked = 1'b0);
       zt_apb_op_t write_op;
       write_op.write = 1'b1;
       write_op.addr = addr;
       write_op.data = data;
       write_op.strb = strb;
+      write_op.checked = checked;
       queue.push_back(write_op);
     endfunction
 

@@ -2,6 +2,7 @@ dv/model/zt_ref_pkg.sv
 dv/tb/zt_tb_if.sv
 dv/tb/zt_tb_pkg.sv
 dv/tb/zt_tb_pwr.sv
+dv/tb/zt_tb_regs.sv
 dv/tb/tests/zt_tb_tests.sv
 dv/tb/tests/zt_dir_base.sv
 dv/tb/tests/zt_walk_base.sv

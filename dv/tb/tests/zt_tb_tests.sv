@@ -4,6 +4,7 @@ package zt_tb_tests;
   import zt_pkg::*;
   import zt_ref_pkg::*;
   import zt_tb_pkg::*;
+  import zt_tb_regs::*;
 
   function automatic bit per_mille(int unsigned rate);
     return $urandom_range(999) < rate;
@@ -20,6 +21,7 @@ package zt_tb_tests;
     int unsigned apb_rate = 2;
     int unsigned rate_pct = 40;
     longint unsigned edits;
+    zt_reg_model regs;
 
     virtual function string name();
       return "random";
@@ -35,6 +37,7 @@ package zt_tb_tests;
       void'($value$plusargs("cycles=%d", cycles));
       void'($value$plusargs("fence_after_edit_pct=%d", fence_after_edit_pct));
       void'($value$plusargs("rate_pct=%d", rate_pct));
+      regs = install_model(env);
       world.build(4, 30);
       void'(world.add_space(MODE_BARE, '0));
       for (int c = 0; c < cfg.cores; c++) set_space(c, $urandom_range(world.spaces.size() - 2));
@@ -119,6 +122,12 @@ package zt_tb_tests;
     virtual task finish();
       longint unsigned runs_waking;
       super.finish();
+
+      // every random register read is compared once its window has passed
+      wait_cycles(SKEW + 1);
+      regs.flush();
+      zt_info(regs.summary());
+      if (regs.compared == 0) zt_error("no register read was compared with the register model");
       runs_waking = 0;
       for (int c = 0; c < cfg.cores; c++) runs_waking += env.pwr[c].runs_waking;
       zt_info($sformatf("%0d RUN requests raised while a core woke from a reset", runs_waking));
@@ -137,7 +146,7 @@ package zt_tb_tests;
         if (per_mille(ctx_rate)) random_ctx($urandom_range(cfg.cores - 1));
         if (per_mille(pwr_rate) && env.pwr[core].idle())
           env.pwr[core].queue.push_back(zt_pwr_state_e'($urandom_range(2)));
-        if (per_mille(apb_rate)) env.apb.read(APB_ADDR_W'($urandom_range(1023) * 4));
+        if (per_mille(apb_rate)) env.apb.read(APB_ADDR_W'($urandom_range(1023) * 4), 1'b1);
         at_cycle(cycle);
         if (cycle % 5000 == 0)
           zt_info($sformatf("%0d of %0d cycles, edits=%0d %s", cycle, cycles, edits,
@@ -314,6 +323,89 @@ package zt_tb_tests;
       return test;
     endfunction
     static bit registered = zt_test_registry::add(make());
+  endclass
+
+  // Random register accesses over the whole map under random traffic and power cycling. Every
+  // read and write is compared with the register model. The counter banks are quiesced first
+  // (counting and the prefetcher off, every counter cleared), so that the model knows each
+  // counter, the holding and pending registers and the prefetch level exactly, and the writes
+  // keep them so.
+  class zt_test_regs_random extends zt_test_random;
+    int unsigned access_rate = 40;
+    longint unsigned accesses;
+
+    virtual function string name();
+      return "regs_random";
+    endfunction
+
+    static function zt_test_base make();
+      zt_test_regs_random test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual function void build();
+      super.build();
+      cycles = 6000;
+      pwr_rate = 3;
+    endfunction
+
+    function logic [APB_ADDR_W-1:0] random_offset();
+      int unsigned pick;
+      logic [APB_ADDR_W-1:0] addr;
+      pick = $urandom_range(99);
+      if (pick < 25) addr = APB_ADDR_W'($urandom_range(16'h013F));
+      else if (pick < 85)
+        addr = REG_BANK_BASE + APB_ADDR_W'(16'h100 * $urandom_range(cfg.cores)) +
+            APB_ADDR_W'($urandom_range(16'h9F));
+      else addr = APB_ADDR_W'($urandom_range(16'hFFFF));
+      if ($urandom_range(9) != 0) addr[1:0] = 2'b00;
+      return addr;
+    endfunction
+
+    function void random_access();
+      logic [APB_ADDR_W-1:0] addr;
+      logic [APB_DATA_W-1:0] data;
+      logic [APB_DATA_W/8-1:0] strb;
+      addr = random_offset();
+      accesses++;
+      if (chance(50)) begin
+        env.apb.read(addr, 1'b1);
+        return;
+      end
+      data = $urandom();
+      strb = APB_DATA_W/8'($urandom_range(15));
+      if (strb == 0 && chance(80)) strb = '1;
+
+      // keep every bank quiet: no counting, no prefetch
+      if (addr >= REG_BANK_BASE && addr[7:0] == BANK_CTRL) begin
+        data[0] = 1'b0;
+        data[8] = 1'b0;
+      end
+
+      // a counter write with no byte lane leaves the holding register in a state the
+      // specification does not give
+      if (addr >= REG_BANK_BASE && addr[7:0] < 8'(8 * BANK_COUNTER_COUNT) && strb == 0) strb = 4'h1;
+      env.apb.write(addr, data, strb, 1'b1);
+    endfunction
+
+    virtual task run();
+      // quiesce the banks, then let the prefetch level settle to 0
+      for (int c = 0; c < cfg.cores; c++)
+        env.apb.write(REG_BANK_BASE + APB_ADDR_W'(16'h100 * c) + APB_ADDR_W'(BANK_CTRL), 32'h2,
+                      4'hF, 1'b1);
+      wait_cycles(40);
+      super.run();
+    endtask
+
+    virtual task at_cycle(int unsigned cycle);
+      if (per_mille(access_rate)) random_access();
+    endtask
+
+    virtual task finish();
+      super.finish();
+      zt_info($sformatf("%0d random register accesses", accesses));
+    endtask
   endclass
 
   // Three DTLB hits a cycle on every core for 1,000 cycles
