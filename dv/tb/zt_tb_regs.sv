@@ -371,7 +371,7 @@ package zt_tb_regs;
           end
           default: begin
             core.states = state_bit(CS_AWAKE) | state_bit(CS_DRAINING) |
-                state_bit(CS_ASLEEP_RET) | state_bit(CS_ASLEEP_OFF);
+                state_bit(CS_ASLEEP_RET) | state_bit(CS_ASLEEP_OFF) | state_bit(CS_REPLAY);
             core.count_high = cfg.sq_depth;
             core.marker_one = 1'b1;
             core.ack_one = 1'b1;
@@ -532,11 +532,13 @@ package zt_tb_regs;
       void'(in_bank(addr, core, offset));
       if (strb == '0) return;
       if (offset == BANK_CTRL) begin
-        value = merge(bank[core].ctrl, data, strb);
+        value = merge(bank[core].ctrl, data, strb) & 32'h0000_0101;
         if (strb[0] && data[1]) clear_bank(core);
-        bank[core].ctrl = value & 32'h0000_0101;
+
+        // counting or prefetch stopped by this write: give the pipeline time to empty
+        if ((bank[core].ctrl & ~value) != 0) bank[core].quiet_since = done;
+        bank[core].ctrl = value;
         bank[core].frozen = !bank[core].ctrl[0];
-        bank[core].quiet_since = done;
         return;
       end
       if (offset == BANK_PREF_THRESHOLD) begin

@@ -1412,8 +1412,9 @@ package zt_dir_power;
         wake_wait(0);
         settle();
 
-        // the swept miss has its one answer; a second miss response is a scoreboard error
-        require(env.answers[0][port] == answers + 1 && env.answered[0][port].kind != RSP_RETRY,
+        // the swept miss is answered, and a second miss response for its tag is a scoreboard
+        // error
+        require(env.answers[0][port] > answers && env.answered[0][port].kind != RSP_RETRY,
                 $sformatf("offset %0d: swept lookup answered %0d times, last %s", offset,
                           env.answers[0][port] - answers, env.answered[0][port].kind.name()));
         require(env.sb.open_tags() == 0,

@@ -331,7 +331,7 @@ package zt_tb_tests;
   // counter, the holding and pending registers and the prefetch level exactly, and the writes
   // keep them so.
   class zt_test_regs_random extends zt_test_random;
-    int unsigned access_rate = 40;
+    int unsigned access_rate = 60;
     longint unsigned accesses;
 
     virtual function string name();
@@ -350,16 +350,25 @@ package zt_tb_tests;
       pwr_rate = 3;
     endfunction
 
+    // Mostly registers of the map, the rest anywhere in the space
     function logic [APB_ADDR_W-1:0] random_offset();
       int unsigned pick;
       logic [APB_ADDR_W-1:0] addr;
       pick = $urandom_range(99);
-      if (pick < 25) addr = APB_ADDR_W'($urandom_range(16'h013F));
-      else if (pick < 85)
+      if (pick < 20) begin
+        addr = APB_ADDR_W'(4 * $urandom_range(3));
+      end else if (pick < 40) begin
+        addr = APB_ADDR_W'(16'h0100) + APB_ADDR_W'(4 * $urandom_range(cfg.cores - 1));
+      end else if (pick < 75) begin
+        addr = REG_BANK_BASE + APB_ADDR_W'(16'h100 * $urandom_range(cfg.cores - 1)) +
+            APB_ADDR_W'(4 * $urandom_range(2 * BANK_COUNTER_COUNT + 3));
+      end else if (pick < 90) begin
         addr = REG_BANK_BASE + APB_ADDR_W'(16'h100 * $urandom_range(cfg.cores)) +
-            APB_ADDR_W'($urandom_range(16'h9F));
-      else addr = APB_ADDR_W'($urandom_range(16'hFFFF));
-      if ($urandom_range(9) != 0) addr[1:0] = 2'b00;
+            APB_ADDR_W'($urandom_range(16'hFF));
+      end else begin
+        addr = APB_ADDR_W'($urandom_range(16'hFFFF));
+      end
+      if ($urandom_range(19) == 0) addr[1:0] = 2'($urandom_range(3));
       return addr;
     endfunction
 
@@ -383,9 +392,10 @@ package zt_tb_tests;
         data[8] = 1'b0;
       end
 
-      // a counter write with no byte lane leaves the holding register in a state the
-      // specification does not give
-      if (addr >= REG_BANK_BASE && addr[7:0] < 8'(8 * BANK_COUNTER_COUNT) && strb == 0) strb = 4'h1;
+      // a counter write that enables none of the counter's lanes leaves the pending register in a
+      // state that the register description does not give
+      if (addr >= REG_BANK_BASE && addr[7:0] < 8'(8 * BANK_COUNTER_COUNT) && strb[1:0] == 0)
+        strb[0] = 1'b1;
       env.apb.write(addr, data, strb, 1'b1);
     endfunction
 
