@@ -172,6 +172,7 @@ package zt_tb_regs;
         // a broadcast in flight when its issuer is reset is finished or dropped unseen
         if (!vif.core_rst_n[c] && core_rst_before[c] && inflight[c]) begin
           loose_until[c] = zt_cycle + ORPHAN_SPAN;
+          issuer_mask[c] = 1'b1;
           for (int other = 0; other < cfg.cores; other++)
             if (other != c && ctl(other).view != PV_AWAKE) appends_high[other]++;
         end

@@ -408,8 +408,12 @@ package zt_tb_tests;
       super.run();
     endtask
 
+    // With +resets, a slice reset without a handshake every 1,500 cycles, with or without
+    // core_ret_rst_n, so that the reads meet discards and the wake after such a reset
     virtual task at_cycle(int unsigned cycle);
       if (per_mille(access_rate)) random_access();
+      if ($test$plusargs("resets") && cycle % 1500 == 700)
+        reset_core($urandom_range(cfg.cores - 1), $urandom_range(3, 60), chance(50));
     endtask
 
     virtual task finish();
