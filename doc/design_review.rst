@@ -323,8 +323,10 @@ progress of walks that fences kill.
        MSHR left, and the released walks are killed. At the top level, pwr_drain_prefetch (dv/tb)
        raises a demand miss of a page under a prefetch walk at 19 offsets around a RET request of
        the same core, and checks that each miss is answered once with the model's translation
-       and that the sleep is accepted. Which offsets met the release is inferred from the walker
-       reads (see the known issues).
+       and that the sleep is accepted. pwr_drain_prefetch_off, _fetch and _early run the same
+       sweep with an OFF request, with the miss on the ITLB, and with the prefetch walk still
+       reading a pointer PTE. Which offsets met the release is inferred from the walker reads
+       (see the known issues).
    * - DR-21
      - Software preloaded a counter that counts every cycle with two 32-bit writes. The lower half
        wrapped between them, and the write of the upper half lost the carry.

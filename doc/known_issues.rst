@@ -212,16 +212,20 @@ Weaknesses
        sees the first AWAKE cycle only as the cycle in which the core's ports open, so it takes
        either answer when the ports opened in the cycle in which the agent takes the request or in
        the cycle after. An earlier opening must give a deny and a later one an accept.
-       The case, and that of a CORE_STATUS read queued behind a random APB read, is kept by a
-       random seed (``pwr_random_small_run_waking``, ``pwr_random_small_apb_order`` and
-       ``reset_cluster_pair_run_waking``) that fails when the case no longer occurs. The seeds
-       that first raised them stopped doing so when the slice reset's entry grew by three cycles,
-       and were drawn again: of 150 seeds of ``pwr_random`` on the small build, 3 raised the RUN
-       case and 2 the queued read. A directed test would not depend on the timing.
-   * - Random APB reads not compared
-     - The random tests read random offsets of the register map and check only the transfer's
-       handshake, not PRDATA or PSLVERR. Register values are compared by the ``regs_*`` and
-       ``apb_regs`` tests and by the status reads of ``pwr_random``.
+       ``race_run_waking_core`` and ``race_run_waking_cluster`` raise RUN at every cycle of the
+       wake and past it, and fail unless one request was taken within a cycle of the ports
+       opening, so the case no longer rests on the kept seeds of the random tests.
+   * - Status registers compared against allowed values
+     - The register model compares every random read, but the status fields only against the
+       values allowed within 4 cycles of the read, derived from the ports (dv/README.rst, Register
+       model), not against the hub's own state. ``IDLE`` is checked only to be 0 while the core is
+       busy for the testbench, because prefetch walks do not show at the ports as such. A
+       broadcast whose issuer was reset leaves ``BUSY``, ``ORPHAN``, ``ISSUER`` and the queue
+       bounds open for 4,000 cycles. The counters are predicted only in ``regs_random``, whose
+       banks do not count, and never under counting traffic, because the random tests read only
+       the hub space. About one random offset in a hundred of the random tests is a register, so
+       the status fields are compared mostly in the ``regs_random`` tests, which run 6,000
+       cycles each.
    * - Planted-fault rows and moved lines
      - Nineteen rows of the planted-fault table named line numbers that later edits had moved:
        M003, M005, M006, M007, M010, M013, M018, M019, M020, M021, M025, M030, M032, M033, M036,
@@ -254,16 +258,6 @@ Weaknesses
        tests of 5,000 cycles in ``make test-largest``, which is not part of CI because its build
        took 3,292 s on a loaded machine (see the README). CI simulates each of its values in another
        build (dv/README.rst, Parameter sets).
-   * - Walk-cache unit tests look up held keys only
-     - wcache_fence and wcache_flush look up only the keys that their model still holds, so an
-       entry that kept hitting after a fence or a flush would pass them. A planted fault that let
-       invalid G-stage leaf entries hit survived wcache_flush and was killed by ptw_fence_cache.
-       The back-to-back fill in wcache_fill repeats a key that the cache already holds, so a
-       compare that missed the entry written in the cycle before would pass it. Such a fault
-       survived wcache_fill and was killed by ptw_random_kill, ptw_throughput and
-       ptw_nested_random through the one-hit assertion of the walk caches. Both faults were
-       planted in an RTL change for timing that was not kept (see Clock of the full-size
-       design).
 
 Simulator cross-check differences
 ---------------------------------
@@ -300,9 +294,14 @@ Checks not run
        was issued before the ports closed and its R beat came later than one cycle after the
        close. By that count the drain found it held at all 19 offsets. The demand miss was served
        by the prefetch walk at offsets -12 to -1, by a walk of its own at 0 to 2 and after the
-       wake from 3 on (``make test``, the FIGURE line of pwr_drain_prefetch). Not swept: the ITLB
-       and its next-page hint, a prefetch walk still reading non-leaf levels, a prefetch MSHR
-       still waiting for a walker context, and OFF requests.
+       wake from 3 on (``make test``, the FIGURE line of pwr_drain_prefetch). The same sweep with
+       an OFF request (``pwr_drain_prefetch_off``) and with the swept miss on the ITLB
+       (``pwr_drain_prefetch_fetch``) gave the same counts. With the prefetched page in a new
+       2 MiB region and the request timed from the walk's pointer read
+       (``pwr_drain_prefetch_early``), the demand miss was served by the prefetch walk at offsets
+       -12 to 2 and after the wake from 3 on. Every offset of the four tests had its sleep
+       accepted, its miss answered and no miss tag open after the wake. Not swept: the ITLB's
+       next-page hint and a prefetch MSHR still waiting for a walker context.
    * - Port close within the setup time of a clock edge
      - The power agent and the reset sequencer each take the port close through their own
        two-stage synchronizer, so either can see it one cycle late when ``core_rst_n`` falls just
@@ -311,7 +310,11 @@ Checks not run
        two cycles before the freeze rises at the sixth edge after the close, which meets the slice
        checker's wake-after-freeze assertion with no cycle to spare. This holds by counting the
        cycles of the RTL. The testbenches drive ``core_rst_n`` between edges and the simulator
-       does not model a late synchronizer, so that case is not simulated.
+       does not model a late synchronizer, so that case is not simulated. A directed test that puts
+       the reset edge at each phase around the synchronizers and prints the margin needs the
+       agent's synchronizer to resolve a cycle later than the sequencer's. The testbench sees only
+       the ports, where both synchronizers take the same edge, and the synchronizer wrapper has no
+       hook for a late resolution, so no such test was written.
    * - Planted fault M050
      - Waived, because no throttle decision can differ. The prefetcher's feedback flag, set
        instead of cleared at the end of an interval, is read only by the level choice (and by its

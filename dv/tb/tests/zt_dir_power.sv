@@ -1424,8 +1424,9 @@ package zt_dir_power;
         else if (leaf_reads.exists(leaf) && leaf_reads[leaf] == 1) merged++;
         else own_walk++;
         zt_info($sformatf("offset %0d: sleep %s, ports closed %0d cycles after the prefetch's %s read, prefetch MSHR %s at the drain, demand %s, %0d leaf reads",
-                          offset, accepted ? "accepted" : "denied", early ? "pointer" : "leaf",
+                          offset, accepted ? "accepted" : "denied",
                           seen ? longint'(close_at) - longint'(leaf_ar_at[trigger]) : -1,
+                          early ? "pointer" : "leaf",
                           held ? "held" : "not held",
                           !taken ? "taken after the wake" : "taken before the close",
                           leaf_reads.exists(leaf) ? leaf_reads[leaf] : 0));
