@@ -2,6 +2,7 @@ dv/model/zt_ref_pkg.sv
 dv/tb/zt_tb_if.sv
 dv/tb/zt_tb_pkg.sv
 dv/tb/zt_tb_pwr.sv
+dv/tb/zt_tb_regs.sv
 dv/tb/tests/zt_tb_tests.sv
 dv/tb/tests/zt_dir_base.sv
 dv/tb/tests/zt_walk_base.sv
@@ -20,5 +21,6 @@ dv/tb/tests/zt_dir_storm.sv
 dv/tb/tests/zt_dir_power.sv
 dv/tb/tests/zt_rand_power.sv
 dv/tb/tests/zt_dir_rst_timing.sv
+dv/tb/tests/zt_dir_race.sv
 dv/tb/tests/zt_dir_cover.sv
 dv/tb/tb_cluster.sv
