@@ -16,7 +16,7 @@ A write changes only the byte lanes whose PSTRB bit is 1, and the other lanes ke
    * - 0x0000
      - ``ID``
      - RO
-     - 0x5A54_0100
+     - 0x5A54_0101
    * - 0x0004
      - ``CONFIG``
      - RO
@@ -41,7 +41,9 @@ A write changes only the byte lanes whose PSTRB bit is 1, and the other lanes ke
 Identification
 ~~~~~~~~~~~~~~
 
-``ID`` holds a constant that tells you the block is present, and its version.
+``ID`` holds a constant that tells you the block is present, and its version. Minor version 1 is
+the first to translate 64 KiB pages (Svnapot), so software can read it to tell whether the block
+handles NAPOT PTEs.
 
 .. list-table::
    :header-rows: 1
@@ -58,7 +60,7 @@ Identification
      - 1
    * - 7:0
      - ``MINOR``
-     - 0
+     - 1
 
 ``CONFIG`` reports the parameters the cluster was built with. Unused bits read 0.
 

@@ -39,10 +39,10 @@ module zt_hub_apb
   localparam logic [APB_ADDR_W-1:0] REG_CORE_STATUS = 16'h0100;
   localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BANK = 16'h1000;
 
-  // Identification value: part "ZT" and version 1.0
+  // Identification value: part "ZT" and version 1.1
   localparam logic [15:0] ID_PART = 16'h5A54;
   localparam logic [7:0] ID_MAJOR = 8'd1;
-  localparam logic [7:0] ID_MINOR = 8'd0;
+  localparam logic [7:0] ID_MINOR = 8'd1;
 
   typedef struct packed {
     logic [1:0] reserved_30;

@@ -13,7 +13,7 @@ package zt_dir_regs;
   localparam logic [APB_ADDR_W-1:0] REG_BCAST_STATUS = 16'h0008;
   localparam logic [APB_ADDR_W-1:0] REG_ERROR_STATUS = 16'h000C;
   localparam logic [APB_ADDR_W-1:0] REG_CORE_STATUS = 16'h0100;
-  localparam logic [31:0] ID_VALUE = 32'h5A54_0100;
+  localparam logic [31:0] ID_VALUE = 32'h5A54_0101;
 
   virtual class zt_reg_test extends zt_walk_test;
     int unsigned transfers;

@@ -579,7 +579,7 @@ package zt_tb_tests;
       config_value[15:8] = 8'(cfg.dtlb_entries);
       config_value[19:16] = 4'(cfg.walk_ctx);
       config_value[29:24] = 6'(cfg.sq_depth);
-      expect_read(16'h0000, 1'b0, 32'h5A54_0100, '1);
+      expect_read(16'h0000, 1'b0, 32'h5A54_0101, '1);
       expect_read(16'h0004, 1'b0, config_value, '1);
       expect_read(16'h0008, 1'b0, 32'h0, 32'h1);
       expect_read(16'h000C, 1'b0, 32'h0, '1);
@@ -598,7 +598,7 @@ package zt_tb_tests;
       end
       apb_write(16'h0000, 32'h1234_5678, error);
       if (!error) zt_error("APB write of ID answered without PSLVERR");
-      expect_read(16'h0000, 1'b0, 32'h5A54_0100, '1);
+      expect_read(16'h0000, 1'b0, 32'h5A54_0101, '1);
       apb_write(16'h000C, 32'hFFFF_FFFF, error);
       if (error) zt_error("APB write of ERROR_STATUS answered PSLVERR");
       expect_read(16'h000C, 1'b0, 32'h0, '1);
