@@ -113,7 +113,7 @@ module zt_l2tlb
 
   // Replacement
   logic [L2_WAY_W-1:0] victim_l3;
-  logic [1:0] victim_2m_l3;
+  logic victim_2m_l3;
   logic hit_touch_l3;
   logic hit_touch_sp_l3;
   logic [L2_WAY_W-1:0] hit_way_l3;
@@ -225,6 +225,7 @@ module zt_l2tlb
       .read_sp_l0     (op_l0.kind != L2OP_SWEEP || op_l0.sp_read),
       .set_l0         (op_l0.set),
       .set_2m_l0      (op_l0.set_2m),
+      .set_64k_l0     (op_l0.set_64k),
       .set_1g_l0      (op_l0.set_1g),
       .write_l0       (write_q.valid),
       .write_sp_l0    (write_q.sp),
@@ -235,9 +236,11 @@ module zt_l2tlb
       .dup_clear_l0   (write_q.dup),
       .dup_clear_sp_l0(write_q.dup_sp),
       .write_2m_l0    (write_q.set_2m),
+      .write_64k_l0   (write_q.set_64k),
       .write_1g_l0    (write_q.set_1g),
       .set_l3         (op_l3.set),
       .set_2m_l3      (op_l3.set_2m),
+      .set_64k_l3     (op_l3.set_64k),
       .set_1g_l3      (op_l3.set_1g),
       .clear_l3       (clear_l3),
       .clear_sp_l3    (clear_sp_l3),

@@ -75,6 +75,7 @@ module zt_l2tlb_arb
     op.g_bare = regime.g_bare;
     op.ctx = req.ctx;
     op.set = req.vpn[L2_SET_W-1:0];
+    op.set_64k = req.vpn[4+:L2_SP_SET_W];
     op.set_2m = req.vpn[9+:L2_SP_SET_W];
     op.set_1g = req.vpn[18+:L2_SP_SET_W];
     return op;
@@ -145,6 +146,7 @@ module zt_l2tlb_arb
       op_l0.s1_bare = fill_s1_bare;
       op_l0.g_bare = fill_g_bare;
       op_l0.set = fill_vpn[L2_SET_W-1:0];
+      op_l0.set_64k = fill_vpn[4+:L2_SP_SET_W];
       op_l0.set_2m = fill_vpn[9+:L2_SP_SET_W];
       op_l0.set_1g = fill_vpn[18+:L2_SP_SET_W];
     end else if (grant_fence) begin
@@ -153,12 +155,14 @@ module zt_l2tlb_arb
       op_l0.fence = fence_l2_req.fence;
       if (fence_l2_req.op == L2F_PROBE) begin
         op_l0.set = fence_l2_req.fence.addr[OFFSET_W+:L2_SET_W];
+        op_l0.set_64k = fence_l2_req.fence.addr[16+:L2_SP_SET_W];
         op_l0.set_2m = fence_l2_req.fence.addr[21+:L2_SP_SET_W];
         op_l0.set_1g = fence_l2_req.fence.addr[30+:L2_SP_SET_W];
         op_l0.sp_read = 1'b1;
       end else begin
         // a sweep step reads the superpage ways only below index 64
         op_l0.set = fence_l2_req.index;
+        op_l0.set_64k = fence_l2_req.index[L2_SP_SET_W-1:0];
         op_l0.set_2m = fence_l2_req.index[L2_SP_SET_W-1:0];
         op_l0.set_1g = fence_l2_req.index[L2_SP_SET_W-1:0];
         op_l0.sp_read = (fence_l2_req.index < 8'(L2_SP_SETS));
@@ -180,6 +184,7 @@ module zt_l2tlb_arb
       op_l0.s1_bare = pref_regime.s1_bare;
       op_l0.g_bare = pref_regime.g_bare;
       op_l0.set = pref_l2_req.vpn[L2_SET_W-1:0];
+      op_l0.set_64k = pref_l2_req.vpn[4+:L2_SP_SET_W];
       op_l0.set_2m = pref_l2_req.vpn[9+:L2_SP_SET_W];
       op_l0.set_1g = pref_l2_req.vpn[18+:L2_SP_SET_W];
     end

@@ -11,6 +11,7 @@ module zt_l2tlb_array
     input logic                          read_sp_l0,
     input logic [   $clog2(L2_SETS)-1:0] set_l0,
     input logic [$clog2(L2_SP_SETS)-1:0] set_2m_l0,
+    input logic [$clog2(L2_SP_SETS)-1:0] set_64k_l0,
     input logic [$clog2(L2_SP_SETS)-1:0] set_1g_l0,
 
     // fill write at L0
@@ -23,11 +24,13 @@ module zt_l2tlb_array
     input logic      [           L2_WAYS-1:0] dup_clear_l0,
     input logic      [        L2_SP_WAYS-1:0] dup_clear_sp_l0,
     input logic      [$clog2(L2_SP_SETS)-1:0] write_2m_l0,
+    input logic      [$clog2(L2_SP_SETS)-1:0] write_64k_l0,
     input logic      [$clog2(L2_SP_SETS)-1:0] write_1g_l0,
 
     // clears and prefetched-unused updates from L3
     input logic [   $clog2(L2_SETS)-1:0] set_l3,
     input logic [$clog2(L2_SP_SETS)-1:0] set_2m_l3,
+    input logic [$clog2(L2_SP_SETS)-1:0] set_64k_l3,
     input logic [$clog2(L2_SP_SETS)-1:0] set_1g_l3,
     input logic [           L2_WAYS-1:0] clear_l3,
     input logic [        L2_SP_WAYS-1:0] clear_sp_l3,
@@ -53,11 +56,14 @@ module zt_l2tlb_array
   localparam int unsigned SET_W = $clog2(L2_SETS);
   localparam int unsigned SP_SET_W = $clog2(L2_SP_SETS);
   localparam int unsigned VPN_HI_W = VPN_W - SET_W;
-  localparam int unsigned SP_WAY_1G = L2_SP_WAYS - 1;
+
+  // Widths of the stored formats, which must fit the macro words
+  localparam int unsigned WAY_BITS = VMID_W + ASID_W + 3 + VPN_HI_W + $bits(zt_leaf_t);
+  localparam int unsigned SP_BITS = $bits(zt_entry_t);
 
   // 4 KiB way format; the set, the size and V are implied
   typedef struct packed {
-    logic [L2_WIDTH-VMID_W-ASID_W-3-VPN_HI_W-$bits(zt_leaf_t)-1:0] pad;
+    logic [L2_WIDTH-WAY_BITS-1:0] pad;
     zt_vmid_t vmid;
     zt_asid_t asid;
     logic glob;
@@ -66,6 +72,19 @@ module zt_l2tlb_array
     logic [VPN_HI_W-1:0] vpn_hi;
     zt_leaf_t leaf;
   } zt_l2_way_t;
+
+  if (WAY_BITS > L2_WIDTH || SP_BITS > L2_SP_WIDTH) begin : g_width_check
+    $error("zt_l2tlb_array: an entry does not fit its macro word");
+  end
+
+  // Index of one superpage way: way 2 by VA[21:16], way 3 by VA[35:30], the others by VA[26:21]
+  function automatic logic [SP_SET_W-1:0] sp_index(input int way, input logic [SP_SET_W-1:0] set_2m,
+                                                   input logic [SP_SET_W-1:0] set_64k,
+                                                   input logic [SP_SET_W-1:0] set_1g);
+    if (way == L2_SP_WAY_1G) return set_1g;
+    if (way == L2_SP_WAY_64K) return set_64k;
+    return set_2m;
+  endfunction
 
   // Per-entry state flops
   logic [L2_SETS-1:0][L2_WAYS-1:0] valid_q;
@@ -90,6 +109,9 @@ module zt_l2tlb_array
   // Stage registers
   logic read_l1;
   logic [SET_W-1:0] set_l1;
+  logic [L2_SP_WAYS-1:0][SP_SET_W-1:0] read_sp_index;
+  logic [L2_SP_WAYS-1:0][SP_SET_W-1:0] write_sp_index;
+  logic [L2_SP_WAYS-1:0][SP_SET_W-1:0] clear_sp_index;
   logic [L2_WAYS-1:0] valid_l1;
   logic [L2_WAYS-1:0] virt_l1;
   logic [L2_WAYS-1:0] pref_l1;
@@ -104,6 +126,15 @@ module zt_l2tlb_array
   logic [L2_SP_SETS-1:0][L2_SP_WAYS-1:0] virt_sp_d;
   logic [L2_SP_SETS-1:0][L2_SP_WAYS-1:0] pref_sp_d;
   logic useless_d;
+
+  // Select each superpage way's index
+  always_comb begin
+    for (int way = 0; way < L2_SP_WAYS; way++) begin
+      read_sp_index[way]  = sp_index(way, set_2m_l0, set_64k_l0, set_1g_l0);
+      write_sp_index[way] = sp_index(way, write_2m_l0, write_64k_l0, write_1g_l0);
+      clear_sp_index[way] = sp_index(way, set_2m_l3, set_64k_l3, set_1g_l3);
+    end
+  end
 
   // Drive the macros
   always_comb begin
@@ -121,14 +152,12 @@ module zt_l2tlb_array
     sp_ce = '0;
     sp_we = '0;
     sp_wdata = '0;
-    sp_wdata[$bits(zt_entry_t)-1:0] = write_entry_l0;
-    for (int way = 0; way < L2_SP_WAYS; way++) begin
-      sp_addr[way] = (way == SP_WAY_1G) ? set_1g_l0 : set_2m_l0;
-    end
+    sp_wdata[SP_BITS-1:0] = write_entry_l0;
+    sp_addr = read_sp_index;
     if (write_l0) begin
       if (write_sp_l0) begin
+        sp_addr = write_sp_index;
         for (int way = 0; way < L2_SP_WAYS; way++) begin
-          sp_addr[way] = (way == SP_WAY_1G) ? write_1g_l0 : write_2m_l0;
           if (write_way_l0 == way[$clog2(L2_WAYS)-1:0]) begin
             sp_ce[way] = 1'b1;
             sp_we[way] = 1'b1;
@@ -188,17 +217,11 @@ module zt_l2tlb_array
       if (write_sp_l0) begin
         for (int way = 0; way < L2_SP_WAYS; way++) begin
           if (write_way_l0 == way[$clog2(L2_WAYS)-1:0]) begin
-            if (way == SP_WAY_1G) begin
-              useless_d |= valid_sp_q[write_1g_l0][way] && pref_sp_q[write_1g_l0][way];
-              valid_sp_d[write_1g_l0][way] = 1'b1;
-              virt_sp_d[write_1g_l0][way]  = write_entry_l0.tag.virt;
-              pref_sp_d[write_1g_l0][way]  = write_pref_l0;
-            end else begin
-              useless_d |= valid_sp_q[write_2m_l0][way] && pref_sp_q[write_2m_l0][way];
-              valid_sp_d[write_2m_l0][way] = 1'b1;
-              virt_sp_d[write_2m_l0][way]  = write_entry_l0.tag.virt;
-              pref_sp_d[write_2m_l0][way]  = write_pref_l0;
-            end
+            useless_d |= valid_sp_q[write_sp_index[way]][way] &&
+                pref_sp_q[write_sp_index[way]][way];
+            valid_sp_d[write_sp_index[way]][way] = 1'b1;
+            virt_sp_d[write_sp_index[way]][way]  = write_entry_l0.tag.virt;
+            pref_sp_d[write_sp_index[way]][way]  = write_pref_l0;
           end
         end
       end else begin
@@ -213,13 +236,8 @@ module zt_l2tlb_array
       valid_d[write_set_l0] &= ~dup_clear_l0;
       for (int way = 0; way < L2_SP_WAYS; way++) begin
         if (dup_clear_sp_l0[way]) begin
-          if (way == SP_WAY_1G) begin
-            useless_d |= valid_sp_q[write_1g_l0][way] && pref_sp_q[write_1g_l0][way];
-            valid_sp_d[write_1g_l0][way] = 1'b0;
-          end else begin
-            useless_d |= valid_sp_q[write_2m_l0][way] && pref_sp_q[write_2m_l0][way];
-            valid_sp_d[write_2m_l0][way] = 1'b0;
-          end
+          useless_d |= valid_sp_q[write_sp_index[way]][way] && pref_sp_q[write_sp_index[way]][way];
+          valid_sp_d[write_sp_index[way]][way] = 1'b0;
         end
       end
     end
@@ -227,10 +245,7 @@ module zt_l2tlb_array
     // mark used entries
     pref_d[set_l3] &= ~used_l3;
     for (int way = 0; way < L2_SP_WAYS; way++) begin
-      if (used_sp_l3[way]) begin
-        if (way == SP_WAY_1G) pref_sp_d[set_1g_l3][way] = 1'b0;
-        else pref_sp_d[set_2m_l3][way] = 1'b0;
-      end
+      if (used_sp_l3[way]) pref_sp_d[clear_sp_index[way]][way] = 1'b0;
     end
 
     // clear fenced entries
@@ -238,13 +253,8 @@ module zt_l2tlb_array
     valid_d[set_l3] &= ~clear_l3;
     for (int way = 0; way < L2_SP_WAYS; way++) begin
       if (clear_sp_l3[way]) begin
-        if (way == SP_WAY_1G) begin
-          useless_d |= valid_sp_q[set_1g_l3][way] && pref_sp_q[set_1g_l3][way];
-          valid_sp_d[set_1g_l3][way] = 1'b0;
-        end else begin
-          useless_d |= valid_sp_q[set_2m_l3][way] && pref_sp_q[set_2m_l3][way];
-          valid_sp_d[set_2m_l3][way] = 1'b0;
-        end
+        useless_d |= valid_sp_q[clear_sp_index[way]][way] && pref_sp_q[clear_sp_index[way]][way];
+        valid_sp_d[clear_sp_index[way]][way] = 1'b0;
       end
     end
 
@@ -296,15 +306,9 @@ module zt_l2tlb_array
       virt_l1  <= virt_q[set_l0];
       pref_l1  <= pref_q[set_l0];
       for (int way = 0; way < L2_SP_WAYS; way++) begin
-        if (way == SP_WAY_1G) begin
-          valid_sp_l1[way] <= valid_sp_q[set_1g_l0][way] && read_sp_l0;
-          virt_sp_l1[way]  <= virt_sp_q[set_1g_l0][way];
-          pref_sp_l1[way]  <= pref_sp_q[set_1g_l0][way];
-        end else begin
-          valid_sp_l1[way] <= valid_sp_q[set_2m_l0][way] && read_sp_l0;
-          virt_sp_l1[way]  <= virt_sp_q[set_2m_l0][way];
-          pref_sp_l1[way]  <= pref_sp_q[set_2m_l0][way];
-        end
+        valid_sp_l1[way] <= valid_sp_q[read_sp_index[way]][way] && read_sp_l0;
+        virt_sp_l1[way]  <= virt_sp_q[read_sp_index[way]][way];
+        pref_sp_l1[way]  <= pref_sp_q[read_sp_index[way]][way];
       end
     end
   end
@@ -333,7 +337,7 @@ module zt_l2tlb_array
         entry_l2[way].leaf <= stored.leaf;
       end
       for (int way = 0; way < L2_SP_WAYS; way++) begin
-        entry_sp_l2[way] <= sp_rdata[way][$bits(zt_entry_t)-1:0];
+        entry_sp_l2[way] <= sp_rdata[way][SP_BITS-1:0];
         entry_sp_l2[way].tag.virt <= virt_sp_l1[way];
       end
     end

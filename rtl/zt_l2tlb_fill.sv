@@ -21,7 +21,7 @@ module zt_l2tlb_fill
 
     // replacement victims of the sets at L3
     input logic [L2_WAY_W-1:0] victim_l3,
-    input logic [         1:0] victim_2m_l3,
+    input logic                victim_2m_l3,
 
     // chosen way, for the replacement state
     output logic                touch_l3,
@@ -41,6 +41,7 @@ module zt_l2tlb_fill
     logic [L2_WAY_W-1:0] way;
     logic [L2_SET_W-1:0] set;
     logic [L2_SP_SET_W-1:0] set_2m;
+    logic [L2_SP_SET_W-1:0] set_64k;
     logic [L2_SP_SET_W-1:0] set_1g;
     zt_etag_t tag;
   } recent_t;
@@ -72,6 +73,7 @@ module zt_l2tlb_fill
     window[0].way = write_q.way;
     window[0].set = write_q.set;
     window[0].set_2m = write_q.set_2m;
+    window[0].set_64k = write_q.set_64k;
     window[0].set_1g = write_q.set_1g;
     window[0].tag = write_q.entry.tag;
     for (int k = 1; k < WINDOW; k++) window[k] = history_q[k-1];
@@ -93,8 +95,13 @@ module zt_l2tlb_fill
         own[window[k].way] = same;
       end
       if (window[k].valid && window[k].sp) begin
-        if ((32'(window[k].way) == L2_SP_WAY_1G) ? (window[k].set_1g == op_l3.set_1g) :
-            (window[k].set_2m == op_l3.set_2m)) begin
+        logic same_index;
+        unique case (32'(window[k].way))
+          L2_SP_WAY_1G: same_index = (window[k].set_1g == op_l3.set_1g);
+          L2_SP_WAY_64K: same_index = (window[k].set_64k == op_l3.set_64k);
+          default: same_index = (window[k].set_2m == op_l3.set_2m);
+        endcase
+        if (same_index) begin
           written_sp[window[k].way[1:0]] = 1'b1;
           own_sp[window[k].way[1:0]] = same;
         end
@@ -107,8 +114,9 @@ module zt_l2tlb_fill
   end
 
   // Pick the way
-  // A fill overwrites its own page where it is held, else takes the lowest free way, else the
-  // replacement victim. The victim avoids a way written in the window while another way is left.
+  // A 4 KiB or 2 MiB fill overwrites its own page where it is held, else takes the lowest free way,
+  // else the replacement victim. The victim avoids a way written in the window while another way is
+  // left. A 64 KiB or 1 GiB fill has one way and replaces the entry at its index.
   always_comb begin
     logic [L2_WAYS-1:0] free_ways;
     logic [L2_SP_WAYS-1:0] free_sp_ways;
@@ -126,6 +134,7 @@ module zt_l2tlb_fill
     free_sp_ways = ~valid_sp_now;
     unwritten = ~written;
     unwritten_2m = ~written_sp;
+    unwritten_2m[L2_SP_WAY_64K] = 1'b0;
     unwritten_2m[L2_SP_WAY_1G] = 1'b0;
     victim = '0;
     victim_sp = '0;
@@ -147,20 +156,21 @@ module zt_l2tlb_fill
         end
       end
       SIZE_2M: begin
-        if (|match_sp_now[L2_SP_WAY_1G-1:0]) begin
+        if (|match_sp_now[L2_SP_WAY_64K-1:0]) begin
           victim_sp = first_sp;
-        end else if (|free_sp_ways[L2_SP_WAY_1G-1:0]) begin
-          for (int way = L2_SP_WAY_1G - 1; way >= 0; way--) begin
+        end else if (|free_sp_ways[L2_SP_WAY_64K-1:0]) begin
+          for (int way = L2_SP_WAY_64K - 1; way >= 0; way--) begin
             if (free_sp_ways[way]) victim_sp = L2_SP_WAYS'(1) << way;
           end
-        end else if (written_sp[victim_2m_l3] && (|unwritten_2m)) begin
-          for (int way = L2_SP_WAY_1G - 1; way >= 0; way--) begin
+        end else if (written_sp[{1'b0, victim_2m_l3}] && (|unwritten_2m)) begin
+          for (int way = L2_SP_WAY_64K - 1; way >= 0; way--) begin
             if (unwritten_2m[way]) victim_sp = L2_SP_WAYS'(1) << way;
           end
         end else begin
           victim_sp = L2_SP_WAYS'(1) << victim_2m_l3;
         end
       end
+      SIZE_64K: victim_sp[L2_SP_WAY_64K] = 1'b1;
       default: victim_sp[L2_SP_WAY_1G] = 1'b1;
     endcase
   end
@@ -172,6 +182,7 @@ module zt_l2tlb_fill
     write_d.sp = (entry_l3.tag.size != SIZE_4K);
     write_d.set = op_l3.set;
     write_d.set_2m = op_l3.set_2m;
+    write_d.set_64k = op_l3.set_64k;
     write_d.set_1g = op_l3.set_1g;
     write_d.entry = entry_l3;
     write_d.entry.tag.vpn = op_l3.vpn;
@@ -187,8 +198,8 @@ module zt_l2tlb_fill
     write_d.dup_sp = match_sp_now & ~victim_sp;
   end
 
-  // Touch the chosen way; the 1 GiB way has no replacement state
-  assign touch_l3 = fill_l3 && !(write_d.sp && (32'(write_d.way) == L2_SP_WAY_1G));
+  // Touch the chosen way; the 64 KiB and 1 GiB ways have no replacement state
+  assign touch_l3 = fill_l3 && !(write_d.sp && (32'(write_d.way) >= L2_SP_WAY_64K));
   assign touch_sp_l3 = write_d.sp;
   assign touch_way_l3 = write_d.way;
 

@@ -90,15 +90,18 @@ module zt_l2tlb_l3
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Select the hit, 4 KiB ways first
+  // Among the superpage ways the smaller page wins (way 2, then ways 0 and 1, then way 3), so a
+  // stale larger page left by a remap without a fence never shadows a newer smaller one.
   always_comb begin
     first_l3 = '0;
     first_sp_l3 = '0;
     for (int way = L2_WAYS - 1; way >= 0; way--) begin
       if (match_l3[way]) first_l3 = L2_WAYS'(1) << way;
     end
-    for (int way = L2_SP_WAYS - 1; way >= 0; way--) begin
-      if (match_sp_l3[way]) first_sp_l3 = L2_SP_WAYS'(1) << way;
-    end
+    if (match_sp_l3[L2_SP_WAY_64K]) first_sp_l3[L2_SP_WAY_64K] = 1'b1;
+    else if (match_sp_l3[0]) first_sp_l3[0] = 1'b1;
+    else if (match_sp_l3[1]) first_sp_l3[1] = 1'b1;
+    else first_sp_l3[L2_SP_WAY_1G] = match_sp_l3[L2_SP_WAY_1G];
     hit_sp_l3 = !(|match_l3) && (|match_sp_l3);
     hit_l3 = (|match_l3) || (|match_sp_l3);
     hit_entry_l3 = '0;
@@ -172,7 +175,7 @@ module zt_l2tlb_l3
             // answer from the array
             rsp.entry = hit_entry_l3;
             rsp.nofill = nofill_l3;
-            hit_touch_l3 = !(hit_sp_l3 && (32'(hit_way_l3) == L2_SP_WAY_1G));
+            hit_touch_l3 = !hit_sp_l3 || (32'(hit_way_l3) < L2_SP_WAY_64K);
             hit_touch_sp_l3 = hit_sp_l3;
             // A next-page hint takes the entry without a useful report
             if (hit_pref_l3) begin

@@ -12,7 +12,7 @@ module zt_l2tlb_repl
 
     // victims of those sets
     output logic [L2_WAY_W-1:0] victim_l3,
-    output logic [         1:0] victim_2m_l3,
+    output logic                victim_2m_l3,
 
     // hit or fill of one way
     input logic                touch_l3,
@@ -23,26 +23,23 @@ module zt_l2tlb_repl
   localparam int unsigned TREE_W = L2_WAYS - 1;
 
   // Tree bits: node n has children 2n+1 and 2n+2, and a set bit sends the victim right.
-  // The 2 MiB ways keep a two-bit tree per index: bit 1 picks way 2 or the pair, bit 0 picks
-  // within the pair. The 1 GiB way has one candidate per index and keeps no state.
+  // The two 2 MiB ways keep one bit per index, which names the victim. The 64 KiB and 1 GiB ways
+  // have one candidate per index and keep no state.
   logic [L2_SETS-1:0][TREE_W-1:0] tree_q;
-  logic [L2_SP_SETS-1:0][1:0] tree_2m_q;
+  logic [L2_SP_SETS-1:0] older_2m_q;
   logic [TREE_W-1:0] tree_l3;
-  logic [1:0] tree_2m_l3;
   logic [TREE_W-1:0] tree_next;
-  logic [1:0] tree_2m_next;
 
   // Walk the tree of the set at L3
   always_comb begin
     int node;
     tree_l3 = tree_q[set_l3];
-    tree_2m_l3 = tree_2m_q[set_2m_l3];
     node = 0;
     for (int level = 0; level < L2_WAY_W; level++) begin
       victim_l3[L2_WAY_W-1-level] = tree_l3[node];
       node = 2 * node + 1 + int'(tree_l3[node]);
     end
-    victim_2m_l3 = tree_2m_l3[1] ? 2'd2 : {1'b0, tree_2m_l3[0]};
+    victim_2m_l3 = older_2m_q[set_2m_l3];
   end
 
   // Point every node on the touched way's path away from it
@@ -54,22 +51,15 @@ module zt_l2tlb_repl
       tree_next[node] = !touch_way_l3[L2_WAY_W-1-level];
       node = 2 * node + 1 + int'(touch_way_l3[L2_WAY_W-1-level]);
     end
-    tree_2m_next = tree_2m_l3;
-    unique case (touch_way_l3)
-      L2_WAY_W'(0): tree_2m_next = 2'b11;
-      L2_WAY_W'(1): tree_2m_next = 2'b10;
-      L2_WAY_W'(2): tree_2m_next[1] = 1'b0;
-      default: ;
-    endcase
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tree_q <= '0;
-      tree_2m_q <= '0;
+      older_2m_q <= '0;
     end else if (touch_l3) begin
       if (!touch_sp_l3) tree_q[set_l3] <= tree_next;
-      else tree_2m_q[set_2m_l3] <= tree_2m_next;
+      else older_2m_q[set_2m_l3] <= !touch_way_l3[0];
     end
   end
 

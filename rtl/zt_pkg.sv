@@ -343,6 +343,7 @@ package zt_pkg;
   localparam int unsigned L2_SP_SET_W = $clog2(L2_SP_SETS);
   localparam int unsigned L2_WAY_W = $clog2(L2_WAYS);
   localparam int unsigned L2_SP_WAY_1G = L2_SP_WAYS - 1;
+  localparam int unsigned L2_SP_WAY_64K = L2_SP_WAYS - 2;
 
   typedef enum logic [2:0] {
     L2OP_LOOKUP = 3'd0,
@@ -374,9 +375,10 @@ package zt_pkg;
     logic [L2_SP_SET_W-1:0] set_2m;
     logic [L2_SP_SET_W-1:0] set_1g;
     zt_fence_t fence;
+    logic [L2_SP_SET_W-1:0] set_64k;
   } zt_l2_op_t;
 
-  // Fill write; sp selects the superpage array, where way 3 holds 1 GiB pages
+  // Fill write; sp selects the superpage array (64 KiB pages in way 2, 1 GiB pages in way 3)
   typedef struct packed {
     logic valid;
     logic sp;
@@ -389,6 +391,7 @@ package zt_pkg;
     logic [L2_WAYS-1:0] dup;
     logic [L2_SP_WAYS-1:0] dup_sp;
     zt_mshr_id_t mshr;
+    logic [L2_SP_SET_W-1:0] set_64k;
   } zt_l2_write_t;
 
   // AXI4 read channels

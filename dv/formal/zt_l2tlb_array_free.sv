@@ -12,6 +12,7 @@ module zt_l2tlb_array
     input logic                          read_sp_l0,
     input logic [   $clog2(L2_SETS)-1:0] set_l0,
     input logic [$clog2(L2_SP_SETS)-1:0] set_2m_l0,
+    input logic [$clog2(L2_SP_SETS)-1:0] set_64k_l0,
     input logic [$clog2(L2_SP_SETS)-1:0] set_1g_l0,
 
     input logic                               write_l0,
@@ -23,10 +24,12 @@ module zt_l2tlb_array
     input logic      [           L2_WAYS-1:0] dup_clear_l0,
     input logic      [        L2_SP_WAYS-1:0] dup_clear_sp_l0,
     input logic      [$clog2(L2_SP_SETS)-1:0] write_2m_l0,
+    input logic      [$clog2(L2_SP_SETS)-1:0] write_64k_l0,
     input logic      [$clog2(L2_SP_SETS)-1:0] write_1g_l0,
 
     input logic [   $clog2(L2_SETS)-1:0] set_l3,
     input logic [$clog2(L2_SP_SETS)-1:0] set_2m_l3,
+    input logic [$clog2(L2_SP_SETS)-1:0] set_64k_l3,
     input logic [$clog2(L2_SP_SETS)-1:0] set_1g_l3,
     input logic [           L2_WAYS-1:0] clear_l3,
     input logic [        L2_SP_WAYS-1:0] clear_sp_l3,

@@ -73,8 +73,8 @@ module zt_l2tlb_checker
         if (valid_l2[a] && valid_l2[b] && same_page(entry_l2[a], entry_l2[b])) duplicate_l2 = 1'b1;
       end
     end
-    for (int a = 0; a < L2_SP_WAYS - 1; a++) begin
-      for (int b = a + 1; b < L2_SP_WAYS - 1; b++) begin
+    for (int a = 0; a < L2_SP_WAY_64K; a++) begin
+      for (int b = a + 1; b < L2_SP_WAY_64K; b++) begin
         if (valid_sp_l2[a] && valid_sp_l2[b] && same_page(entry_sp_l2[a], entry_sp_l2[b])) begin
           duplicate_l2 = 1'b1;
         end

@@ -46,12 +46,14 @@ module zt_l2tlb_fill_checker
       fill_l3 |-> (write_d.sp ? !write_d.dup_sp[write_d.way[1:0]] : !write_d.dup[write_d.way]))
   else $error("zt_l2tlb_fill: written way also cleared as a copy");
 
-  // A 1 GiB page goes to the 1 GiB way, and a 2 MiB page never does
+  // Superpages go to their own ways: 64 KiB to way 2, 1 GiB to way 3, 2 MiB to ways 0 and 1
   a_sp_way :
   assert property (@(posedge clk) disable iff (checks_off)
       fill_l3 && write_d.sp |->
-      ((write_d.entry.tag.size == SIZE_1G) == (32'(write_d.way) == L2_SP_WAY_1G)))
-  else $error("zt_l2tlb_fill: superpage written to way %0d", write_d.way);
+      ((write_d.entry.tag.size == SIZE_1G) == (32'(write_d.way) == L2_SP_WAY_1G)) &&
+      ((write_d.entry.tag.size == SIZE_64K) == (32'(write_d.way) == L2_SP_WAY_64K)))
+  else $error("zt_l2tlb_fill: superpage of size %0d written to way %0d", write_d.entry.tag.size,
+              write_d.way);
 
 endmodule
 
