@@ -87,18 +87,36 @@ module tb_l2tlb
   bit force_4k[longint unsigned];
   bit walk_fault[longint unsigned];
 
+  // Pages listed here take precedence over the regions, smallest first, so that pages of several
+  // sizes can overlap
+  zt_vpn_t region_base[$];
+  zt_size_e region_size[$];
+
+  // Regions by VPN[37:30]: 1 holds 2 MiB pages, 2 1 GiB, 3 512 GiB, 4 64 KiB, and 5 64 KiB pages
+  // that V=1 contexts map as 64 KiB G pages under 2 MiB VS pages
   function automatic zt_size_e page_size(input zt_vpn_t vpn);
     if (force_4k.exists(longint'(vpn))) return SIZE_4K;
+    foreach (region_base[i]) begin
+      zt_vpn_t mask;
+      mask = zt_size_mask(region_size[i]);
+      if ((vpn & mask) == (region_base[i] & mask)) return region_size[i];
+    end
     if (vpn[37:30] == 8'h01) return SIZE_2M;
     if (vpn[37:30] == 8'h02) return SIZE_1G;
     if (vpn[37:30] == 8'h03) return SIZE_512G;
+    if (vpn[37:30] == 8'h04 || vpn[37:30] == 8'h05) return SIZE_64K;
     return SIZE_4K;
+  endfunction
+
+  function automatic zt_size_e leaf_vs_size(input int ctx_id, input zt_vpn_t vpn);
+    if (ctx_virt[ctx_id] && vpn[37:30] == 8'h05 && !force_4k.exists(longint'(vpn))) return SIZE_2M;
+    return page_size(vpn);
   endfunction
 
   function automatic longint unsigned page_key(input int ctx_id, input zt_vpn_t vpn);
     zt_vpn_t mask;
     mask = zt_size_mask(page_size(vpn));
-    return {ctx_id[7:0], 2'(page_size(vpn)), 54'(vpn & mask)};
+    return {ctx_id[7:0], 3'(page_size(vpn)), 53'(vpn & mask)};
   endfunction
 
   function automatic zt_entry_t page_entry(input int ctx_id, input zt_vpn_t vpn);
@@ -121,7 +139,7 @@ module tb_l2tlb
     entry.tag.size = size;
     entry.leaf.ppn = PPN_W'((64'(vpn & mask) * 64'd7 + 64'(ctx_id) * 64'h10_0000 + 64'(ver) * 64'h100_0000 +
                              64'h8_0000) & ~64'(~mask));
-    entry.leaf.vs_size = size;
+    entry.leaf.vs_size = leaf_vs_size(ctx_id, vpn);
     entry.leaf.perm_vs = '{
         d: !d_clear.exists(key),
         a: 1'b1,
@@ -1126,6 +1144,8 @@ module tb_l2tlb
       pick = $urandom % 100;
       if (pick < 5) vpn = zt_vpn_t'({8'h01, 30'h0000_2000}) + zt_vpn_t'(32'($urandom) % 2048);
       else if (pick < 7) vpn = zt_vpn_t'({8'h02, 30'h0}) + zt_vpn_t'(32'($urandom) % 300000);
+      else if (pick < 11) vpn = zt_vpn_t'({8'h04, 30'h0000_2000}) + zt_vpn_t'(32'($urandom) % 2048);
+      else if (pick < 13) vpn = zt_vpn_t'({8'h05, 30'h0000_2000}) + zt_vpn_t'(32'($urandom) % 2048);
       else vpn = vpn_of($urandom % 16, $urandom % 12);
       if ($urandom % 50 == 0) begin
         longint unsigned key;
@@ -1619,6 +1639,374 @@ module tb_l2tlb
     if (killed_walks == 0) fail("drain_merge: no prefetch walk was killed by the drain");
   endtask
 
+  // Count the valid entries of one superpage way, and those still prefetched and unused
+  function automatic int unsigned sp_held(input int way);
+    int unsigned count;
+    count = 0;
+    for (int index = 0; index < L2_SP_SETS; index++) begin
+      count += int'(dut.u_array.valid_sp_q[index][way]);
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned sp_pref_unused(input int way);
+    int unsigned count;
+    count = 0;
+    for (int index = 0; index < L2_SP_SETS; index++) begin
+      count += int'(dut.u_array.valid_sp_q[index][way] && dut.u_array.pref_sp_q[index][way]);
+    end
+    return count;
+  endfunction
+
+  function automatic bit napot_held(input zt_vpn_t vpn);
+    return dut.u_array.valid_sp_q[vpn[9:4]][L2_SP_WAY_64K];
+  endfunction
+
+  // Count the fill writes into way 2
+  int unsigned napot_writes;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.write_q.valid && dut.write_q.sp &&
+        (32'(dut.write_q.way) == L2_SP_WAY_64K)) begin
+      napot_writes++;
+    end
+  end
+
+  task automatic test_napot_hit();
+    zt_vpn_t base;
+    zt_vpn_t other;
+    $display("napot_hit: a 64 KiB page fills way 2 at VA[21:16] and hits from each 4 KiB page");
+    base = zt_vpn_t'({8'h04, 30'h0000_1230});
+    touch(0, base + 5);
+    if (!napot_held(base)) fail("napot_hit: way 2 not written at the page's index");
+    if (sp_held(0) + sp_held(1) + sp_held(L2_SP_WAY_1G) != 0) begin
+      fail("napot_hit: a 64 KiB page was written to a 2 MiB or 1 GiB way");
+    end
+    for (int page = 0; page < 16; page++) expect_hit(0, base + zt_vpn_t'(page));
+
+    // check the neighbours and another context
+    $display("napot_hit: the next 64 KiB page and another ASID walk");
+    expect_walk(0, base + 16);
+    if (!napot_held(base + 16)) fail("napot_hit: next page not written at the next index");
+    expect_walk(1, base + 1);
+
+    // replace the entry at its index
+    $display("napot_hit: a page with the same VA[21:16] replaces the entry");
+    other = base + zt_vpn_t'(38'h400);
+    if (other[9:4] != base[9:4]) fail("napot_hit: test pages do not share an index");
+    expect_walk(0, other + 2);
+    expect_hit(0, other + 9);
+    expect_walk(0, base + 3);
+    if (sp_held(L2_SP_WAY_64K) != 2) begin
+      fail($sformatf("napot_hit: %0d entries in way 2, expected 2", sp_held(L2_SP_WAY_64K)));
+    end
+
+    // hit a V=1 page
+    $display("napot_hit: a V=1 64 KiB page over a 64 KiB G page");
+    touch(2, base + 7);
+    expect_hit(2, base + 15);
+    if (last_rsp[0][1].entry.tag.size != SIZE_64K || last_rsp[0][1].entry.leaf.vs_size != SIZE_64K) begin
+      fail("napot_hit: V=1 answer is not a 64 KiB entry");
+    end
+  endtask
+
+  task automatic test_victim_2m();
+    zt_vpn_t base;
+    zt_vpn_t step;
+    zt_vpn_t napot;
+    zt_vpn_t giga;
+    int index;
+    $display("victim_2m: 2 MiB pages of one index share ways 0 and 1 and leave ways 2 and 3 alone");
+    base = zt_vpn_t'({8'h01, 30'h0000_3000});
+    step = zt_vpn_t'(38'h8000);
+    index = int'(base[14:9]);
+    napot = zt_vpn_t'({8'h04, 30'h0}) + zt_vpn_t'(index << 4);
+    giga = zt_vpn_t'({8'h02, 30'h0}) + zt_vpn_t'(index << 18);
+    touch(0, napot);
+    touch(0, giga);
+
+    // fill both 2 MiB ways
+    touch(0, base);
+    touch(0, base + step);
+    if (!dut.u_array.valid_sp_q[index][0] || !dut.u_array.valid_sp_q[index][1]) begin
+      fail("victim_2m: two 2 MiB pages did not take ways 0 and 1");
+    end
+
+    // replace the older way, then the one touched longest ago
+    $display("victim_2m: a third page replaces way 0, and hits move the victim");
+    touch(0, base + 2 * step);
+    expect_hit(0, base + step + 5);
+    expect_hit(0, base + 2 * step + 5);
+    expect_walk(0, base + 7);
+    expect_walk(0, base + step + 1);
+    expect_hit(0, base + 9);
+    expect_walk(0, base + 2 * step + 3);
+
+    // the 64 KiB and 1 GiB ways of the same index kept their pages
+    expect_hit(0, napot + 3);
+    expect_hit(0, giga + 100);
+    if (sp_held(L2_SP_WAY_64K) != 1 || sp_held(L2_SP_WAY_1G) != 1) begin
+      fail("victim_2m: a 2 MiB fill changed way 2 or way 3");
+    end
+    if (sp_held(0) + sp_held(1) != 2) begin
+      fail($sformatf("victim_2m: %0d 2 MiB entries, expected 2", sp_held(0) + sp_held(1)));
+    end
+  endtask
+
+  // Fill four nested pages at VPNs that the smaller pages do not cover, so that no fill removes
+  // another, then look up VPNs that several of them cover
+  task automatic test_hit_priority();
+    zt_vpn_t base;
+    $display("hit_priority: nested 4 KiB, 64 KiB, 2 MiB and 1 GiB entries hit together");
+    base = zt_vpn_t'({8'h07, 12'h001, 18'h0});
+    region_base.push_back(base + 38'hA13);
+    region_size.push_back(SIZE_4K);
+    region_base.push_back(base + 38'hA10);
+    region_size.push_back(SIZE_64K);
+    region_base.push_back(base + 38'hA00);
+    region_size.push_back(SIZE_2M);
+    region_base.push_back(base);
+    region_size.push_back(SIZE_1G);
+    touch(0, base + 38'hA13);
+    touch(0, base + 38'hA17);
+    touch(0, base + 38'hA55);
+    touch(0, base + 38'h3_0001);
+    if (!(|dut.u_array.valid_q[8'h13]) || !napot_held(base + 38'hA10) ||
+        !(dut.u_array.valid_sp_q[5][0] || dut.u_array.valid_sp_q[5][1]) ||
+        !dut.u_array.valid_sp_q[1][L2_SP_WAY_1G]) begin
+      fail("hit_priority: the four nested pages are not all held");
+    end
+
+    // every lookup takes the smallest page that covers it
+    expect_hit(0, base + 38'hA13);
+    $display("hit_priority: four ways hit, answer size %0d", last_rsp[0][1].entry.tag.size);
+    expect_hit(0, base + 38'hA1F);
+    $display("hit_priority: three superpage ways hit, answer size %0d",
+             last_rsp[0][1].entry.tag.size);
+    expect_hit(0, base + 38'hA50);
+    $display("hit_priority: 2 MiB and 1 GiB ways hit, answer size %0d",
+             last_rsp[0][1].entry.tag.size);
+    expect_hit(0, base + 38'h2_0000);
+    $display("hit_priority: 1 GiB way hits, answer size %0d", last_rsp[0][1].entry.tag.size);
+  endtask
+
+  task automatic test_napot_fence_probe();
+    zt_vpn_t base;
+    zt_vpn_t fractured;
+    zt_fence_t fence;
+    $display("napot_fence_probe: a probe at another 4 KiB page clears the 64 KiB entry in way 2");
+    base = zt_vpn_t'({8'h04, 30'h0000_2340});
+    touch(0, base + 3);
+    touch(0, base + 16 + 3);
+    touch(2, base + 32 + 1);
+    fence_op(L2F_START, sfence(1, base + 9, 1, ASID_W'(1)));
+    fence_op(L2F_PROBE, sfence(1, base + 9, 1, ASID_W'(1)));
+    fence_op(L2F_DRAIN, sfence(1, base + 9, 1, ASID_W'(1)));
+    if (napot_held(base)) fail("napot_fence_probe: fenced 64 KiB entry still valid");
+    expect_walk(0, base + 3);
+    expect_hit(0, base + 16 + 3);
+
+    // clear a V=1 entry by HFENCE.VVMA
+    $display("napot_fence_probe: HFENCE.VVMA by an address in a V=1 64 KiB page");
+    fence = '0;
+    fence.kind = FENCE_HFENCE_VVMA;
+    fence.has_vmid = 1'b1;
+    fence.vmid = ctx_table[2].hgatp.vmid;
+    fence.has_addr = 1'b1;
+    fence.addr = {14'd0, base + 32 + 14, 12'd0};
+    fence_op(L2F_START, fence);
+    fence_op(L2F_PROBE, fence);
+    fence_op(L2F_DRAIN, fence);
+    expect_walk(2, base + 32 + 1);
+
+    // keep a page the probe address lies outside of
+    fence_op(L2F_START, sfence(1, base + 32 + 2, 1, ASID_W'(1)));
+    fence_op(L2F_PROBE, sfence(1, base + 32 + 2, 1, ASID_W'(1)));
+    fence_op(L2F_DRAIN, sfence(1, base + 32 + 2, 1, ASID_W'(1)));
+    expect_hit(0, base + 16 + 3);
+
+    // never hold a fractured 64 KiB entry
+    $display("napot_fence_probe: a 2 MiB VS page over 64 KiB G pages is not held");
+    fractured = zt_vpn_t'({8'h05, 30'h0000_4560});
+    touch(2, fractured);
+    expect_walk(2, fractured + 1);
+    if (last_rsp[0][1].entry.tag.size != SIZE_64K || last_rsp[0][1].entry.leaf.vs_size != SIZE_2M) begin
+      fail("napot_fence_probe: fractured answer lost its sizes");
+    end
+    if (napot_held(fractured)) fail("napot_fence_probe: fractured entry written to way 2");
+  endtask
+
+  task automatic test_napot_sweep_flash();
+    zt_vpn_t base;
+    int index_0[3] = '{0, 20, 63};
+    int index_1[3] = '{1, 21, 62};
+    int index_v[3] = '{2, 40, 41};
+    zt_fence_t fence;
+    $display("napot_sweep_flash: an ASID sweep, a V=1 flash and a full flash clear way 2");
+    base = zt_vpn_t'({8'h04, 30'h0});
+    for (int i = 0; i < 3; i++) begin
+      touch(0, base + zt_vpn_t'(index_0[i] << 4) + zt_vpn_t'(i));
+      touch(1, base + zt_vpn_t'(index_1[i] << 4));
+      touch(2 + i % 2, base + zt_vpn_t'(index_v[i] << 4) + 5);
+    end
+    if (sp_held(L2_SP_WAY_64K) != 9) begin
+      fail($sformatf("napot_sweep_flash: %0d entries in way 2, expected 9",
+                     sp_held(L2_SP_WAY_64K)));
+    end
+
+    // sweep ASID 1
+    fence_op(L2F_START, sfence(0, '0, 1, ASID_W'(1)));
+    sweep(sfence(0, '0, 1, ASID_W'(1)));
+    fence_op(L2F_DRAIN, sfence(0, '0, 1, ASID_W'(1)));
+    for (int i = 0; i < 3; i++) begin
+      if (dut.u_array.valid_sp_q[index_0[i]][L2_SP_WAY_64K]) begin
+        fail($sformatf("napot_sweep_flash: ASID 1 entry at index %0d survived the sweep",
+                       index_0[i]));
+      end
+      if (!dut.u_array.valid_sp_q[index_1[i]][L2_SP_WAY_64K] ||
+          !dut.u_array.valid_sp_q[index_v[i]][L2_SP_WAY_64K]) begin
+        fail("napot_sweep_flash: the sweep cleared an entry of another context");
+      end
+    end
+
+    // flash the V=1 entries
+    fence = '0;
+    fence.kind = FENCE_HFENCE_GVMA;
+    fence_op(L2F_START, fence);
+    fence_op(L2F_FLASH_VIRT, fence);
+    fence_op(L2F_DRAIN, fence);
+    if (sp_held(L2_SP_WAY_64K) != 3) begin
+      fail($sformatf("napot_sweep_flash: %0d entries after the V=1 flash, expected 3",
+                     sp_held(L2_SP_WAY_64K)));
+    end
+    expect_hit(1, base + zt_vpn_t'(index_1[1] << 4) + 8);
+    expect_walk(2, base + zt_vpn_t'(index_v[0] << 4));
+
+    // flash every entry
+    fence.kind = FENCE_FLUSH_ALL;
+    fence_op(L2F_START, fence);
+    fence_op(L2F_FLASH_ALL, fence);
+    fence_op(L2F_DRAIN, fence);
+    if (sp_held(L2_SP_WAY_64K) != 0) fail("napot_sweep_flash: way 2 not empty after the flash");
+    expect_walk(1, base + zt_vpn_t'(index_1[2] << 4));
+  endtask
+
+  task automatic test_napot_two_misses();
+    zt_vpn_t base;
+    int unsigned walks_before;
+    int unsigned writes_before;
+    $display("napot_two_misses: two 4 KiB pages of one 64 KiB page take two MSHRs and two walks");
+    base = zt_vpn_t'({8'h04, 30'h0000_5670});
+    walks_before = walk_count;
+    writes_before = napot_writes;
+    walk_min_delay = 20;
+    send(0, 2, 0, base + 1);
+    send(0, 3, 0, base + 2);
+    wait_cycles(12);
+    if (mshrs_held() != 2) fail($sformatf("napot_two_misses: %0d MSHRs held", mshrs_held()));
+    wait_quiet();
+    walk_min_delay = 5;
+    if (walk_count != walks_before + 2) begin
+      fail($sformatf("napot_two_misses: %0d walks, expected 2", walk_count - walks_before));
+    end
+    if (napot_writes != writes_before + 2) begin
+      fail($sformatf("napot_two_misses: %0d writes into way 2, expected 2",
+                     napot_writes - writes_before));
+    end
+    if (sp_held(L2_SP_WAY_64K) != 1) fail("napot_two_misses: the page is held more than once");
+    expect_hit(0, base + 15);
+  endtask
+
+  // An MSHR compares a fence address at the size of the VS leaf or more, never at the combined
+  // size: a miss on a 64 KiB piece of a 2 MiB VS page is covered by a fence in another piece
+  task automatic test_mshr_cover();
+    zt_vpn_t fractured;
+    zt_vpn_t napot;
+    zt_fence_t fence;
+    int unsigned walks_before;
+    $display("mshr_cover: a fence in another 64 KiB piece of the VS page covers the MSHR");
+    fractured = zt_vpn_t'({8'h05, 30'h0000_8123});
+    fence = '0;
+    fence.kind = FENCE_HFENCE_VVMA;
+    fence.has_vmid = 1'b1;
+    fence.vmid = ctx_table[2].hgatp.vmid;
+    fence.has_addr = 1'b1;
+    fence.addr = {14'd0, (fractured & ~zt_vpn_t'(38'h1FF)) + 38'h150, 12'd0};
+    walks_before = walk_count;
+    walk_hold = 1'b1;
+    send(0, 0, 2, fractured);
+    wait_cycles(10);
+    fence_op(L2F_START, fence);
+    send(0, 1, 2, fractured);
+    wait_cycles(10);
+    walk_hold = 1'b0;
+    wait_quiet();
+    if (!last_rsp[0][0].nofill) fail("mshr_cover: MSHR not covered by a fence in its VS page");
+    if (last_rsp[0][1].nofill) fail("mshr_cover: miss after the start answered nofill");
+    if (walk_count != walks_before + 2) fail("mshr_cover: a miss after the start merged");
+
+    // leave an MSHR open for a fence outside its root region
+    $display("mshr_cover: a fence in another 1 GiB region leaves the MSHR open");
+    fence.addr = {14'd0, fractured + 38'h4_0000, 12'd0};
+    walks_before = walk_count;
+    walk_hold = 1'b1;
+    send(0, 2, 2, fractured + 1);
+    wait_cycles(10);
+    fence_op(L2F_START, fence);
+    send(0, 3, 2, fractured + 1);
+    wait_cycles(10);
+    walk_hold = 1'b0;
+    wait_quiet();
+    if (last_rsp[0][2].nofill) fail("mshr_cover: MSHR covered by a fence outside its region");
+    if (walk_count != walks_before + 1) fail("mshr_cover: a miss did not merge");
+
+    // cover a 64 KiB miss from another 4 KiB page of the page
+    $display("mshr_cover: a fence at another 4 KiB page of a 64 KiB page covers the MSHR");
+    napot = zt_vpn_t'({8'h04, 30'h0000_7770});
+    walk_hold = 1'b1;
+    send(0, 4, 0, napot + 2);
+    wait_cycles(10);
+    fence_op(L2F_START, sfence(1, napot + 9, 1, ASID_W'(1)));
+    wait_cycles(4);
+    walk_hold = 1'b0;
+    wait_quiet();
+    if (!last_rsp[0][4].nofill) fail("mshr_cover: 64 KiB MSHR not covered");
+    if (napot_held(napot)) fail("mshr_cover: covered 64 KiB result was written");
+  endtask
+
+  task automatic test_napot_prefetch();
+    zt_vpn_t base;
+    int unsigned walks_before;
+    int unsigned useful_before;
+    $display("napot_prefetch: probes over 64 KiB pages fill way 2");
+    base = zt_vpn_t'({8'h04, 30'h0000_9000});
+    walks_before = walk_count;
+    for (int page = 0; page < 4; page++) prefetch(0, base + zt_vpn_t'(16 * page));
+    wait_quiet();
+    if (walk_count != walks_before + 4) begin
+      fail($sformatf("napot_prefetch: %0d walks, expected 4", walk_count - walks_before));
+    end
+    if (sp_pref_unused(L2_SP_WAY_64K) != 4) begin
+      fail($sformatf("napot_prefetch: %0d prefetched entries in way 2, expected 4",
+                     sp_pref_unused(L2_SP_WAY_64K)));
+    end
+
+    // probe pages that the held entries cover
+    $display("napot_prefetch: probes of covered 4 KiB pages hit and walk nothing");
+    walks_before = walk_count;
+    for (int page = 0; page < 4; page++) prefetch(0, base + zt_vpn_t'(16 * page + 7));
+    wait_quiet();
+    if (walk_count != walks_before) begin
+      fail($sformatf("napot_prefetch: %0d walks for covered pages", walk_count - walks_before));
+    end
+
+    // train on the first demand hit
+    useful_before = train_useful;
+    expect_hit(0, base + 33);
+    if (train_useful != useful_before + 1) fail("napot_prefetch: demand hit did not train");
+    if (sp_pref_unused(L2_SP_WAY_64K) != 3) fail("napot_prefetch: used entry still marked");
+  endtask
+
   // Run the test named by +test=
   initial begin
     errors = 0;
@@ -1661,6 +2049,14 @@ module tb_l2tlb
       "pref_fence_cancel": test_pref_fence_cancel();
       "pref_hint": test_pref_hint();
       "drain_merge": test_drain_merge();
+      "napot_hit": test_napot_hit();
+      "victim_2m": test_victim_2m();
+      "hit_priority": test_hit_priority();
+      "napot_fence_probe": test_napot_fence_probe();
+      "napot_sweep_flash": test_napot_sweep_flash();
+      "napot_two_misses": test_napot_two_misses();
+      "mshr_cover": test_mshr_cover();
+      "napot_prefetch": test_napot_prefetch();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_quiet();
