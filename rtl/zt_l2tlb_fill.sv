@@ -171,7 +171,7 @@ module zt_l2tlb_fill
         end
       end
       SIZE_64K: victim_sp[L2_SP_WAY_64K] = 1'b1;
-      default: victim_sp[L2_SP_WAY_1G] = 1'b1;
+      default:  victim_sp[L2_SP_WAY_1G] = 1'b1;
     endcase
   end
 

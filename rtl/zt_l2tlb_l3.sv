@@ -45,7 +45,7 @@ module zt_l2tlb_l3
     output logic        [ITLB_MQ_DEPTH-1:0] wait_itlb_l3,
     output logic                            answer_l3,
     output logic                            retire_l3,
-    output logic        [      L2_MSHRS-1:0] release_l3,
+    output logic        [     L2_MSHRS-1:0] release_l3,
 
     // array actions
     output logic                       fill_l3,

@@ -36,6 +36,8 @@ module zt_pref
   localparam int unsigned AHEAD_W = 3;
   localparam int unsigned STEPS_MAX = 5;
   localparam int unsigned STEP_W = STRIDE_W + 3;
+  localparam int unsigned HIGH_W = VPN_W - STRIDE_W;
+  localparam int unsigned DELTA_HIGH_W = VPN_W - STEP_W;
   localparam int unsigned READS_W = $clog2(WALK_CTX + 1);
 
   // Send no probe when the walker can never start a prefetch walk, because a probe that missed
@@ -45,6 +47,15 @@ module zt_pref
   localparam logic [1:0] CONFIDENCE_MAX = 2'd3;
 
   typedef logic signed [STRIDE_W-1:0] stride_t;
+  typedef logic [HIGH_W-1:0] high_t;
+  typedef logic [DELTA_HIGH_W-1:0] delta_high_t;
+
+  // Distance between two VPNs: its low bits, and whether every bit above them is 0 or 1
+  typedef struct packed {
+    logic high_zero;
+    logic high_ones;
+    logic [STEP_W-1:0] low;
+  } delta_t;
 
   typedef struct packed {
     logic virt;
@@ -76,15 +87,41 @@ module zt_pref
   endfunction
 
   // Add the stride to the low bits and choose the high bits among their increment, decrement
-  // and own value, because a carry chain through all 38 bits misses the clock
-  function automatic zt_vpn_t vpn_step(input zt_vpn_t vpn, input stride_t stride);
+  // and own value. The increment and decrement come from registers, because synthesis turns a
+  // select of freshly formed ones back into a carry chain through all 38 bits, which misses the
+  // clock.
+  function automatic zt_vpn_t vpn_step(input zt_vpn_t vpn, input high_t up, input high_t down,
+                                       input stride_t stride);
     logic [STRIDE_W:0] low;
-    logic [VPN_W-STRIDE_W-1:0] high;
+    logic carry_up;
+    logic carry_down;
     low = {1'b0, vpn[STRIDE_W-1:0]} + {1'b0, stride};
-    if (low[STRIDE_W] && !stride[STRIDE_W-1]) high = vpn[VPN_W-1:STRIDE_W] + 1'b1;
-    else if (!low[STRIDE_W] && stride[STRIDE_W-1]) high = vpn[VPN_W-1:STRIDE_W] - 1'b1;
-    else high = vpn[VPN_W-1:STRIDE_W];
-    return {high, low[STRIDE_W-1:0]};
+    carry_up = low[STRIDE_W] && !stride[STRIDE_W-1];
+    carry_down = !low[STRIDE_W] && stride[STRIDE_W-1];
+    return {
+      ({HIGH_W{carry_up}} & up) | ({HIGH_W{carry_down}} & down) |
+          ({HIGH_W{!carry_up && !carry_down}} & vpn[VPN_W-1:STRIDE_W]),
+      low[STRIDE_W-1:0]
+    };
+  endfunction
+
+  // Subtract two VPNs in the low bits only, and compare the high bits for a difference of 0 or
+  // -1 after the borrow, so that no borrow runs through all 38 bits
+  function automatic delta_t vpn_delta(input zt_vpn_t minuend, input delta_high_t minuend_up,
+                                       input delta_high_t minuend_down, input zt_vpn_t subtrahend);
+    delta_t result;
+    logic [STEP_W:0] low;
+    logic borrow;
+    delta_high_t high;
+    low = {1'b0, minuend[STEP_W-1:0]} - {1'b0, subtrahend[STEP_W-1:0]};
+    borrow = low[STEP_W];
+    high = minuend[VPN_W-1:STEP_W];
+    result.low = low[STEP_W-1:0];
+    result.high_zero = borrow ? (minuend_down == subtrahend[VPN_W-1:STEP_W]) :
+        (high == subtrahend[VPN_W-1:STEP_W]);
+    result.high_ones = borrow ? (high == subtrahend[VPN_W-1:STEP_W]) :
+        (minuend_up == subtrahend[VPN_W-1:STEP_W]);
+    return result;
   endfunction
 
   logic [STREAMS-1:0] stream_valid_q;
@@ -121,23 +158,23 @@ module zt_pref
   // Training, stage 1
   logic report_valid;
   logic [STREAMS-1:0] report_match;
-  zt_vpn_t report_delta;
+  delta_high_t report_up;
+  delta_high_t report_down;
+  delta_t report_delta;
+  delta_t previous_delta;
   logic report_same;
   logic report_valid_q;
   zt_pref_train_t report_q;
-  zt_vpn_t delta_stream_q;
-  zt_vpn_t delta_previous_q;
-  zt_vpn_t retrain_previous_q;
-  logic same_context_q;
+  high_t report_up_q;
+  high_t report_down_q;
 
   // Training, stage 2
-  logic bypass;
-  zt_vpn_t delta;
+  delta_t delta_q;
+  logic delta_near;
   logic delta_fits;
-  zt_vpn_t retrain_stream;
+  logic delta_zero;
   zt_vpn_t retrain_next;
   logic last_written;
-  logic last_written_q;
   logic [STREAMS-1:0] advance;
   logic allocate;
   logic train_valid;
@@ -163,7 +200,14 @@ module zt_pref
   logic [STREAMS-1:0] context_match_q;
 
   // Stepped next VPN of each stream
-  zt_vpn_t [STREAMS-1:0] step_sum;
+  zt_vpn_t [STREAMS-1:0] stream_next;
+  logic [STREAMS-1:0][STRIDE_W-1:0] stream_stride;
+  logic [STREAMS-1:0][STRIDE_W:0] step_low_sum;
+  high_t [STREAMS-1:0] step_carry;
+  logic [STREAMS-1:0][STRIDE_W-1:0] step_low_q;
+  logic [STREAMS-1:0] step_up_q;
+  logic [STREAMS-1:0] step_down_q;
+  logic [STREAMS-1:0] step_half_q;
   zt_vpn_t [STREAMS-1:0] step_q;
   logic [STREAMS-1:0] step_ready_q;
   logic [STREAMS-1:0] step_ready_d;
@@ -174,56 +218,58 @@ module zt_pref
   assign degree = level_degree(level_q);
 
   // Find the stream of the reported event and its distance from the last VPN
-  // Every stream's distance is subtracted before the match selects one, to keep the compare out of
+  // Every stream's distance is formed before the match selects one, to keep the compare out of
   // the subtractor's path.
   always_comb begin
     report_valid = l2_pref_train.valid && (l2_pref_train.demand_miss || l2_pref_train.pref_hit) &&
         !halt && !(fence_ptw_kill.valid && zt_fence_hits_ctx(
         fence_ptw_kill.fence, l2_pref_train.virt, l2_pref_train.vmid, l2_pref_train.asid));
+    report_up = l2_pref_train.vpn[VPN_W-1:STEP_W] + 1'b1;
+    report_down = l2_pref_train.vpn[VPN_W-1:STEP_W] - 1'b1;
     report_delta = '0;
     for (int i = 0; i < STREAMS; i++) begin
       report_match[i] = stream_valid_q[i] && (streams_q[i].virt == l2_pref_train.virt) &&
           (streams_q[i].vmid == l2_pref_train.vmid) && (streams_q[i].asid == l2_pref_train.asid);
-      if (report_match[i]) report_delta |= l2_pref_train.vpn - streams_q[i].last;
+      if (report_match[i]) begin
+        report_delta |= vpn_delta(l2_pref_train.vpn, report_up, report_down, streams_q[i].last);
+      end
     end
+    previous_delta = vpn_delta(l2_pref_train.vpn, report_up, report_down, report_q.vpn);
     report_same = report_valid_q && (report_q.virt == l2_pref_train.virt) &&
         (report_q.vmid == l2_pref_train.vmid) && (report_q.asid == l2_pref_train.asid);
   end
 
   // Register the event for stage 2
-  // The event in stage 2 can still move the last VPN of this event's stream. Both distances are
-  // kept, and stage 2 takes the one from the previous event's VPN when that event wrote it.
+  // The event in stage 2 can still move the last VPN of this event's stream. When it does, the
+  // distance from that event's VPN is registered instead. The select sits here rather than in
+  // stage 2, because in stage 2 it fanned out into every stream's compare and missed the clock.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       report_valid_q <= 1'b0;
-      last_written_q <= 1'b0;
     end else begin
       report_valid_q <= report_valid;
-      last_written_q <= last_written;
     end
   end
 
   always_ff @(posedge clk) begin
     report_q <= l2_pref_train;
-    delta_stream_q <= report_delta;
-    delta_previous_q <= l2_pref_train.vpn - report_q.vpn;
-    retrain_previous_q <= {l2_pref_train.vpn[VPN_W-2:0], 1'b0} - report_q.vpn;
-    same_context_q <= report_same;
+    report_up_q <= l2_pref_train.vpn[VPN_W-1:STRIDE_W] + 1'b1;
+    report_down_q <= l2_pref_train.vpn[VPN_W-1:STRIDE_W] - 1'b1;
+    delta_q <= (report_same && last_written) ? previous_delta : report_delta;
   end
 
   // Match the registered event and the fence against the streams
   always_comb begin
-    train_killed = fence_ptw_kill.valid && zt_fence_hits_ctx(
-        fence_ptw_kill.fence, report_q.virt, report_q.vmid, report_q.asid);
+    train_killed = fence_ptw_kill.valid &&
+        zt_fence_hits_ctx(fence_ptw_kill.fence, report_q.virt, report_q.vmid, report_q.asid);
     train_valid = report_valid_q && !train_killed && !halt;
-    bypass = same_context_q && last_written_q;
-    delta = bypass ? delta_previous_q : delta_stream_q;
-    delta_fits = (&delta[VPN_W-1:STRIDE_W-1]) || !(|delta[VPN_W-1:STRIDE_W-1]);
-
-    // Take the bypassed next VPN (v + v - previous v) from a register of stage 1, to keep the
-    // bypass select out of the adder.
-    retrain_stream = vpn_step(report_q.vpn, stride_t'(delta_stream_q[STRIDE_W-1:0]));
-    retrain_next = !delta_fits ? report_q.vpn : bypass ? retrain_previous_q : retrain_stream;
+    delta_zero = delta_q.high_zero && (delta_q.low == '0);
+    delta_near = (delta_q.high_zero && !delta_q.low[STEP_W-1]) ||
+        (delta_q.high_ones && delta_q.low[STEP_W-1]);
+    delta_fits = (delta_q.high_zero && !(|delta_q.low[STEP_W-1:STRIDE_W-1])) ||
+        (delta_q.high_ones && (&delta_q.low[STEP_W-1:STRIDE_W-1]));
+    retrain_next = !delta_fits ? report_q.vpn :
+        vpn_step(report_q.vpn, report_up_q, report_down_q, stride_t'(delta_q.low[STRIDE_W-1:0]));
     for (int i = 0; i < STREAMS; i++) begin
       train_match[i] = stream_valid_q[i] && (streams_q[i].virt == report_q.virt) &&
           (streams_q[i].vmid == report_q.vmid) && (streams_q[i].asid == report_q.asid);
@@ -254,18 +300,29 @@ module zt_pref
     issue_valid = (|issue_ready) && !halt && PROBE_ENABLE;
   end
 
-  // Step each stream's next VPN into a register, a cycle after the stream moves
-  // The sum is registered so that issue only selects it. A stream whose next VPN or stride was
-  // written in the previous cycle holds a stale sum, and it waits a cycle before it issues.
+  // Step each stream's next VPN into a register over the two cycles after the stream moves
+  // The low half and its carry are registered first and the high half is added in the next
+  // cycle, because the whole sum in one cycle missed the clock. A stream whose next VPN or stride
+  // was written in one of the two previous cycles holds a stale sum and does not issue.
   always_comb begin
     for (int i = 0; i < STREAMS; i++) begin
-      step_sum[i] = vpn_step(streams_q[i].next, streams_q[i].stride);
+      stream_next[i] = streams_q[i].next;
+      stream_stride[i] = streams_q[i].stride;
+      step_low_sum[i] = {1'b0, stream_next[i][STRIDE_W-1:0]} + {1'b0, stream_stride[i]};
+      step_carry[i] = {{(HIGH_W - 1) {step_down_q[i]}}, step_up_q[i] || step_down_q[i]};
     end
   end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < STREAMS; i++) begin
-      if (!step_ready_q[i]) step_q[i] <= step_sum[i];
+      if (!step_half_q[i]) begin
+        step_low_q[i]  <= step_low_sum[i][STRIDE_W-1:0];
+        step_up_q[i]   <= step_low_sum[i][STRIDE_W] && !stream_stride[i][STRIDE_W-1];
+        step_down_q[i] <= !step_low_sum[i][STRIDE_W] && stream_stride[i][STRIDE_W-1];
+      end
+      if (!step_ready_q[i]) begin
+        step_q[i] <= {stream_next[i][VPN_W-1:STRIDE_W] + step_carry[i], step_low_q[i]};
+      end
     end
   end
 
@@ -322,12 +379,12 @@ module zt_pref
       zt_vpn_t step_next;
       trained[i] = streams_q[i];
       trained_moved[i] = 1'b0;
-      near = (&delta[VPN_W-1:STEP_W-1]) || !(|delta[VPN_W-1:STEP_W-1]);
-      step_next = vpn_step(report_q.vpn, streams_q[i].stride);
+      near = delta_near;
+      step_next = vpn_step(report_q.vpn, report_up_q, report_down_q, streams_q[i].stride);
       steps = '0;
       for (int k = 1; k <= STEPS_MAX; k++) begin
         multiple = STEP_W'(streams_q[i].stride) * STEP_W'(k);
-        if (near && (delta[STEP_W-1:0] == multiple) && (k <= 32'(streams_q[i].ahead) + 1) &&
+        if (near && (delta_q.low == multiple) && (k <= 32'(streams_q[i].ahead) + 1) &&
             (steps == '0)) begin
           steps = AHEAD_W'(k);
         end
@@ -346,13 +403,13 @@ module zt_pref
           trained[i].next  = step_next;
           trained_moved[i] = 1'b1;
         end
-      end else if (report_q.demand_miss && delta != '0) begin
+      end else if (report_q.demand_miss && !delta_zero) begin
         if (streams_q[i].confidence != '0) begin
           trained[i].confidence = streams_q[i].confidence - 2'd1;
           trained[i].next = step_next;
         end else begin
-          trained[i].stride = delta_fits ? stride_t'(delta[STRIDE_W-1:0]) : '0;
-          trained[i].next = retrain_next;
+          trained[i].stride = delta_fits ? stride_t'(delta_q.low[STRIDE_W-1:0]) : '0;
+          trained[i].next   = retrain_next;
         end
         trained[i].last  = report_q.vpn;
         trained[i].ahead = '0;
@@ -422,18 +479,20 @@ module zt_pref
         stream_moved[train_victim] = 1'b1;
       end
     end
-    step_ready_d = ~stream_moved;
+    step_ready_d = step_half_q & ~stream_moved;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stream_valid_q <= '0;
+      step_half_q <= '0;
       step_ready_q <= '0;
       request_valid_q <= 1'b0;
       issue_turn_q <= '0;
       alloc_turn_q <= '0;
     end else begin
       stream_valid_q  <= stream_valid_d;
+      step_half_q     <= ~stream_moved;
       step_ready_q    <= step_ready_d;
       request_valid_q <= request_valid_d;
       if (issue_load && issue_valid) issue_turn_q <= issue_index + STREAM_W'(1);

@@ -52,8 +52,12 @@ module zt_l2tlb_fill_checker
       fill_l3 && write_d.sp |->
       ((write_d.entry.tag.size == SIZE_1G) == (32'(write_d.way) == L2_SP_WAY_1G)) &&
       ((write_d.entry.tag.size == SIZE_64K) == (32'(write_d.way) == L2_SP_WAY_64K)))
-  else $error("zt_l2tlb_fill: superpage of size %0d written to way %0d", write_d.entry.tag.size,
-              write_d.way);
+  else
+    $error(
+        "zt_l2tlb_fill: superpage of size %0d written to way %0d",
+        write_d.entry.tag.size,
+        write_d.way
+    );
 
 endmodule
 

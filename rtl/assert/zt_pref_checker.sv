@@ -5,25 +5,26 @@ module zt_pref_checker
 #(
     parameter int unsigned WALK_CTX = WALK_CTX_DEFAULT
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input zt_pref_cfg_t                            pref_cfg,
-    input logic                                    pwr_pref_cancel,
-    input zt_pref_train_t                          l2_pref_train,
-    input zt_pref_req_t                            pref_l2_req,
-    input logic                                    l2_pref_ready,
-    input zt_fence_req_t                           fence_ptw_kill,
-    input logic                                    ptw_mem_arvalid,
-    input logic                                    mem_ptw_arready,
-    input logic                                    mem_ptw_rvalid,
-    input logic                                    ptw_mem_rready,
-    input logic           [                   1:0] pref_throttle,
-    input logic           [$clog2(WALK_CTX+1)-1:0] reads_q,
-    input logic                                    interval_end,
-    input zt_vpn_t        [                   7:0] step_sum,
-    input zt_vpn_t        [                   7:0] step_q,
-    input logic           [                   7:0] step_ready_q,
-    input logic           [                   7:0] stream_valid_q
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input zt_pref_cfg_t                                  pref_cfg,
+    input logic                                          pwr_pref_cancel,
+    input zt_pref_train_t                                l2_pref_train,
+    input zt_pref_req_t                                  pref_l2_req,
+    input logic                                          l2_pref_ready,
+    input zt_fence_req_t                                 fence_ptw_kill,
+    input logic                                          ptw_mem_arvalid,
+    input logic                                          mem_ptw_arready,
+    input logic                                          mem_ptw_rvalid,
+    input logic                                          ptw_mem_rready,
+    input logic           [                   1:0]       pref_throttle,
+    input logic           [$clog2(WALK_CTX+1)-1:0]       reads_q,
+    input logic                                          interval_end,
+    input zt_vpn_t        [                   7:0]       stream_next,
+    input logic           [                   7:0][15:0] stream_stride,
+    input zt_vpn_t        [                   7:0]       step_q,
+    input logic           [                   7:0]       step_ready_q,
+    input logic           [                   7:0]       stream_valid_q
 );
 
   logic reset_seen;
@@ -101,9 +102,13 @@ module zt_pref_checker
   // A stream that may issue holds its next VPN stepped by its stride
   // An invalid stream holds no defined VPN, so it is left out.
   for (genvar stream = 0; stream < 8; stream++) begin : g_step
+    zt_vpn_t step_sum;
+    assign step_sum = stream_next[stream] + {{(VPN_W - 16) {stream_stride[stream][15]}},
+                                             stream_stride[stream]};
+
     a_step_current :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        stream_valid_q[stream] && step_ready_q[stream] |-> step_q[stream] == step_sum[stream])
+        stream_valid_q[stream] && step_ready_q[stream] |-> step_q[stream] == step_sum)
     else $error("zt_pref: stream %0d issues from a stale stepped VPN", stream);
   end
 

@@ -183,15 +183,17 @@ module tb_fence;
       tag.vmid = VMID_W'($urandom_range(3));
       tag.asid = ASID_W'($urandom_range(3));
       tag.glob = ($urandom_range(3) == 0);
-      tag.size = zt_size_e'($urandom_range(2));
+      tag.size = zt_size_e'($urandom_range(3));
       tag.vpn = ($urandom_range(1) != 0) ? zt_va_vpn(fence.addr) : zt_vpn_t'({$urandom, $urandom});
       l2_entries[index] = '{valid: 1'b1, tag: tag};
     end
   endfunction
 
-  // Index of an entry in the sweep: the 4 KiB set, or the superpage way's set
+  // Index of an entry in the sweep: the 4 KiB set, or the index of its superpage way (VA[21:16]
+  // for 64 KiB pages, VA[26:21] for 2 MiB and VA[35:30] for 1 GiB)
   function automatic int sweep_index(input zt_etag_t tag);
     if (tag.size == SIZE_4K) return int'(tag.vpn[7:0]);
+    if (tag.size == SIZE_64K) return int'(tag.vpn[9:4]);
     if (tag.size == SIZE_2M) return int'(tag.vpn[14:9]);
     return int'(tag.vpn[23:18]);
   endfunction

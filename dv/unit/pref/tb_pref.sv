@@ -86,6 +86,9 @@ module tb_pref #(
   int reads;
   vpn_t prefetched[$];
   context_t contexts[CONTEXTS];
+  int request_cycles[$];
+  int event_cycles[$];
+  bit napot_only;
 
   // stream model
   model_stream_t model[STREAMS];
@@ -354,6 +357,13 @@ module tb_pref #(
       // requests become visible the cycle after they are loaded
       fresh = pref_l2_req.valid && (!previous_valid || previous_ready);
       if (fresh) model_request();
+      if (fresh) request_cycles.push_back(cycle);
+      if (l2_pref_train.valid && (l2_pref_train.demand_miss || l2_pref_train.pref_hit)) begin
+        event_cycles.push_back(cycle);
+      end
+      if (fresh && napot_only && pref_l2_req.vpn[3:0] != 4'd0) begin
+        fail($sformatf("prefetch of %h inside a 64 KiB page", pref_l2_req.vpn));
+      end
 
       // fence start, with the held request of a covered context
       if (fence_ptw_kill.valid) begin
@@ -659,6 +669,56 @@ module tb_pref #(
     if (back_to_back == 0) fail("no two reports of one context in consecutive cycles");
   endtask
 
+  // Streams over 64 KiB pages, where the L2 reports one event per 64 KiB page: every prefetch is
+  // for the base of a 64 KiB page
+  task automatic test_napot();
+    reach_level(3);
+    napot_only = 1'b1;
+    for (int c = 0; c < 6; c++) begin
+      contexts[c].stride = (c % 3 == 0) ? 16 : (c % 3 == 1) ? -16 : 32;
+      $display("napot: context %0d, a stream over 64 KiB pages at a stride of %0d 4 KiB pages", c,
+               contexts[c].stride);
+      select_context(c);
+      for (int n = 0; n < 3; n++) train(1'b1, c, contexts[c].vpn + vpn_t'(n * contexts[c].stride));
+      contexts[c].vpn = contexts[c].vpn + vpn_t'(2 * contexts[c].stride);
+      check_ahead("napot");
+      for (int n = 0; n < 20; n++) demand_step(c);
+      check_ahead("napot advance");
+    end
+    napot_only = 1'b0;
+    $display("napot: %0d prefetches", requests);
+    if (requests < 6 * 4) fail($sformatf("napot: %0d prefetches, expected at least 24", requests));
+  endtask
+
+  // Cycles from the event that sets a stream's next VPN to its prefetches, with the L2 taking
+  // every prefetch at once: the first five cycles after the event, then one every three cycles
+  task automatic test_step_timing();
+    int event_cycle;
+    ready_rate = 100;
+    reach_level(3);
+    select_context(0);
+    contexts[0].stride = 16;
+    $display("step_timing: three misses at a stride of 16, level 3");
+    for (int n = 0; n < 3; n++) train(1'b1, 0, contexts[0].vpn + vpn_t'(n * contexts[0].stride));
+    event_cycle = event_cycles[event_cycles.size()-1];
+    request_cycles.delete();
+    repeat (40) @(negedge clk);
+    foreach (request_cycles[i]) begin
+      $display("step_timing: prefetch %0d offered %0d cycles after the event", i,
+               request_cycles[i] - event_cycle);
+    end
+    if (request_cycles.size() != 4) begin
+      fail($sformatf("step_timing: %0d prefetches, expected 4", request_cycles.size()));
+    end else begin
+      for (int i = 0; i < 4; i++) begin
+        if (request_cycles[i] - event_cycle != 5 + 3 * i) begin
+          fail($sformatf("step_timing: prefetch %0d offered after %0d cycles, expected %0d", i,
+                         request_cycles[i] - event_cycle, 5 + 3 * i));
+        end
+      end
+    end
+  endtask
+
   // Levels from accuracy and walker occupancy
   task automatic test_throttle();
     @(negedge clk);
@@ -784,6 +844,8 @@ module tb_pref #(
     else if (test_name == "enable") test_enable();
     else if (test_name == "random") test_random();
     else if (test_name == "burst") test_burst();
+    else if (test_name == "napot") test_napot();
+    else if (test_name == "step_timing") test_step_timing();
     else $fatal(1, "unknown test %s", test_name);
 
     repeat (20) @(negedge clk);
