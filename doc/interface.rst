@@ -769,11 +769,42 @@ address that fits never reports ``gpa`` 0, because page 0 is in range for both S
 L2 TLB
 ------
 
-The L2 TLB holds the final translations of 4 KiB, 2 MiB and 1 GiB pages for both L1s. Its 4 KiB
-array has 256 sets of 8 ways, indexed by VA[19:12]. Its superpage array has 4 ways of 64 entries,
-and each way has its own index: ways 0 to 2 hold 2 MiB pages indexed by VA[26:21], and way 3 holds
-1 GiB pages indexed by VA[35:30]. A page is held at most once in a set. Each L2 slot (L0) serves
-one of the following, in this order of priority:
+The L2 TLB holds the final translations of 4 KiB, 64 KiB, 2 MiB and 1 GiB pages for both L1s.
+Its 4 KiB array has 256 sets of 8 ways. Its superpage array has 4 ways of 64 entries, and each way
+holds one page size and has its own index.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22
+
+   * - Ways
+     - Page size
+     - Index
+   * - 4 KiB array, ways 0 to 7
+     - 4 KiB
+     - VA[19:12]
+   * - superpage ways 0 and 1
+     - 2 MiB
+     - VA[26:21]
+   * - superpage way 2
+     - 64 KiB
+     - VA[21:16]
+   * - superpage way 3
+     - 1 GiB
+     - VA[35:30]
+
+A page is held at most once in a set. A fractured entry, whose G leaf is smaller than its VS leaf,
+is never held, and neither is a 512 GiB page. A lookup reads both arrays in one pass. A fill clears
+the other entries of its context that cover the address of its miss, so entries of different sizes
+overlap only at other addresses, as after a remap to another page size without a fence. When
+several ways hit, the smallest page answers: a 4 KiB hit first, then way 2, then ways 0 and 1, then
+way 3.
+
+The page size of a miss is not known before its walk, so misses to two 4 KiB pages of one 64 KiB
+page take two MSHRs and make two walks. Both fills write way 2 at the same index, and the second
+overwrites the first.
+
+Each L2 slot (L0) serves one of the following, in this order of priority:
 
 1. the write of a fill decided in the previous cycle,
 2. the read of the next fill in the fill queue,
@@ -799,10 +830,12 @@ Replacement state is kept in flops, per set, as a tree pseudo-LRU.
    * - 4 KiB, 8 ways
      - 7 tree bits for each of the 256 sets
      - the way the tree points to
-   * - 2 MiB, ways 0 to 2
-     - 2 bits for each of the 64 indexes: one picks way 2 or the pair of ways 0 and 1, the other
-       picks within the pair
-     - the way the bits point to
+   * - 2 MiB, ways 0 and 1
+     - 1 bit for each of the 64 indexes
+     - the way the bit points to
+   * - 64 KiB, way 2
+     - none
+     - the only way of its index
    * - 1 GiB, way 3
      - none
      - the only way of its index
@@ -811,7 +844,7 @@ A hit of a lookup from an L1, and every fill, points the state of its set away f
 Prefetch probes and fence steps leave the state alone. A fill takes, in order, the way that already
 holds its page, the lowest free way, and then the victim. A 4 KiB fill never takes a way that
 another fill has written with another page since its own read, and a 2 MiB fill avoids such a way
-while one of the three is left.
+while the other 2 MiB way is left. A 64 KiB or 1 GiB fill replaces the entry at its index.
 A prefetched entry that is still unused is not preferred as a victim, and a prefetch fill updates the
 state like a demand fill. A page-stride stream uses a prefetched page only a few fills after it is
 written, and the prefetch targets depend on the page surviving that long. Replacement state is reset
@@ -832,7 +865,8 @@ Prefetch
 ~~~~~~~~
 
 The prefetch port (``pref_l2_req``, ``l2_pref_ready``) takes a probe only in a slot that nothing
-else wants. A probe that hits, or finds an open MSHR for its page, ends there.
+else wants. A probe that hits, or finds an open MSHR for its page, ends there. A probe hits on any
+entry that covers its 4 KiB page, so a probe inside a held 64 KiB page makes no walk.
 
 .. list-table::
    :header-rows: 1
@@ -1072,9 +1106,11 @@ A fence is executed in five steps.
    queues, the L2 pipeline and the MSHRs take no more merges and write no TLB or walk cache when they
    complete. Covered fills waiting to be written are dropped, and the walk caches are invalidated as
    in `Invalidation`_.
-2. L2. An address fence probes the 4 KiB set and the superpage sets of the address. A fence with
-   an ASID or VMID filter and no address sweeps the 256 sets, one set per L2 slot, alternating with
-   demand lookups. An unfiltered fence clears every valid bit in one cycle.
+2. L2. An address fence probes, in one pass, the 4 KiB set of the address and its index in each
+   superpage way (VA[21:16] in way 2), so a 64 KiB entry is found from any of its 4 KiB pages. A
+   fence with an ASID or VMID filter and no address sweeps the 256 sets, one set per L2 slot,
+   alternating with demand lookups, and the four superpage ways with the first 64 of them. An
+   unfiltered fence clears every valid bit in one cycle.
 3. Drain. The fence waits until every L2 lookup that read the valid bits before the last clear, and
    every walk answer issued before it, has been delivered to the L1s.
 4. L1. The DTLB and ITLB invalidate every covered entry in one cycle.
@@ -1120,6 +1156,10 @@ them knows how far its walk has gone, so each compares the address at the page s
 level of its mode: 1 GiB for Sv39 and Sv39x4, 512 GiB for Sv48 and Sv48x4 (the G stage's mode when
 vsatp is Bare). A walk's page always lies inside that region, so a fence that kills a walk also
 covers the MSHR and miss-queue entries that wait on it.
+
+An MSHR keeps this compare after its walk result has arrived. The root size is never smaller than
+the VS leaf of the result, and the combined size of the result is never used, so an MSHR that holds
+a fractured 64 KiB result under a 2 MiB VS leaf is covered by a fence at any address in that leaf.
 
 Forward progress
 ~~~~~~~~~~~~~~~~
@@ -1354,6 +1394,10 @@ last VPN. For an event at VPN v, with d = v - last:
 The L2 reports no event for a demand miss that merges into a prefetch MSHR, so a stream accepts an
 event a few strides past its last VPN rather than retraining on the gap.
 
+Strides count 4 KiB pages whatever the page size. A demand stream over 64 KiB pages misses in the L2
+once per page, so its stream trains at a stride of 16 or a multiple of it and prefetches the base of
+each following page. The prefetch walks fill way 2 of the L2 like demand walks.
+
 Training takes two cycles. In the cycle the L2 reports an event, the prefetcher finds the stream of
 its context and computes d. In the next cycle it applies the rules above and updates the stream.
 Events are applied in the order they are reported, also when two events of one stream are reported
@@ -1362,11 +1406,12 @@ in consecutive cycles.
 A stream prefetches while its confidence is above 0 and fewer pages than the degree of the current
 level are ahead. Each prefetch is for the next VPN, which then moves on by the stride. One prefetch
 is prepared a cycle, round-robin over the streams, and it waits in a register until the L2 takes
-it. The next VPN plus the stride is held in a register of the stream, which is loaded in the cycle
-after the next VPN or the stride changes. The stream prepares no prefetch in that cycle, so one
-stream prepares at most one prefetch every two cycles. The first prefetch of an event that sets
-the next VPN is offered four cycles after the L2 reports the event, and that of an event that only
-lowers the count ahead three cycles after. Only streams of the context that the core presented in
+it. The next VPN plus the stride is held in a register of the stream, which is formed over the two
+cycles after the next VPN or the stride changes: the low 16 bits and their carry in the first, the
+high bits in the second. The stream prepares no prefetch in those two cycles, so one stream
+prepares at most one prefetch every three cycles. The first prefetch of an event that sets the next
+VPN is offered five cycles after the L2 reports the event, and that of an event that only lowers
+the count ahead three cycles after. Only streams of the context that the core presented in
 the previous cycle are served (the ASID of ``satp`` for V=0, the ASID of ``vsatp`` and the VMID of
 ``hgatp`` for V=1), and the prefetch carries that translation context, so after a context switch
 the streams of the old context can prepare one more prefetch. A page stream needs three demand misses before its first prefetch, and it then
