@@ -14,14 +14,19 @@ module zt_l2tlb_checker
     input zt_entry_t [L2_SP_WAYS-1:0] entry_sp_l2,
     input logic      [L2_SP_WAYS-1:0] valid_sp_l2,
 
-    input logic                                             lookup_l3,
-    input logic                                             alloc_l3,
-    input logic [          L2_MSHRS-1:0]                    mshr_valid,
-    input logic [          L2_MSHRS-1:0]                    mshr_answered,
-    input logic [          L2_MSHRS-1:0]                    mshr_accepted,
-    input logic [          L2_MSHRS-1:0][DTLB_MQ_DEPTH-1:0] mshr_wait_dtlb,
-    input logic [          L2_MSHRS-1:0][ITLB_MQ_DEPTH-1:0] mshr_wait_itlb,
-    input logic [$clog2(L2_MSHRS+1)-1:0]                    pref_count,
+    input logic                                                  lookup_l3,
+    input logic                                                  hit_l3,
+    input zt_entry_t                                             hit_entry_l3,
+    input logic      [           L2_WAYS-1:0]                    match_l3,
+    input logic      [        L2_SP_WAYS-1:0]                    match_sp_l3,
+    input zt_entry_t [        L2_SP_WAYS-1:0]                    entry_sp_l3,
+    input logic                                                  alloc_l3,
+    input logic      [          L2_MSHRS-1:0]                    mshr_valid,
+    input logic      [          L2_MSHRS-1:0]                    mshr_answered,
+    input logic      [          L2_MSHRS-1:0]                    mshr_accepted,
+    input logic      [          L2_MSHRS-1:0][DTLB_MQ_DEPTH-1:0] mshr_wait_dtlb,
+    input logic      [          L2_MSHRS-1:0][ITLB_MQ_DEPTH-1:0] mshr_wait_itlb,
+    input logic      [$clog2(L2_MSHRS+1)-1:0]                    pref_count,
 
     input zt_walk_req_t     l2_ptw_req,
     input logic             ptw_l2_ready,
@@ -36,6 +41,7 @@ module zt_l2tlb_checker
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic walk_xfer;
+  zt_size_e smallest_l3;
   logic checks_off;
   logic duplicate_l2;
   logic [DTLB_MQ_DEPTH-1:0] dtlb_twice;
@@ -151,6 +157,26 @@ module zt_l2tlb_checker
       (l2_itlb_rsp.waiters[DTLB_MQ_DEPTH-1:ITLB_MQ_DEPTH] == '0))
   else $error("zt_l2tlb: bad ITLB response waiters");
 
+  // Find the smallest page among the ways that hit
+  always_comb begin
+    smallest_l3 = SIZE_512G;
+    if (|match_l3) smallest_l3 = SIZE_4K;
+    for (int way = 0; way < L2_SP_WAYS; way++) begin
+      if (match_sp_l3[way] && (entry_sp_l3[way].tag.size < smallest_l3)) begin
+        smallest_l3 = entry_sp_l3[way].tag.size;
+      end
+    end
+  end
+
+  // A lookup that hits several ways is answered by the smallest page
+  a_smallest_hit :
+  assert property (@(posedge clk) disable iff (checks_off)
+      lookup_l3 && hit_l3 |-> hit_entry_l3.tag.size == smallest_l3)
+  else
+    $error(
+        "zt_l2tlb: hit answered by a %0d page, smallest hit %0d", hit_entry_l3.tag.size, smallest_l3
+    );
+
   // Ready only toward a valid request
   a_fence_ready :
   assert property (@(posedge clk) disable iff (checks_off) l2_fence_ready |-> fence_l2_req.valid)
@@ -167,6 +193,11 @@ bind zt_l2tlb zt_l2tlb_checker u_checker (
     .entry_sp_l2      (entry_sp_l2),
     .valid_sp_l2      (valid_sp_l2),
     .lookup_l3        (op_l3.valid && op_l3.kind == L2OP_LOOKUP),
+    .hit_l3           (u_l3.hit_l3),
+    .hit_entry_l3     (u_l3.hit_entry_l3),
+    .match_l3         (match_l3),
+    .match_sp_l3      (match_sp_l3),
+    .entry_sp_l3      (entry_sp_l3),
     .alloc_l3         (alloc_l3),
     .mshr_valid       (mshr_valid),
     .mshr_answered    (mshr_answered),
