@@ -153,6 +153,10 @@ Weaknesses
        gone, so an SFENCE.VMA or HFENCE.VVMA with an address covers every miss of its context in
        the same 1 GiB page (512 GiB for Sv48). Those misses take no more merges and fill nothing,
        so under a stream of address fences the next access to such a page walks again.
+   * - One L2 way for 64 KiB pages
+     - Way 2 of the superpage array holds one 64 KiB page per index, so 64 KiB pages whose
+       VA[21:16] agree replace each other, and the L2 holds at most 64 of them (4 MiB). 2 MiB
+       pages keep two ways (128 entries).
    * - Address fences drop every prefetch stream of their context
      - The prefetcher compares contexts only, so an address fence drops the streams of its ASID
        whatever their pages.
@@ -292,6 +296,14 @@ Checks not run
 
    * - Item
      - Reason
+   * - Prefetcher clock paths not synthesized in the full design
+     - The prefetcher's training distances, the registered choice between them and the stepped
+       next VPN formed over two cycles have not been through ``make synth``. The synthesis round
+       that should have taken them left the L2 branch out, because its planted-fault table then
+       conflicted with the walker branch's, and no later round ran. In that round main's
+       prefetcher failed from its last-written flag into the stream registers, a register that
+       the changed prefetcher no longer has. The unit tests of the prefetcher pass, and
+       pref_stride and pref_random_rate (dv/tb) pass on a merge with the verification branch.
    * - Drain release of prefetch MSHRs at the top level, in part
      - pwr_drain_prefetch (dv/tb) trains a page stream on one core, waits for the prefetch walk of
        the next page to read its leaf PTE, requests RET 14 cycles later and raises a demand miss
