@@ -129,6 +129,7 @@ module tb_ref_model;
 
   function automatic zt_size_e parse_size(input string text);
     if (text == "4K") return SIZE_4K;
+    if (text == "64K") return SIZE_64K;
     if (text == "2M") return SIZE_2M;
     if (text == "1G") return SIZE_1G;
     if (text != "512G") fail($sformatf("bad size %s", text));

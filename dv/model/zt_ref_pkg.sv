@@ -14,6 +14,9 @@ package zt_ref_pkg;
   localparam int unsigned BIT_D = 7;
   localparam int unsigned BIT_N = 63;
 
+  // PPN[3:0] of a 64 KiB (NAPOT) leaf
+  localparam logic [3:0] NAPOT_PPN = 4'b1000;
+
   // Page-table pool, kept below 2^41 so that it is also a valid Sv39x4 guest-physical range
   localparam logic [PPN_W-1:0] POOL_BASE = 44'h0_0F00_0000;
   localparam int unsigned POOL_PAGES = 4096;
@@ -63,9 +66,31 @@ package zt_ref_pkg;
     return (44'd1 << (9 * level)) - 44'd1;
   endfunction
 
+  // Mask of the 4 KiB page bits inside a page of one size
+  function automatic logic [PPN_W-1:0] size_low_mask(input zt_size_e size);
+    return ~{{(PPN_W - VPN_W) {1'b1}}, zt_size_mask(size)};
+  endfunction
+
+  // Table level that holds a leaf of one size
+  function automatic int unsigned size_level(input zt_size_e size);
+    unique case (size)
+      SIZE_4K, SIZE_64K: return 0;
+      SIZE_2M: return 1;
+      SIZE_1G: return 2;
+      default: return 3;
+    endcase
+  endfunction
+
+  // Size of a leaf that passed its checks, so N can only mean a 64 KiB page
+  function automatic zt_size_e leaf_size(input logic [63:0] pte, input int unsigned level);
+    if (pte[BIT_N]) return SIZE_64K;
+    return zt_level_size(2'(level));
+  endfunction
+
   function automatic string size_name(input zt_size_e size);
     unique case (size)
       SIZE_4K: return "4K";
+      SIZE_64K: return "64K";
       SIZE_2M: return "2M";
       SIZE_1G: return "1G";
       default: return "512G";
@@ -167,11 +192,36 @@ package zt_ref_pkg;
       write64(pte_addr(root_ppn, mode, va, level), pte);
     endfunction
 
-    // Place a leaf; flags are D A G U X W R V in PTE order
+    // Place a leaf; flags are D A G U X W R V in PTE order. A 64 KiB page takes the 16
+    // aligned level-0 PTEs of its range.
     function void map(logic [PPN_W-1:0] root_ppn, logic [3:0] mode, logic [63:0] va,
                       logic [PPN_W-1:0] ppn, zt_size_e size, logic [7:0] flags,
                       logic [1:0] pbmt);
-      set_pte(root_ppn, mode, va, int'(size), {1'b0, pbmt, 7'd0, ppn, 2'd0, flags});
+      if (size == SIZE_64K) begin
+        map_napot(root_ppn, mode, va, ppn, NAPOT_PPN, flags, pbmt);
+        return;
+      end
+      set_pte(root_ppn, mode, va, size_level(size), {1'b0, pbmt, 7'd0, ppn, 2'd0, flags});
+    endfunction
+
+    // Write the 16 PTEs of a 64 KiB range with N set and PPN[3:0] given, so that a value
+    // other than NAPOT_PPN makes every one of them a reserved encoding
+    function void map_napot(logic [PPN_W-1:0] root_ppn, logic [3:0] mode, logic [63:0] va,
+                            logic [PPN_W-1:0] ppn, logic [3:0] low, logic [7:0] flags,
+                            logic [1:0] pbmt);
+      logic [63:0] base;
+      base = {va[63:16], 16'd0};
+      for (int i = 0; i < 16; i++)
+        set_pte(root_ppn, mode, base + 64'(i) * 64'h1000, 0,
+                {1'b1, pbmt, 7'd0, ppn[PPN_W-1:4], low, 2'd0, flags});
+    endfunction
+
+    // Set N in the PTE of one level on the path of an address, leaf or pointer
+    function void set_n(logic [PPN_W-1:0] root_ppn, logic [3:0] mode, logic [63:0] va,
+                        int level);
+      logic [PA_W-1:0] addr;
+      addr = pte_addr(root_ppn, mode, va, level);
+      write64(addr, read64(addr) | (64'd1 << BIT_N));
     endfunction
 
     function void gmap(logic [PPN_W-1:0] groot_ppn, logic [3:0] mode, logic [63:0] gpa,
@@ -242,13 +292,16 @@ package zt_ref_pkg;
       final_g_first = 1'b0;
     endfunction
 
-    // PTE checks common to both stages, in the order the faults are reported
+    // PTE checks common to both stages, in the order the faults are reported. N is valid
+    // only in a level-0 leaf with PPN[3:0] = 1000.
     function zt_reason_e pte_reason(logic [63:0] pte, int unsigned level, bit pbmte);
       bit leaf;
+      bit napot_ok;
       leaf = pte[BIT_R] || pte[BIT_X];
+      napot_ok = leaf && level == 0 && pte[13:10] == NAPOT_PPN;
       if (!pte[BIT_V]) return RSN_INVALID;
       if (pte[BIT_W] && !pte[BIT_R]) return RSN_RESERVED_ENC;
-      if (pte[BIT_N] || (pte[60:54] != 7'd0)) return RSN_RESERVED_BITS;
+      if ((pte[BIT_N] && !napot_ok) || (pte[60:54] != 7'd0)) return RSN_RESERVED_BITS;
       if (pte[62:61] == 2'd3 || (!pbmte && pte[62:61] != 2'd0)) return RSN_PBMT;
       if (!leaf) begin
         if (pte[BIT_D] || pte[BIT_A] || pte[BIT_U] || pte[62:61] != 2'd0) return RSN_RESERVED_BITS;
@@ -303,11 +356,12 @@ package zt_ref_pkg;
       return walk;
     endfunction
 
-    // Host page of a guest-physical address under a G-stage leaf
+    // Output page of an input page under a leaf of either stage; a 64 KiB leaf takes
+    // PPN[3:0] from the input
     function logic [PPN_W-1:0] leaf_page(logic [63:0] pte, int unsigned level,
                                          logic [PPN_W-1:0] in_ppn);
       logic [PPN_W-1:0] mask;
-      mask = level_low_mask(level);
+      mask = size_low_mask(leaf_size(pte, level));
       return (pte_ppn(pte) & ~mask) | (in_ppn & mask);
     endfunction
 
@@ -353,7 +407,9 @@ package zt_ref_pkg;
       int unsigned levels;
       int unsigned s1_level;
       int unsigned g_level;
-      int unsigned size_level;
+      zt_size_e s1_size;
+      zt_size_e g_size;
+      zt_size_e size;
       bit final_g_fault;
       zt_fault_t walk_fault;
       logic [PPN_W-1:0] size_mask;
@@ -449,15 +505,18 @@ package zt_ref_pkg;
           return result;
         end
         s1_level = 32'(s1.level);
+        s1_size = leaf_size(s1.pte, s1_level);
         gpa_ppn = leaf_page(s1.pte, s1_level, va[55:12]);
       end else begin
         s1_level = 0;
+        s1_size = SIZE_512G;
         gpa_ppn = va[55:12];
       end
       result.gpa = virt ? {gpa_ppn[GPA_W-13:0], 12'd0} : '0;
 
       // translate the final guest-physical address
       g_level = 3;
+      g_size = SIZE_512G;
       host_ppn = gpa_ppn;
       if (!g_bare) begin
         if (!gpa_ok({8'd0, gpa_ppn, 12'd0}, g_mode)) begin
@@ -472,12 +531,16 @@ package zt_ref_pkg;
         if (walk_fault.exc == EXC_GUEST_PAGE) walk_fault.gpa = fault_gpa({8'd0, gpa_ppn, 12'd0});
         final_g_fault = (walk_fault.exc != EXC_NONE);
         g_level = 32'(g.level);
-        if (!final_g_fault) host_ppn = leaf_page(g.pte, g_level, gpa_ppn);
+        if (!final_g_fault) begin
+          g_size = leaf_size(g.pte, g_level);
+          host_ppn = leaf_page(g.pte, g_level, gpa_ppn);
+        end
       end
 
-      // build the entry an L1 would hold
+      // build the entry an L1 would hold, at the smaller of the two leaf sizes, fractured when
+      // the G leaf is the smaller
       if (!final_g_fault) begin
-        size_level = s1_bare ? g_level : (g_bare || s1_level < g_level) ? s1_level : g_level;
+        size = (g_size < s1_size) ? g_size : s1_size;
         result.entry_valid = 1'b1;
         result.entry.tag.virt = virt;
         result.entry.tag.vmid = virt ? ctx.hgatp.vmid : '0;
@@ -485,12 +548,12 @@ package zt_ref_pkg;
         result.entry.tag.glob = s1_bare ? 1'b0 : s1.glob;
         result.entry.tag.s1_bare = s1_bare;
         result.entry.tag.g_bare = g_bare;
-        result.entry.tag.size = zt_size_e'(size_level);
-        size_mask = ~level_low_mask(size_level);
+        result.entry.tag.size = size;
+        size_mask = ~size_low_mask(size);
         result.entry.tag.vpn = (s1_bare ? gpa_ppn[VPN_W-1:0] : va[VPN_W+11:12]) &
             size_mask[VPN_W-1:0];
         result.entry.leaf.ppn = host_ppn & size_mask;
-        result.entry.leaf.vs_size = s1_bare ? zt_size_e'(size_level) : zt_size_e'(s1_level);
+        result.entry.leaf.vs_size = s1_bare ? size : s1_size;
         if (!s1_bare) begin
           result.entry.leaf.perm_vs = {s1.pte[BIT_D], s1.pte[BIT_A], s1.glob, s1.pte[BIT_U],
                                        s1.pte[BIT_X], s1.pte[BIT_W], s1.pte[BIT_R]};

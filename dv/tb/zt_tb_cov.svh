@@ -405,7 +405,7 @@ class zt_cov;
     result = world.model.translate(lookup.ctx, lookup.req.virt, lookup.req.priv,
                                    lookup.req.access, lookup.req.va);
     if (!result.entry_valid || result.bare || tag_reads[c][l1][t] >= result.reads) return;
-    leaf_level = int'(result.entry.tag.size);
+    leaf_level = size_level(result.entry.tag.size);
     if (tag_reads[c][l1][t] == 0) begin
       // no read: a G-stage leaf hit, unless the L2 held the page from an earlier answer
       if (!regime.s1_bare || answered[c].exists({lookup.req.virt, lookup.req.va[63:12]})) return;

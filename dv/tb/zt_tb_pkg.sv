@@ -34,6 +34,7 @@ package zt_tb_pkg;
   function automatic logic [63:0] size_bytes(zt_size_e size);
     unique case (size)
       SIZE_4K: return 64'h1000;
+      SIZE_64K: return 64'h1_0000;
       SIZE_2M: return 64'h20_0000;
       SIZE_1G: return 64'h4000_0000;
       default: return 64'h80_0000_0000;

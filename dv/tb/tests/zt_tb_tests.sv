@@ -194,7 +194,7 @@ package zt_tb_tests;
         for (int k = 0; k < 4; k++) begin
           page = world.spaces[i].pages[$urandom_range(world.spaces[i].pages.size() - 1)];
           addr = world.mem.pte_addr(world.spaces[i].satp.ppn, world.spaces[i].satp.mode, page.va,
-                                    int'(page.size));
+                                    size_level(page.size));
           unique case (k)
             0: world.mem.add_bus_error(addr, addr + 7, AXI_RESP_SLVERR);
             1: world.mem.add_bus_error(addr, addr + 7, AXI_RESP_DECERR);
