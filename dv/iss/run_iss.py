@@ -21,7 +21,7 @@ KNOWN = HERE / "known_differences.txt"
 CROSS = "riscv64-unknown-elf-"
 CFLAGS = ["-march=rv64gc_zicsr", "-mabi=lp64", "-mcmodel=medany", "-O2", "-ffreestanding",
           "-nostdlib", "-fno-builtin", "-Wall", "-Werror"]
-SPIKE_ISA = "rv64gch_svpbmt"
+SPIKE_ISA = "rv64gch_svpbmt_svnapot"
 # One sparse region from the program up to the end of the model's page-table pool
 SPIKE_MEMORY = "-m0x80000000:0xef81000000"
 SPIKE_TIMEOUT = 60
