@@ -22,10 +22,13 @@ package zt_ref_pkg;
   localparam int unsigned POOL_PAGES = 4096;
 
   // Result of one access as the specification gives it; entry_valid says that the walk
-  // itself succeeded (the access may still fault), reads counts PTE reads without walk caches
+  // itself succeeded (the access may still fault), reads counts PTE reads without walk caches,
+  // and fault_pte and fault_level name the PTE that a walk fault was found in
   typedef struct packed {
     bit bare;
     zt_fault_t fault;
+    logic [63:0] fault_pte;
+    logic [1:0] fault_level;
     logic [PA_W-1:0] pa;
     logic [1:0] pbmt;
     zt_entry_t entry;
@@ -234,13 +237,15 @@ package zt_ref_pkg;
 
     // Map every pool page allocated so far at its own address in the G stage, so that
     // first-stage tables built here are reachable from a guest. Tables made by the loop
-    // itself are included until the pool stops growing.
-    function void gmap_pool(logic [PPN_W-1:0] groot_ppn, logic [3:0] mode);
+    // itself are included until the pool stops growing. With 64 KiB pages the last page
+    // also maps pool pages not yet allocated.
+    function void gmap_pool(logic [PPN_W-1:0] groot_ppn, logic [3:0] mode,
+                            zt_size_e size = SIZE_4K);
       logic [PPN_W-1:0] ppn;
       ppn = POOL_BASE;
-      while (ppn != next_free) begin
-        gmap(groot_ppn, mode, {8'd0, ppn, 12'd0}, ppn, SIZE_4K, 8'hD7, 2'd0);
-        ppn++;
+      while (ppn < next_free) begin
+        gmap(groot_ppn, mode, {8'd0, ppn, 12'd0}, ppn, size, 8'hD7, 2'd0);
+        ppn += (size == SIZE_64K) ? 16 : 1;
       end
     endfunction
 
@@ -478,6 +483,8 @@ package zt_ref_pkg;
             end
             if (implicit_g.exc != EXC_NONE) begin
               walk_fault = implicit_fault(implicit_g.exc, implicit_g.reason, pte_gpa);
+              result.fault_pte = implicit_g.pte;
+              result.fault_level = implicit_g.level;
               break;
             end
             host_pa = {leaf_page(implicit_g.pte, 32'(implicit_g.level), pte_gpa[55:12]),
@@ -493,6 +500,8 @@ package zt_ref_pkg;
           reason = pte_reason(s1.pte, i, vs_pbmte);
           if (reason != RSN_NONE) begin
             walk_fault.exc = EXC_PAGE;
+            result.fault_pte = s1.pte;
+            result.fault_level = s1.level;
             walk_fault.reason = reason;
             break;
           end
@@ -526,6 +535,8 @@ package zt_ref_pkg;
           g = gwalk(ctx.hgatp, {8'd0, gpa_ppn, 12'd0}, g_pbmte);
           result.reads += g.reads;
           walk_fault.exc = g.exc;
+          result.fault_pte = g.pte;
+          result.fault_level = g.level;
           walk_fault.reason = g.reason;
         end
         if (walk_fault.exc == EXC_GUEST_PAGE) walk_fault.gpa = fault_gpa({8'd0, gpa_ppn, 12'd0});
