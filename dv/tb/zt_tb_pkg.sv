@@ -80,13 +80,26 @@ package zt_tb_pkg;
     endfunction
   endclass
 
-  // One mapped page of an address space
+  // Uses of the N bit a page can be built with, the valid one first
+  typedef enum int unsigned {
+    NAPOT_VALID,
+    NAPOT_BAD_PPN,
+    NAPOT_HIGH_LEAF,
+    NAPOT_POINTER
+  } zt_napot_use_e;
+
+  // One mapped page of an address space. A 64 KiB page can instead be split into its 16
+  // pages of 4 KiB, which map its frames in reverse order, so that every one of them differs
+  // from the 64 KiB mapping.
   class zt_page;
     logic [63:0] va;
     zt_size_e size;
     logic [PPN_W-1:0] ppn;
     logic [7:0] flags;
     logic [1:0] pbmt;
+    bit split;
+    zt_napot_use_e napot = NAPOT_VALID;
+    logic [3:0] napot_low;
 
     function new(logic [63:0] va, zt_size_e size);
       this.va = va;
@@ -95,6 +108,14 @@ package zt_tb_pkg;
 
     function logic [63:0] random_va();
       return va + ({$urandom, $urandom} & (size_bytes(size) - 1));
+    endfunction
+
+    function logic [PPN_W-1:0] split_ppn(int unsigned index);
+      return {ppn[PPN_W-1:4], 4'(15 - index)};
+    endfunction
+
+    function bit is_split();
+      return size == SIZE_64K && split;
     endfunction
   endclass
 
@@ -112,8 +133,11 @@ package zt_tb_pkg;
     zt_page globals[$];
     bit pbmte;
 
-    // page mix
+    // page mix; reserved uses of N are built only on request
     int unsigned pages_4k = 40;
+    int unsigned pages_64k = 12;
+    int unsigned split_64k_pct = 25;
+    int unsigned pages_napot_reserved = 0;
     int unsigned pages_2m = 6;
     int unsigned pages_1g = 2;
     int unsigned pages_negative = 6;
@@ -166,6 +190,7 @@ package zt_tb_pkg;
       logic [PPN_W-1:0] ppn;
       ppn = PPN_W'($urandom_range(32'h10_0000, 32'h8F_FFFF));
       unique case (size)
+        SIZE_64K: ppn[3:0] = '0;
         SIZE_2M: ppn[8:0] = '0;
         SIZE_1G: ppn[17:0] = '0;
         SIZE_512G: ppn = PPN_W'($urandom_range(1, 3)) << 27;
@@ -181,9 +206,30 @@ package zt_tb_pkg;
       page.pbmt = random_pbmt();
     endfunction
 
+    // Write a page's PTEs under a root of either stage
     function void write_leaf(zt_space space, zt_page page);
-      mem.map(space.satp.ppn, space.satp.mode, page.va, page.ppn, page.size, page.flags,
-              page.pbmt);
+      logic [PPN_W-1:0] root;
+      logic [3:0] mode;
+      root = space.satp.ppn;
+      mode = space.satp.mode;
+      if (page.is_split()) begin
+        for (int unsigned i = 0; i < 16; i++)
+          mem.map(root, mode, page.va + 64'(i) * 64'h1000, page.split_ppn(i), SIZE_4K, page.flags,
+                  page.pbmt);
+        return;
+      end
+      if (page.napot == NAPOT_BAD_PPN)
+        mem.map_napot(root, mode, page.va, page.ppn, page.napot_low, page.flags, page.pbmt);
+      else mem.map(root, mode, page.va, page.ppn, page.size, page.flags, page.pbmt);
+      if (page.napot == NAPOT_HIGH_LEAF) mem.set_n(root, mode, page.va, size_level(page.size));
+      if (page.napot == NAPOT_POINTER) mem.set_n(root, mode, page.va, size_level(page.size) + 1);
+    endfunction
+
+    // Give a page a reserved use of N; a pointer with N takes the whole 2 MiB region above it
+    function void make_reserved(zt_page page, zt_napot_use_e kind);
+      page.napot = kind;
+      do page.napot_low = 4'($urandom); while (page.napot_low == NAPOT_PPN);
+      page.split = 1'b0;
     endfunction
 
     // Pick distinct slots in a region
@@ -197,6 +243,47 @@ package zt_tb_pkg;
         used[slot] = 1'b1;
         page = new(base + 64'(slot) * size_bytes(size), size);
         randomize_leaf(page, 1'b0);
+        space.pages.push_back(page);
+      end
+    endfunction
+
+    // 64 KiB pages, then 4 KiB pages in the slots they leave, so that both share level-0 tables
+    function void add_mixed(zt_space space, logic [63:0] base, int unsigned count_4k,
+                            int unsigned count_64k, int unsigned slots);
+      bit used[int unsigned];
+      int unsigned slot;
+      zt_page page;
+      repeat (count_64k) begin
+        do slot = 16 * $urandom_range(slots / 16 - 1); while (used.exists(slot));
+        for (int unsigned i = 0; i < 16; i++) used[slot + i] = 1'b1;
+        page = new(base + 64'(slot) * 64'h1000, SIZE_64K);
+        randomize_leaf(page, 1'b0);
+        page.split = chance(split_64k_pct);
+        space.pages.push_back(page);
+      end
+      repeat (count_4k) begin
+        do slot = $urandom_range(slots - 1); while (used.exists(slot));
+        used[slot] = 1'b1;
+        page = new(base + 64'(slot) * 64'h1000, SIZE_4K);
+        randomize_leaf(page, 1'b0);
+        space.pages.push_back(page);
+      end
+    endfunction
+
+    // Reserved uses of N, one page in each 2 MiB region: PPN[3:0] other than 1000, N in a
+    // 2 MiB leaf, and N in the pointer above a 64 KiB page
+    function void add_reserved(zt_space space, logic [63:0] base, int unsigned count);
+      bit used[int unsigned];
+      int unsigned slot;
+      zt_napot_use_e kind;
+      zt_page page;
+      repeat (count) begin
+        do slot = $urandom_range(63); while (used.exists(slot));
+        used[slot] = 1'b1;
+        kind = zt_napot_use_e'($urandom_range(NAPOT_BAD_PPN, NAPOT_POINTER));
+        page = new(base + 64'(slot) * 64'h20_0000, (kind == NAPOT_HIGH_LEAF) ? SIZE_2M : SIZE_64K);
+        randomize_leaf(page, 1'b0);
+        make_reserved(page, kind);
         space.pages.push_back(page);
       end
     endfunction
@@ -223,7 +310,8 @@ package zt_tb_pkg;
         spaces.push_back(space);
         return space;
       end
-      add_pages(space, 64'h10_0000_0000, SIZE_4K, pages_4k, 4096);
+      add_mixed(space, 64'h10_0000_0000, pages_4k, pages_64k, 4096);
+      add_reserved(space, 64'h28_0000_0000, pages_napot_reserved);
       add_pages(space, 64'h20_0000_0000, SIZE_2M, pages_2m, 64);
       add_pages(space, 64'h30_0000_0000, SIZE_1G, pages_1g, 4);
       add_pages(space, 64'hFFFF_FFF0_0000_0000, SIZE_4K, pages_negative, 512);
@@ -299,6 +387,12 @@ package zt_tb_pkg;
     logic [63:0] span;
     longint unsigned seq;
     longint signed removed_at;
+
+    // A G-stage edit, which only an HFENCE.GVMA removes, and with an address only inside
+    // the old G-stage leaf
+    bit gstage;
+    logic [63:0] gpa_base;
+    logic [63:0] gpa_span;
   endclass
 
   // Expected outcome of one access
@@ -576,26 +670,48 @@ package zt_tb_pkg;
       end
     endfunction
 
-    // Record what every core may still hold for a page before it is edited
-    function void snapshot(zt_space space, zt_page page);
-      zt_ctx_t ctx;
+    // Record what every core may still hold for one address before an edit
+    function void snapshot_va(zt_ctx_t ctx, logic virt, logic [63:0] va, logic [63:0] span,
+                              longint unsigned item_seq, bit gstage = 1'b0,
+                              logic [63:0] gpa_base = '0, logic [63:0] gpa_span = '0);
       zt_ref_result_t result;
       zt_stale item;
-      ctx = world.make_ctx(space);
-      result = world.model.translate(ctx, 1'b0, PRIV_S, ACC_LOAD, page.va);
-      seq++;
+      result = world.model.translate(ctx, virt, PRIV_S, ACC_LOAD, va);
       for (int c = 0; c < cores; c++) begin
         item = new();
         item.result = result;
-        item.virt = 1'b0;
-        item.vmid = '0;
-        item.asid = space.satp.asid;
-        item.mode = space.satp.mode;
-        item.va = page.va;
-        item.span = size_bytes(page.size);
-        item.seq = seq;
+        item.virt = virt;
+        item.vmid = zt_ctx_vmid(ctx, virt);
+        item.asid = zt_ctx_asid(ctx, virt);
+        item.mode = virt ? ctx.vsatp.mode : ctx.satp.mode;
+        item.va = va & ~(span - 1);
+        item.span = span;
+        item.seq = item_seq;
         item.removed_at = -1;
+        item.gstage = gstage;
+        item.gpa_base = gpa_base;
+        item.gpa_span = gpa_span;
         stale[c].push_back(item);
+      end
+    endfunction
+
+    // Record what every core may still hold for a page before it is edited, for a guest
+    // page (virt set) through the given G stage. A split page is recorded per 4 KiB page.
+    function void snapshot(zt_space space, zt_page page, bit virt = 1'b0, zt_hgatp_t hgatp = '0);
+      zt_ctx_t ctx;
+      longint unsigned item_seq;
+      ctx = world.make_ctx(space);
+      if (virt) begin
+        ctx.satp = '0;
+        ctx.vsatp = space.satp;
+        ctx.hgatp = hgatp;
+      end
+      item_seq = next_seq();
+      if (page.is_split()) begin
+        for (int unsigned i = 0; i < 16; i++)
+          snapshot_va(ctx, virt, page.va + 64'(i) * 64'h1000, 64'h1000, item_seq);
+      end else begin
+        snapshot_va(ctx, virt, page.va, size_bytes(page.size), item_seq);
       end
     endfunction
 
@@ -622,7 +738,12 @@ package zt_tb_pkg;
         foreach (stale[c][i]) begin
           zt_stale item = stale[c][i];
           if (item.seq >= fence_seq || item.removed_at >= 0) continue;
-          if (item.result.entry_valid)
+          if (item.gstage)
+            covered = (fence.kind == FENCE_HFENCE_GVMA &&
+                       (!fence.has_vmid || fence.vmid == item.vmid) &&
+                       (!fence.has_addr || ((fence.addr ^ item.gpa_base) & ~(item.gpa_span - 1)) == 0)) ||
+                fence.kind == FENCE_FLUSH_ALL;
+          else if (item.result.entry_valid)
             covered = zt_fence_hits_entry(fence, item.result.entry.tag,
                                           item.result.entry.leaf.vs_size);
           else covered = zt_fence_hits_ctx(fence, item.virt, item.vmid, item.asid) &&
@@ -1552,9 +1673,11 @@ package zt_tb_pkg;
       while (env.fence[core].done_count == count) wait_cycles(1);
     endtask
 
-    // Record what the cores may hold, then edit the page table
-    function void edit_page(zt_space space, zt_page page);
+    // Record what the cores may hold, then edit the page table. With resplit, a 64 KiB page
+    // is remapped as 4 KiB pages, or back.
+    function void edit_page(zt_space space, zt_page page, bit resplit = 1'b0);
       if (!$test$plusargs("unrecorded_edits")) env.sb.snapshot(space, page);
+      if (resplit && page.size == SIZE_64K && page.napot == NAPOT_VALID) page.split = !page.split;
       world.randomize_leaf(page, 1'b0);
       world.write_leaf(space, page);
     endfunction

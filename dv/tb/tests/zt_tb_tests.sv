@@ -20,6 +20,20 @@ package zt_tb_tests;
     int unsigned apb_rate = 2;
     int unsigned rate_pct = 40;
     longint unsigned edits;
+    longint unsigned guest_edits;
+    longint unsigned gstage_edits;
+
+    // Guest of both stages beside the host spaces. Each guest page has a guest-physical
+    // region of 1 GiB of its own, so that the G-stage pages of two guest pages never share a
+    // table that a larger G-stage leaf would replace.
+    localparam logic [63:0] GUEST_GPA_BASE = 64'h40_0000_0000;
+    bit with_guest;
+    int unsigned guest_edit_pct = 30;
+    zt_space guest;
+    zt_space gstage;
+    zt_hgatp_t hgatp;
+    zt_page gpages[$];
+    zt_page gowners[$];
 
     virtual function string name();
       return "random";
@@ -27,6 +41,7 @@ package zt_tb_tests;
 
     static function zt_test_base make();
       zt_test_random test = new();
+      test.with_guest = 1'b1;
       return test;
     endfunction
     static bit registered = zt_test_registry::add(make());
@@ -35,9 +50,183 @@ package zt_tb_tests;
       void'($value$plusargs("cycles=%d", cycles));
       void'($value$plusargs("fence_after_edit_pct=%d", fence_after_edit_pct));
       void'($value$plusargs("rate_pct=%d", rate_pct));
+      if (with_guest) world.pages_napot_reserved = 3;
       world.build(4, 30);
       void'(world.add_space(MODE_BARE, '0));
+      if (with_guest) build_guest();
       for (int c = 0; c < cfg.cores; c++) set_space(c, $urandom_range(world.spaces.size() - 2));
+    endfunction
+
+    // G-stage leaf flags: mostly full user access, some read-only, A clear or D clear
+    function logic [7:0] g_flags();
+      int unsigned pick;
+      pick = $urandom_range(99);
+      if (pick < 80) return 8'hDF;
+      if (pick < 90) return 8'hD3;
+      if (pick < 95) return 8'h9F;
+      return 8'h5F;
+    endfunction
+
+    // G-stage page size for a guest page: its own size, a larger one, or smaller pieces,
+    // 64 KiB most often
+    function zt_size_e g_size(zt_size_e vs_size);
+      int unsigned pick;
+      pick = $urandom_range(99);
+      unique case (vs_size)
+        SIZE_4K: return (pick < 40) ? SIZE_4K : (pick < 80) ? SIZE_64K : SIZE_2M;
+        SIZE_64K: return (pick < 30) ? SIZE_4K : (pick < 75) ? SIZE_64K : SIZE_2M;
+        SIZE_2M: return (pick < 30) ? SIZE_2M : (pick < 80) ? SIZE_64K : SIZE_4K;
+        default: return (pick < 30) ? SIZE_1G : (pick < 80) ? SIZE_64K : SIZE_4K;
+      endcase
+    endfunction
+
+    // Map one G-stage page and remember the guest page it backs
+    function void add_gpage(zt_page owner, logic [63:0] gpa, zt_size_e size);
+      zt_page gpage;
+      gpage = new(gpa & ~(size_bytes(size) - 1), size);
+      gpage.ppn = world.random_ppn(size);
+      gpage.flags = g_flags();
+      gpage.pbmt = world.random_pbmt();
+      gpage.split = (size == SIZE_64K) && chance(world.split_64k_pct);
+      if (world.pages_napot_reserved != 0 && chance(6)) begin
+        if (size == SIZE_64K) world.make_reserved(gpage, chance(50) ? NAPOT_BAD_PPN : NAPOT_POINTER);
+        else if (size == SIZE_2M) world.make_reserved(gpage, NAPOT_HIGH_LEAF);
+      end
+      world.write_leaf(gstage, gpage);
+      gpages.push_back(gpage);
+      gowners.push_back(owner);
+      gstage.pages.push_back(gpage);
+    endfunction
+
+    // Back a guest page in the G stage: with one page of its size or larger, or with a few
+    // smaller pieces, so that the combined entry is fractured
+    function void gmap_page(zt_page page);
+      zt_size_e size;
+      logic [63:0] base;
+      int unsigned pieces;
+      int unsigned count;
+      int unsigned piece;
+      bit used[int unsigned];
+      if (page.size == SIZE_512G) return;
+      base = {8'd0, page.ppn, 12'd0} & ~(size_bytes(page.size) - 1);
+      size = g_size(page.size);
+      if (size >= page.size) begin
+        add_gpage(page, base, size);
+        return;
+      end
+      pieces = size_bytes(page.size) / size_bytes(size);
+      count = (pieces < 4) ? pieces : 4;
+      used[0] = 1'b1;
+      add_gpage(page, base, size);
+      for (int unsigned i = 1; i < count; i++) begin
+        do piece = $urandom_range(pieces - 1); while (used.exists(piece));
+        used[piece] = 1'b1;
+        add_gpage(page, base + 64'(piece) * size_bytes(size), size);
+      end
+    endfunction
+
+    function void build_guest();
+      logic [3:0] mode;
+      mode = chance(30) ? MODE_SV48 : MODE_SV39;
+      hgatp = world.mem.new_groot(chance(30) ? MODE_SV48 : MODE_SV39, 14'h0155);
+      gstage = new();
+      gstage.satp.mode = hgatp.mode;
+      gstage.satp.asid = '0;
+      gstage.satp.ppn = hgatp.ppn;
+      guest = world.add_space(mode, 16'h0077);
+      void'(world.spaces.pop_back());
+
+      // move every guest page to its own guest-physical region
+      foreach (guest.pages[i]) begin
+        guest.pages[i].ppn = PPN_W'((GUEST_GPA_BASE + 64'(i) * 64'h4000_0000) >> 12);
+        world.write_leaf(guest, guest.pages[i]);
+        gmap_page(guest.pages[i]);
+      end
+      foreach (world.globals[i])
+        world.mem.gmap(hgatp.ppn, hgatp.mode, {8'd0, world.globals[i].ppn, 12'd0},
+                       world.random_ppn(SIZE_4K), SIZE_4K, 8'hDF, 2'd0);
+      world.mem.gmap_pool(hgatp.ppn, hgatp.mode, chance(50) ? SIZE_64K : SIZE_4K);
+      for (int c = 0; c < cfg.cores; c++) env.lsu[c].guest = guest;
+      zt_info($sformatf("guest %s over %s: %0d pages, %0d G-stage pages",
+                        (mode == MODE_SV48) ? "Sv48" : "Sv39",
+                        (hgatp.mode == MODE_SV48) ? "Sv48x4" : "Sv39x4", guest.pages.size(),
+                        gpages.size()));
+    endfunction
+
+    virtual function zt_ctx_t adjust_ctx(zt_ctx_t ctx);
+      if (guest == null) return ctx;
+      ctx.vsatp = guest.satp;
+      ctx.hgatp = hgatp;
+      return ctx;
+    endfunction
+
+    function void send_cover(zt_fence_t fence);
+      if (fence.broadcast) begin
+        send_fence($urandom_range(cfg.cores - 1), fence);
+      end else begin
+        for (int c = 0; c < cfg.cores; c++) send_fence(c, fence);
+      end
+    endfunction
+
+    // Edit a first-stage page of the guest, keeping its guest-physical page, and cover it
+    // with HFENCE.VVMA most of the time
+    function void edit_guest_page();
+      zt_page page;
+      page = guest.pages[$urandom_range(guest.pages.size() - 1)];
+      if (page.napot != NAPOT_VALID || page.size == SIZE_512G) return;
+      if (!$test$plusargs("unrecorded_edits")) env.sb.snapshot(guest, page, 1'b1, hgatp);
+      if (page.size == SIZE_64K && chance(50)) page.split = !page.split;
+      page.flags = world.random_flags(1'b0);
+      world.write_leaf(guest, page);
+      guest_edits++;
+      if (chance(fence_after_edit_pct))
+        send_cover(make_fence(FENCE_HFENCE_VVMA, chance(60), chance(60), page.random_va(),
+                              chance(40), guest.satp.asid, 1'b1, hgatp.vmid));
+    endfunction
+
+    // Remap a 64 KiB G-stage page as 4 KiB pages, or back, and cover it with HFENCE.GVMA most
+    // of the time, by an address anywhere in the page. Every guest address it backs is
+    // recorded with the old G-stage leaf, which only a fence inside that leaf removes.
+    function void edit_gstage_page();
+      int unsigned index;
+      zt_page gpage;
+      zt_page owner;
+      logic [63:0] owner_base;
+      logic [63:0] low;
+      logic [63:0] high;
+      zt_ctx_t ctx;
+      longint unsigned item_seq;
+      index = $urandom_range(gpages.size() - 1);
+      gpage = gpages[index];
+      owner = gowners[index];
+      if (gpage.size != SIZE_64K || gpage.napot != NAPOT_VALID) return;
+      if (!$test$plusargs("unrecorded_edits")) begin
+        ctx = world.make_ctx(guest);
+        ctx.satp = '0;
+        ctx.vsatp = guest.satp;
+        ctx.hgatp = hgatp;
+        item_seq = env.sb.next_seq();
+        owner_base = {8'd0, owner.ppn, 12'd0} & ~(size_bytes(owner.size) - 1);
+        low = (gpage.va > owner_base) ? gpage.va : owner_base;
+        high = (gpage.va + 64'h1_0000 < owner_base + size_bytes(owner.size)) ?
+            gpage.va + 64'h1_0000 : owner_base + size_bytes(owner.size);
+        for (logic [63:0] gpa = low; gpa < high; gpa += 64'h1000)
+          env.sb.snapshot_va(ctx, 1'b1, owner.va + (gpa - owner_base), 64'h1000, item_seq, 1'b1,
+                             gpage.split ? gpa : gpage.va, gpage.split ? 64'h1000 : 64'h1_0000);
+
+        // and every guest-physical address of it for the cores with vsatp Bare
+        ctx.vsatp = '0;
+        for (logic [63:0] gpa = gpage.va; gpa < gpage.va + 64'h1_0000; gpa += 64'h1000)
+          env.sb.snapshot_va(ctx, 1'b1, gpa, 64'h1000, item_seq, 1'b1,
+                             gpage.split ? gpa : gpage.va, gpage.split ? 64'h1000 : 64'h1_0000);
+      end
+      gpage.split = !gpage.split;
+      gpage.flags = g_flags();
+      world.write_leaf(gstage, gpage);
+      gstage_edits++;
+      if (chance(fence_after_edit_pct))
+        send_cover(make_fence(FENCE_HFENCE_GVMA, chance(60), chance(60), gpage.random_va(), 1'b0,
+                              '0, chance(50), hgatp.vmid));
     endfunction
 
     // Cover an edit with a fence most of the time, broadcast or local on every core
@@ -48,17 +237,18 @@ package zt_tb_tests;
       fence = make_fence(FENCE_SFENCE_VMA, chance(60), chance(60), page.random_va(), has_asid,
                          space.satp.asid);
       if (chance(5)) fence = make_fence(FENCE_SFENCE_VMA, chance(60));
-      if (fence.broadcast) begin
-        send_fence($urandom_range(cfg.cores - 1), fence);
-      end else begin
-        for (int c = 0; c < cfg.cores; c++) send_fence(c, fence);
-      end
+      send_cover(fence);
     endfunction
 
     function void random_edit();
       zt_space space;
       zt_page page;
       bit glob;
+      if (guest != null && chance(guest_edit_pct)) begin
+        if (chance(50)) edit_guest_page();
+        else edit_gstage_page();
+        return;
+      end
       glob = chance(10);
       do space = world.spaces[$urandom_range(world.spaces.size() - 1)];
       while (space.pages.size() == 0);
@@ -78,13 +268,13 @@ package zt_tb_tests;
         end
       end
       if (page != null) begin
-        edit_page(space, page);
+        edit_page(space, page, chance(50));
       end else if (glob) begin
         page = world.globals[$urandom_range(world.globals.size() - 1)];
         edit_global(page);
       end else begin
         page = space.pages[$urandom_range(space.pages.size() - 1)];
-        edit_page(space, page);
+        edit_page(space, page, chance(50));
       end
       edits++;
       if (chance(fence_after_edit_pct)) cover_edit(space, page, glob);
@@ -102,9 +292,18 @@ package zt_tb_tests;
                                   space.satp.asid, chance(50), env.ctx[core].hgatp.vmid));
     endfunction
 
+    // A quarter of the context switches with a guest leave vsatp Bare, so that the guest's
+    // lookups name guest-physical addresses of the G-stage pages
     function void random_ctx(int unsigned core);
       if (chance(70)) begin
         set_space(core, $urandom_range(world.spaces.size() - 1));
+        if (guest != null) begin
+          env.lsu[core].guest = guest;
+          if (chance(25)) begin
+            env.ctx[core].vsatp = '0;
+            env.lsu[core].guest = gstage;
+          end
+        end
       end else begin
         env.ctx[core].sum = chance(50);
         env.ctx[core].mxr = chance(30);
@@ -140,8 +339,8 @@ package zt_tb_tests;
         if (per_mille(apb_rate)) env.apb.read(APB_ADDR_W'($urandom_range(1023) * 4));
         at_cycle(cycle);
         if (cycle % 5000 == 0)
-          zt_info($sformatf("%0d of %0d cycles, edits=%0d %s", cycle, cycles, edits,
-                            env.sb.summary()));
+          zt_info($sformatf("%0d of %0d cycles, edits=%0d guest=%0d gstage=%0d %s", cycle, cycles,
+                            edits, guest_edits, gstage_edits, env.sb.summary()));
       end
     endtask
   endclass
@@ -154,6 +353,7 @@ package zt_tb_tests;
 
     static function zt_test_base make();
       zt_test_random_init test = new();
+      test.with_guest = 1'b1;
       return test;
     endfunction
     static bit registered = zt_test_registry::add(make());
@@ -615,68 +815,22 @@ package zt_tb_tests;
     endtask
   endclass
 
-  // Guest traffic through nested walks beside host traffic, with guest tables left unedited
+  // Guest traffic through nested walks beside host traffic, with no page-table edits
   class zt_test_nested extends zt_test_random;
-    zt_space guest;
-    zt_hgatp_t hgatp;
-
     virtual function string name();
       return "nested";
     endfunction
 
     static function zt_test_base make();
       zt_test_nested test = new();
+      test.with_guest = 1'b1;
       return test;
     endfunction
     static bit registered = zt_test_registry::add(make());
 
-    // G-stage leaf flags: mostly full user access, some read-only, A clear or D clear
-    function logic [7:0] g_flags();
-      int unsigned pick;
-      pick = $urandom_range(99);
-      if (pick < 80) return 8'hDF;
-      if (pick < 90) return 8'hD3;
-      if (pick < 95) return 8'h9F;
-      return 8'h5F;
-    endfunction
-
-    function void gmap_page(zt_page page);
-      logic [PPN_W-1:0] host;
-      zt_size_e size;
-      size = (page.size == SIZE_4K || chance(30)) ? page.size : SIZE_4K;
-      if (page.size == SIZE_512G) return;
-      if (size == page.size) begin
-        host = world.random_ppn(size);
-        world.mem.gmap(hgatp.ppn, hgatp.mode, {8'd0, page.ppn, 12'd0}, host, size, g_flags(), 2'd0);
-        return;
-      end
-
-      // back a superpage with a few 4 KiB G-stage pages, so that the entry is fractured
-      for (int i = 0; i < 4; i++)
-        world.mem.gmap(hgatp.ppn, hgatp.mode, {8'd0, page.ppn, 12'd0} + 64'(i) * 64'h1000,
-                       world.random_ppn(SIZE_4K), SIZE_4K, g_flags(), 2'd0);
-    endfunction
-
     virtual function void build();
       super.build();
       edit_rate = 0;
-      hgatp = world.mem.new_groot(MODE_SV39, 14'h0155);
-      guest = world.add_space(MODE_SV39, 16'h0077);
-      void'(world.spaces.pop_back());
-      foreach (guest.pages[i]) gmap_page(guest.pages[i]);
-      foreach (world.globals[i]) gmap_page(world.globals[i]);
-      world.mem.gmap_pool(hgatp.ppn, hgatp.mode);
-      for (int c = 0; c < cfg.cores; c++) begin
-        env.lsu[c].guest = guest;
-        env.ctx[c] = adjust_ctx(env.ctx[c]);
-      end
-    endfunction
-
-    virtual function zt_ctx_t adjust_ctx(zt_ctx_t ctx);
-      if (guest == null) return ctx;
-      ctx.vsatp = guest.satp;
-      ctx.hgatp = hgatp;
-      return ctx;
     endfunction
   endclass
 
