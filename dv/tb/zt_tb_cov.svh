@@ -100,10 +100,12 @@ class zt_cov;
     }
   endgroup
 
-  // page size of each hit, per DTLB port and the ITLB
+  // page size of each hit, per DTLB port and the ITLB; 8 is added for a fractured entry
   covergroup cg_page;
     cp_size: coverpoint size {
       bins size_4k = {SIZE_4K};
+      bins size_64k = {SIZE_64K};
+      bins fractured_64k = {8 + SIZE_64K};
       bins size_2m = {SIZE_2M};
       bins size_1g = {SIZE_1G};
       bins size_512g = {SIZE_512G};
@@ -115,6 +117,40 @@ class zt_cov;
       bins itlb = {3};
     }
     x_page: cross cp_size, cp_port;
+  endgroup
+
+  // page size of a miss answered by an L2 hit, by the array that holds it: the 4 KiB array,
+  // superpage way 2, ways 0 and 1, and way 3
+  covergroup cg_l2_page;
+    cp_size: coverpoint size {
+      bins l2_4k = {SIZE_4K};
+      bins l2_way2_64k = {SIZE_64K};
+      bins l2_ways01_2m = {SIZE_2M};
+      bins l2_way3_1g = {SIZE_1G};
+    }
+  endgroup
+
+  // page size of a G-stage leaf hit
+  covergroup cg_gleaf;
+    cp_size: coverpoint size {
+      bins gleaf_4k = {SIZE_4K};
+      bins gleaf_64k = {SIZE_64K};
+      bins gleaf_2m = {SIZE_2M};
+      bins gleaf_1g = {SIZE_1G};
+    }
+  endgroup
+
+  // reserved uses of N in each stage, as exc * 16 + use: PPN[3:0] other than 1000, N in a
+  // leaf above level 0, N in a pointer
+  covergroup cg_napot_reserved;
+    cp_use: coverpoint reason_class {
+      bins s1_bad_ppn = {16 + 0};
+      bins s1_leaf_above_0 = {16 + 1};
+      bins s1_pointer = {16 + 2};
+      bins g_bad_ppn = {32 + 0};
+      bins g_leaf_above_0 = {32 + 1};
+      bins g_pointer = {32 + 2};
+    }
   endgroup
 
   // miss path events seen at the miss response ports
@@ -248,7 +284,7 @@ class zt_cov;
 
   // hits seen per port, to thin out the model calls for page sizes
   longint unsigned hit_count[LOOKUP_PORTS];
-  bit size_seen[LOOKUP_PORTS][4];
+  bit size_seen[LOOKUP_PORTS][16];
 
   function new(zt_tb_cfg cfg);
     this.cfg = cfg;
@@ -257,6 +293,9 @@ class zt_cov;
     cg_fault_lookup = new;
     cg_fault_reason = new;
     cg_page = new;
+    cg_l2_page = new;
+    cg_gleaf = new;
+    cg_napot_reserved = new;
     cg_miss = new;
     cg_wcache = new;
     cg_power = new;
@@ -279,12 +318,11 @@ class zt_cov;
         answered[lookup.core][{lookup.req.virt, lookup.req.va[63:12]}] = 1'b1;
 
         // ask the model for the page size on every 8th hit until each size was seen
-        if (!(size_seen[p][0] && size_seen[p][1] && size_seen[p][2] && size_seen[p][3]) &&
-            hit_count[p] % 8 == 1) begin
+        if (!page_sizes_seen(p) && hit_count[p] % 8 == 1) begin
           result = world.model.translate(lookup.ctx, lookup.req.virt, lookup.req.priv,
                                          lookup.req.access, lookup.req.va);
           if (!result.bare && result.entry_valid && result.fault.exc == EXC_NONE) begin
-            size = result.entry.tag.size;
+            size = page_class(result.entry);
             size_seen[p][size] = 1'b1;
             cg_page.sample();
           end
@@ -301,6 +339,40 @@ class zt_cov;
       end
       default: ;
     endcase
+  endfunction
+
+  // Size of an entry, plus 8 when its G-stage leaf is smaller than its first-stage leaf
+  function int unsigned page_class(zt_entry_t entry);
+    return int'(entry.tag.size) + ((!entry.tag.s1_bare && entry.tag.size < entry.leaf.vs_size) ? 8 : 0);
+  endfunction
+
+  function bit page_sizes_seen(int unsigned p);
+    return size_seen[p][SIZE_4K] && size_seen[p][SIZE_64K] && size_seen[p][8 + SIZE_64K] &&
+        size_seen[p][SIZE_2M] && size_seen[p][SIZE_1G] && size_seen[p][SIZE_512G];
+  endfunction
+
+  // L2 hit sizes, from a miss answered sooner than a memory read; fractured entries are held
+  // in the L1s only
+  function void sample_l2_page(zt_world world, zt_lookup lookup);
+    zt_ref_result_t result;
+    result = world.model.translate(lookup.ctx, lookup.req.virt, lookup.req.priv,
+                                   lookup.req.access, lookup.req.va);
+    if (result.bare || !result.entry_valid || result.fault.exc != EXC_NONE) return;
+    if (page_class(result.entry) >= 8 || result.entry.tag.size == SIZE_512G) return;
+    size = result.entry.tag.size;
+    cg_l2_page.sample();
+  endfunction
+
+  // Reserved use of N behind a reserved-bits fault, from the PTE the model found it in
+  function void sample_napot_reserved(zt_world world, zt_lookup lookup);
+    zt_ref_result_t result;
+    bit leaf;
+    result = world.model.translate(lookup.ctx, lookup.req.virt, lookup.req.priv,
+                                   lookup.req.access, lookup.req.va);
+    if (result.fault.reason != RSN_RESERVED_BITS || !result.fault_pte[BIT_N]) return;
+    leaf = result.fault_pte[BIT_R] || result.fault_pte[BIT_X];
+    reason_class = 16 * int'(result.fault.exc) + (!leaf ? 2 : (result.fault_level != 0) ? 1 : 0);
+    cg_napot_reserved.sample();
   endfunction
 
   function void sample_reason(zt_fault_t fault);
@@ -411,6 +483,8 @@ class zt_cov;
       if (!regime.s1_bare || answered[c].exists({lookup.req.virt, lookup.req.va[63:12]})) return;
       if (zt_cycle - tag_opened[c][l1][t] < 12) return;
       level = 16;
+      size = result.entry.tag.size;
+      cg_gleaf.sample();
     end else begin
       level = tag_reads[c][l1][t] + leaf_level + (regime.s1_bare ? 16 : 0);
     end
@@ -432,7 +506,10 @@ class zt_cov;
           cg_fault_walk.sample();
         end
       sample_reason(rsp.fault);
+      if (rsp.fault.reason == RSN_RESERVED_BITS) sample_napot_reserved(world, tag_first[c][l1][t]);
     end else begin
+      if (latency < 20) sample_l2_page(world, tag_first[c][l1][t]);
+
       // sample before marking the page answered, which would hide its own G-stage leaf hit
       if (tag_alone[c][l1][t] && tag_id[c][l1][t] != -2) sample_wcache(world, c, l1, t);
       answered[c][{tag_first[c][l1][t].req.virt, tag_first[c][l1][t].req.va[63:12]}] = 1'b1;
