@@ -12,6 +12,7 @@ rtl/lib/zt_ram_sp.sv
 // L1 TLBs
 rtl/zt_l1_array.sv
 rtl/zt_l1_plru.sv
+rtl/zt_l1_repl.sv
 rtl/zt_dtlb_mq.sv
 rtl/zt_dtlb.sv
 rtl/zt_itlb_mq.sv

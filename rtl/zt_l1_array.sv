@@ -3,9 +3,8 @@
 module zt_l1_array
   import zt_pkg::*;
 #(
-    parameter  int unsigned ENTRIES = 48,
-    parameter  int unsigned PORTS   = 3,
-    localparam int unsigned INDEX_W = $clog2(ENTRIES)
+    parameter int unsigned ENTRIES = 48,
+    parameter int unsigned PORTS   = 3
 ) (
     input logic    clk,
     input logic    rst_n,
@@ -44,39 +43,75 @@ module zt_l1_array
 );
 
   localparam int unsigned CHECK_W = $bits(zt_check_t);
+  localparam int unsigned PIECES = VPN_PIECES - 1;
 
-  // Host PPN mask of a page size
-  function automatic zt_ppn_t ppn_mask(input zt_size_e size);
-    return {{(PPN_W - VPN_W) {1'b1}}, zt_size_mask(size)};
+  // VPN pieces below level 3 that a page compares: VPN[3:0], VPN[8:4], VPN[17:9], VPN[26:18]
+  typedef logic [PIECES-1:0] care_t;
+
+  function automatic care_t size_care(input zt_size_e size);
+    return {size <= SIZE_1G, size <= SIZE_2M, size <= SIZE_64K, size == SIZE_4K};
   endfunction
 
-  // Two tags that one lookup could match at once
-  function automatic logic tags_overlap(input zt_etag_t a, input zt_etag_t b);
+  // Host PPN mask of the compared pieces
+  function automatic zt_ppn_t ppn_mask(input care_t care);
+    return {{(PPN_W - 27) {1'b1}}, {9{care[3]}}, {9{care[2]}}, {5{care[1]}}, {4{care[0]}}};
+  endfunction
+
+  // Two VPNs equal on every compared piece
+  function automatic logic vpn_same(input zt_vpn_t a, input zt_vpn_t b, input care_t care);
+    zt_vpn_equal_t equal;
+    equal = zt_vpn_levels_equal(a, b);
+    return equal[PIECES] && (&(equal[PIECES-1:0] | ~care));
+  endfunction
+
+  // Lookup match of a tag against the current context
+  function automatic logic tag_hit(input zt_etag_t tag, input care_t care, input zt_vpn_t vpn,
+                                   input logic virt, input zt_vmid_t vmid, input zt_asid_t asid,
+                                   input zt_regime_t regime);
+    return (tag.virt == virt) && (!virt || (tag.vmid == vmid)) &&
+        (tag.s1_bare == regime.s1_bare) && (tag.g_bare == (regime.g_bare || !virt)) &&
+        (tag.glob || (tag.asid == asid)) && vpn_same(tag.vpn, vpn, care);
+  endfunction
+
+  // Two tags that one lookup could match at once, compared at the larger page
+  function automatic logic tags_overlap(input zt_etag_t a, input care_t a_care, input zt_etag_t b,
+                                        input care_t b_care);
     logic same_space;
     same_space = (a.virt == b.virt) && (!a.virt || (a.vmid == b.vmid)) &&
         (a.s1_bare == b.s1_bare) && (a.g_bare == b.g_bare) &&
         (a.glob || b.glob || (a.asid == b.asid));
-    return same_space && (((a.vpn ^ b.vpn) & zt_size_mask(a.size) & zt_size_mask(b.size)) == '0);
+    return same_space && vpn_same(a.vpn, b.vpn, a_care & b_care);
   endfunction
 
   logic      [ENTRIES-1:0]              valid_q;
   logic      [ENTRIES-1:0]              valid_d;
   zt_entry_t [ENTRIES-1:0]              entry_q;
+  care_t     [ENTRIES-1:0]              care_q;
 
   logic      [  PORTS-1:0][ENTRIES-1:0] match;
   logic      [  PORTS-1:0][ENTRIES-1:0] touch_q;
   logic      [  PORTS-1:0]              fill_match;
   zt_check_t [  PORTS-1:0]              fill_check;
+  care_t                                fill_care;
 
   logic      [ENTRIES-1:0]              overlap;
   logic      [ENTRIES-1:0]              fence_hit;
   logic      [ENTRIES-1:0]              fill_onehot;
-  logic      [ENTRIES-1:0]              fill_touch_q;
-  logic      [INDEX_W-1:0]              fill_index;
-  logic      [INDEX_W-1:0]              victim;
   logic                                 fill_write;
+  logic      [ENTRIES-1:0]              slot_q;
 
-  // Compare tags and check permissions of every entry in parallel
+  // Find held entries that the arriving fill overlaps
+  assign fill_care = size_care(fill_entry.tag.size);
+
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      overlap[e] = valid_q[e] && tags_overlap(entry_q[e].tag, care_q[e], fill_entry.tag, fill_care);
+    end
+  end
+
+  // Compare tags and check permissions of every entry and the arriving fill in parallel.
+  // Entries that the fill overlaps are left out of this cycle's hits, so that a stale entry of
+  // any size never joins the fill in the one-hot OR.
   always_comb begin
     for (int unsigned p = 0; p < PORTS; p++) begin
       zt_ppn_t ppn_any;
@@ -91,8 +126,9 @@ module zt_l1_array
       check_any = '0;
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         zt_check_t check;
-        match[p][e] = lookup_valid[p] && valid_q[e] && zt_entry_match(
+        match[p][e] = lookup_valid[p] && valid_q[e] && !(fill_valid && overlap[e]) && tag_hit(
           entry_q[e].tag,
+          care_q[e],
           lookup_vpn[p],
           lookup_virt[p],
           lookup_vmid[p],
@@ -108,16 +144,16 @@ module zt_l1_array
           lookup_priv[p],
           ctx
         );
-        ppn_any |= {PPN_W{match[p][e]}} & entry_q[e].leaf.ppn & ppn_mask(entry_q[e].tag.size);
-        mask_any |= {PPN_W{match[p][e]}} & ppn_mask(entry_q[e].tag.size);
+        ppn_any |= {PPN_W{match[p][e]}} & entry_q[e].leaf.ppn & ppn_mask(care_q[e]);
+        mask_any |= {PPN_W{match[p][e]}} & ppn_mask(care_q[e]);
         pbmt_any |= {2{match[p][e]}} & entry_q[e].leaf.pbmt;
-        size_any |= {$bits(zt_size_e){match[p][e]}} & entry_q[e].tag.size;
+        size_any |= {$bits(zt_size_e) {match[p][e]}} & entry_q[e].tag.size;
         check_any |= {CHECK_W{match[p][e]}} & check;
       end
 
-      // Let an arriving fill override the stored entries
-      fill_match[p] = lookup_valid[p] && fill_valid && zt_entry_match(
+      fill_match[p] = lookup_valid[p] && fill_valid && tag_hit(
         fill_entry.tag,
+        fill_care,
         lookup_vpn[p],
         lookup_virt[p],
         lookup_vmid[p],
@@ -133,13 +169,11 @@ module zt_l1_array
         lookup_priv[p],
         ctx
       );
-      if (fill_match[p]) begin
-        ppn_any   = fill_entry.leaf.ppn & ppn_mask(fill_entry.tag.size);
-        mask_any  = ppn_mask(fill_entry.tag.size);
-        pbmt_any  = fill_entry.leaf.pbmt;
-        size_any  = fill_entry.tag.size;
-        check_any = fill_check[p];
-      end
+      ppn_any |= {PPN_W{fill_match[p]}} & fill_entry.leaf.ppn & ppn_mask(fill_care);
+      mask_any |= {PPN_W{fill_match[p]}} & ppn_mask(fill_care);
+      pbmt_any |= {2{fill_match[p]}} & fill_entry.leaf.pbmt;
+      size_any |= {$bits(zt_size_e) {fill_match[p]}} & fill_entry.tag.size;
+      check_any |= {CHECK_W{fill_match[p]}} & fill_check[p];
 
       lookup_hit[p]   = fill_match[p] || (|match[p]);
       lookup_ppn[p]   = ppn_any | ({{(PPN_W - VPN_W) {1'b0}}, lookup_vpn[p]} & ~mask_any);
@@ -151,21 +185,20 @@ module zt_l1_array
 
   // Probe for presence
   always_comb begin
-    probe_hit = fill_valid &&
-        zt_entry_match(fill_entry.tag, probe_vpn, probe_virt, probe_vmid, probe_asid, probe_regime);
+    probe_hit = fill_valid && tag_hit(fill_entry.tag, fill_care, probe_vpn, probe_virt, probe_vmid,
+                                      probe_asid, probe_regime);
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      if (valid_q[e] && zt_entry_match(
-              entry_q[e].tag, probe_vpn, probe_virt, probe_vmid, probe_asid, probe_regime
+      if (valid_q[e] && tag_hit(
+              entry_q[e].tag, care_q[e], probe_vpn, probe_virt, probe_vmid, probe_asid, probe_regime
           )) begin
         probe_hit = 1'b1;
       end
     end
   end
 
-  // Find overlapping and fenced entries
+  // Find fenced entries, matched at their VS leaf size
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      overlap[e] = valid_q[e] && tags_overlap(entry_q[e].tag, fill_entry.tag);
       fence_hit[e] = inval_valid && valid_q[e] &&
           zt_fence_hits_entry(inval_fence, entry_q[e].tag, entry_q[e].leaf.vs_size);
     end
@@ -176,26 +209,8 @@ module zt_l1_array
       inval_fence, fill_entry.tag, fill_entry.leaf.vs_size
   ));
 
-  // Choose the slot: an overlapped entry, then a free one, then the victim
-  always_comb begin
-    logic found;
-    found = 1'b0;
-    fill_index = victim;
-    for (int unsigned e = 0; e < ENTRIES; e++) begin
-      if (!found && overlap[e]) begin
-        fill_index = INDEX_W'(e);
-        found = 1'b1;
-      end
-    end
-    for (int unsigned e = 0; e < ENTRIES; e++) begin
-      if (!found && !valid_q[e]) begin
-        fill_index = INDEX_W'(e);
-        found = 1'b1;
-      end
-    end
-    fill_onehot = '0;
-    fill_onehot[fill_index] = fill_write;
-  end
+  // Write the fill into the slot chosen last cycle, and remove every entry it overlaps
+  assign fill_onehot = slot_q & {ENTRIES{fill_write}};
 
   always_comb begin
     valid_d = valid_q & ~fence_hit;
@@ -210,31 +225,34 @@ module zt_l1_array
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
     always_ff @(posedge clk or negedge ret_rst_n) begin
-      if (!ret_rst_n) entry_q[e] <= '0;
-      else if (!ret_hold && fill_onehot[e]) entry_q[e] <= fill_entry;
+      if (!ret_rst_n) begin
+        entry_q[e] <= '0;
+        care_q[e]  <= '0;
+      end else if (!ret_hold && fill_onehot[e]) begin
+        entry_q[e] <= fill_entry;
+        care_q[e]  <= fill_care;
+      end
     end
   end
 
-  // Update replacement one cycle after each hit and fill
+  // Update replacement one cycle after each hit and in the cycle of each fill
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      touch_q <= '0;
-      fill_touch_q <= '0;
-    end else begin
-      touch_q <= match;
-      fill_touch_q <= fill_onehot & {ENTRIES{!ret_hold}};
-    end
+    if (!rst_n) touch_q <= '0;
+    else touch_q <= match;
   end
 
-  zt_l1_plru #(
+  zt_l1_repl #(
       .ENTRIES(ENTRIES),
-      .TOUCHES(PORTS + 1)
-  ) u_plru (
+      .TOUCHES(PORTS)
+  ) u_repl (
       .clk      (clk),
+      .rst_n    (rst_n),
       .ret_rst_n(ret_rst_n),
       .ret_hold (ret_hold),
-      .touch    ({fill_touch_q, touch_q}),
-      .victim   (victim)
+      .touch    (touch_q),
+      .valid    (valid_q),
+      .fill     (fill_write),
+      .slot_q   (slot_q)
   );
 
 endmodule

@@ -20,6 +20,8 @@ module zt_dtlb_checker
     input logic [ENTRIES-1:0] valid_q,
     input zt_entry_t [ENTRIES-1:0] entry_q,
     input logic [ENTRIES-1:0] fill_onehot,
+    input logic [ENTRIES-1:0] slot_q,
+    input logic [PORTS-1:0] fill_match,
     input logic [PORTS-1:0] miss_valid,
     input logic [PORTS-1:0] miss_retry,
     input zt_mq_tag_t [PORTS-1:0] miss_tag,
@@ -67,8 +69,10 @@ module zt_dtlb_checker
   // Hit select and array contents
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     a_one_hit :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed) $onehot0(match[p]))
-    else $error("port %0d matches several entries: %b", p, match[p]);
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) $onehot0(
+        {fill_match[p], match[p]}
+    ))
+    else $error("port %0d matches several entries: %b, fill %b", p, match[p], fill_match[p]);
 
     a_answer_next :
     assert property (@(posedge clk) disable iff (!rst_n || !armed) rsp[p].valid == $past(
@@ -105,7 +109,8 @@ module zt_dtlb_checker
       .ret_hold   (ret_hold),
       .valid_q    (valid_q),
       .entry_q    (entry_q),
-      .fill_onehot(fill_onehot)
+      .fill_onehot(fill_onehot),
+      .slot_q     (slot_q)
   );
 
   // Miss queue and L2 channel
@@ -207,6 +212,8 @@ bind zt_dtlb zt_dtlb_checker #(
     .valid_q      (u_array.valid_q),
     .entry_q      (u_array.entry_q),
     .fill_onehot  (u_array.fill_onehot),
+    .slot_q       (u_array.slot_q),
+    .fill_match   (u_array.fill_match),
     .miss_valid   (miss_valid),
     .miss_retry   (miss_retry),
     .miss_tag     (miss_tag),

@@ -19,6 +19,8 @@ module zt_itlb_checker
     input logic [ENTRIES-1:0] valid_q,
     input zt_entry_t [ENTRIES-1:0] entry_q,
     input logic [ENTRIES-1:0] fill_onehot,
+    input logic [ENTRIES-1:0] slot_q,
+    input logic fill_match,
     input logic [DEPTH-1:0] mq_valid_q,
     input logic [DEPTH-1:0] mq_sent_q,
     input logic [DEPTH-1:0] mq_answered_q,
@@ -66,8 +68,8 @@ module zt_itlb_checker
 
   // Hit select and array contents
   a_one_hit :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) $onehot0(match))
-  else $error("lookup matches several entries: %b", match);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $onehot0({fill_match, match}))
+  else $error("lookup matches several entries: %b, fill %b", match, fill_match);
 
   a_answer_next :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) rsp.valid == $past(lookup_fire))
@@ -85,7 +87,8 @@ module zt_itlb_checker
       .ret_hold   (ret_hold),
       .valid_q    (valid_q),
       .entry_q    (entry_q),
-      .fill_onehot(fill_onehot)
+      .fill_onehot(fill_onehot),
+      .slot_q     (slot_q)
   );
 
   // Miss queue and L2 channel
@@ -183,6 +186,8 @@ bind zt_itlb zt_itlb_checker u_checker (
     .valid_q      (u_array.valid_q),
     .entry_q      (u_array.entry_q),
     .fill_onehot  (u_array.fill_onehot),
+    .slot_q       (u_array.slot_q),
+    .fill_match   (u_array.fill_match),
     .mq_valid_q   (u_mq.valid_q),
     .mq_sent_q    (u_mq.sent_q),
     .mq_answered_q(u_mq.answered_q),

@@ -13,7 +13,8 @@ module zt_l1_entry_check
     input logic                    ret_hold,
     input logic      [ENTRIES-1:0] valid_q,
     input zt_entry_t [ENTRIES-1:0] entry_q,
-    input logic      [ENTRIES-1:0] fill_onehot
+    input logic      [ENTRIES-1:0] fill_onehot,
+    input logic      [ENTRIES-1:0] slot_q
 );
 
   // Overlap of two held tags, written apart from the design's own
@@ -23,7 +24,8 @@ module zt_l1_entry_check
     if (a.virt && a.vmid != b.vmid) return 1'b0;
     if (!a.glob && !b.glob && a.asid != b.asid) return 1'b0;
     mask = '1;
-    if (a.size > SIZE_4K || b.size > SIZE_4K) mask[8:0] = '0;
+    if (a.size > SIZE_4K || b.size > SIZE_4K) mask[3:0] = '0;
+    if (a.size > SIZE_64K || b.size > SIZE_64K) mask[8:4] = '0;
     if (a.size > SIZE_2M || b.size > SIZE_2M) mask[17:9] = '0;
     if (a.size > SIZE_1G || b.size > SIZE_1G) mask[26:18] = '0;
     return ((a.vpn ^ b.vpn) & mask) == '0;
@@ -48,6 +50,16 @@ module zt_l1_entry_check
       end
     end
   end
+
+  // Fill slot chosen a cycle ahead, never the entry written last cycle
+  a_slot_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $onehot(slot_q))
+  else $error("fill slot %b is not one entry", slot_q);
+
+  a_slot_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed || !ret_armed)
+      (fill_onehot & {ENTRIES{!ret_hold}} & written_q) == '0)
+  else $error("fill written into the entry filled in the cycle before");
 
   // Retention flops frozen under ret_hold
   a_hold_valid :
