@@ -73,6 +73,7 @@ module zt_dtlb_mq
   logic [PORTS-1:0][DEPTH-1:0] alloc_slot;
   logic [PORTS-1:0] alloc;
   logic [COUNT_W-1:0] alloc_count;
+  logic [COUNT_W-1:0] alloc_count_q;
   logic [DEPTH-1:0] alloc_any;
   logic [PORTS-1:0][DEPTH-1:0] hit_entries;
   logic [PORTS-1:0][PORTS-1:0] same_key;
@@ -398,8 +399,14 @@ module zt_dtlb_mq
     end
   end
 
-  // Spread simultaneous allocations over one event pulse each. The next count is formed for
-  // every allocation count ahead, so that the late count only selects it.
+  // Spread simultaneous allocations over one event pulse each. The allocation count is
+  // registered first, because it is decided at the end of the lookup path and the count's
+  // adder does not fit behind it. The pulses come one cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) alloc_count_q <= '0;
+    else alloc_count_q <= alloc_count;
+  end
+
   always_comb begin
     for (int unsigned k = 0; k <= PORTS; k++) begin
       event_next[k] = event_count_q + EVENT_W'(k) - EVENT_W'((event_count_q != '0) || (k != 0));
@@ -411,8 +418,8 @@ module zt_dtlb_mq
       event_count_q <= '0;
       event_miss_q  <= 1'b0;
     end else begin
-      event_miss_q  <= (event_count_q != '0) || (alloc_count != '0);
-      event_count_q <= event_next[alloc_count];
+      event_miss_q  <= (event_count_q != '0) || (alloc_count_q != '0);
+      event_count_q <= event_next[alloc_count_q];
     end
   end
 
