@@ -240,7 +240,8 @@ Weaknesses
        line. The equivalence proofs of M018 and M038 date from before the walk match of fences
        and the DTLB event count changed both miss queues, and were not run again. By reading, neither
        change touches the faulty lines or what they drive, and the demand bit of the ITLB miss
-       queue's demand flags is still read nowhere.
+       queue's demand flags is still read nowhere. That bit has since been removed, and M038 left
+       the table with its line.
    * - CI run time close to its aim
      - ``.ci/run`` took 1,631 s on a clean clone on 8 cores, against the half-hour aim, and an
        earlier run 1,756 s. The four cluster testbench builds with coverage points take most of it

@@ -57,7 +57,7 @@ module zt_itlb_mq
   logic [DEPTH-1:0] nofill_q;
   logic [DEPTH-1:0] ctx_current_q;
   logic [DEPTH-1:0] cooldown_q;
-  logic [DEPTH-1:0] demand_q;
+  logic hint_demand_q;
   mq_key_t [DEPTH-1:0] key_q;
   zt_ctx_t [DEPTH-1:0] ctx_q;
   zt_mq_answer_t [DEPTH-1:0] answer_q;
@@ -163,7 +163,7 @@ module zt_itlb_mq
         req_q.priv <= key_q[send_index].priv;
         req_q.virt <= key_q[send_index].virt;
         req_q.ctx <= ctx_q[send_index];
-        req_q.hint <= send_index && !demand_q[HINT] && !merge_entries[HINT];
+        req_q.hint <= send_index && !hint_demand_q && !merge_entries[HINT];
         req_q.nofill <= nofill_q[send_index] || fence_covered[send_index];
       end
     end else if (fence_covered[req_q.tag[0]]) begin
@@ -192,10 +192,10 @@ module zt_itlb_mq
       !(|(rsp_waiters & (nofill_q | fence_covered)));
 
   // Return answered demand entries, drop answered hints nobody waits for
-  assign drain_ready = answered_q & {demand_q[HINT], 1'b1};
+  assign drain_ready = answered_q & {hint_demand_q, 1'b1};
   assign drain_found = |drain_ready;
   assign drain_index = !drain_ready[DEMAND];
-  assign hint_drop = answered_q[HINT] && !demand_q[HINT];
+  assign hint_drop = answered_q[HINT] && !hint_demand_q;
   assign hint_drop_fault = hint_drop && (answer_q[HINT].fault.exc != EXC_NONE);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -238,19 +238,19 @@ module zt_itlb_mq
       nofill_q <= '0;
       ctx_current_q <= '0;
       cooldown_q <= '0;
-      demand_q <= '0;
+      hint_demand_q <= 1'b0;
     end else begin
       cooldown_q <= '0;
       ctx_current_q <= ctx_current_q & {DEPTH{ctx_stable}};
       closed_q <= closed_q | fence_covered;
       nofill_q <= nofill_q | fence_covered;
       answered_q <= answered_q | (rsp_waiters & valid_q);
-      if (merge_entries[HINT]) demand_q[HINT] <= 1'b1;
+      if (merge_entries[HINT]) hint_demand_q <= 1'b1;
       if (req_load && send_found) sent_q[send_index] <= 1'b1;
       if (drain_found) begin
         valid_q[drain_index] <= 1'b0;
         answered_q[drain_index] <= 1'b0;
-        demand_q[drain_index] <= 1'b0;
+        if (drain_index == 1'(HINT)) hint_demand_q <= 1'b0;
         cooldown_q[drain_index] <= 1'b1;
       end
       if (hint_drop) begin
@@ -265,7 +265,6 @@ module zt_itlb_mq
         closed_q[DEMAND] <= 1'b0;
         nofill_q[DEMAND] <= 1'b0;
         ctx_current_q[DEMAND] <= 1'b1;
-        demand_q[DEMAND] <= 1'b1;
       end
       if (hint_alloc) begin
         valid_q[HINT] <= 1'b1;
@@ -274,7 +273,7 @@ module zt_itlb_mq
         closed_q[HINT] <= 1'b0;
         nofill_q[HINT] <= 1'b0;
         ctx_current_q[HINT] <= 1'b1;
-        demand_q[HINT] <= 1'b0;
+        hint_demand_q <= 1'b0;
       end
     end
   end
@@ -303,7 +302,7 @@ module zt_itlb_mq
   // Count demand misses that need the L2
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) event_miss_q <= 1'b0;
-    else event_miss_q <= demand_alloc || (merge_entries[HINT] && !demand_q[HINT]);
+    else event_miss_q <= demand_alloc || (merge_entries[HINT] && !hint_demand_q);
   end
 
   assign event_miss = event_miss_q;

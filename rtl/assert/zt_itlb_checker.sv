@@ -25,9 +25,7 @@ module zt_itlb_checker
     input logic [DEPTH-1:0] mq_sent_q,
     input logic [DEPTH-1:0] mq_answered_q,
     input logic [DEPTH-1:0] mq_cooldown_q,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [DEPTH-1:0] mq_demand_q,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic hint_demand,
     input logic demand_alloc,
     input logic hint_alloc,
     input logic [DEPTH-1:0] rsp_waiters,
@@ -121,7 +119,7 @@ module zt_itlb_checker
       !(demand_alloc && mq_cooldown_q[0]) && !(hint_alloc && mq_cooldown_q[1]))
   else $error("tag reused in the cycle after it was freed");
 
-  always_ff @(posedge clk) rsp_ready_prev_q <= mq_valid_q & mq_answered_q & {mq_demand_q[1], 1'b1};
+  always_ff @(posedge clk) rsp_ready_prev_q <= mq_valid_q & mq_answered_q & {hint_demand, 1'b1};
 
   a_miss_rsp_tag :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -192,7 +190,7 @@ bind zt_itlb zt_itlb_checker u_checker (
     .mq_sent_q    (u_mq.sent_q),
     .mq_answered_q(u_mq.answered_q),
     .mq_cooldown_q(u_mq.cooldown_q),
-    .mq_demand_q  (u_mq.demand_q),
+    .hint_demand  (u_mq.hint_demand_q),
     .demand_alloc (u_mq.demand_alloc),
     .hint_alloc   (u_mq.hint_alloc),
     .rsp_waiters  (u_mq.rsp_waiters),
