@@ -263,9 +263,9 @@
     base = zt_vpn_t'(38'h40000);
     va_small = page_va(base | 38'h1, 12'h8);
     va_other = page_va(base | 38'h5, 12'h8);
-    tb_world::world_override[base | 38'h1] = '{size: SIZE_4K, ppn: 44'h80011, dirty: 1'b1};
-    tb_world::world_override[base] = '{size: SIZE_4K, ppn: 44'h80000, dirty: 1'b1};
-    tb_world::world_override[base | 38'h5] = '{size: SIZE_4K, ppn: 44'h80055, dirty: 1'b1};
+    tb_world::world_map(WORLD_HOST, base | 38'h1, SIZE_4K, 44'h80011, 1'b1);
+    tb_world::world_map(WORLD_HOST, base, SIZE_4K, 44'h80000, 1'b1);
+    tb_world::world_map(WORLD_HOST, base | 38'h5, SIZE_4K, 44'h80055, 1'b1);
     warm(0, va_small, 1'b0, PRIV_S);
     warm(1, va_other, 1'b0, PRIV_S);
     set_req(0, va_small, ACC_LOAD, 1'b0, PRIV_S);
@@ -274,7 +274,7 @@
 
     // replace the table by one 2 MiB leaf without a fence
     tb_world::world_override.delete();
-    tb_world::world_override[base] = '{size: SIZE_2M, ppn: 44'h90200, dirty: 1'b0};
+    tb_world::world_map(WORLD_HOST, base, SIZE_2M, 44'h90200, 1'b0);
     set_req(2, page_va(base | 38'h7, 12'h0), ACC_LOAD, 1'b0, PRIV_S);
     tick();
     drain(200);
@@ -288,8 +288,8 @@
     // and back to 4 KiB pages inside the held 2 MiB page, reached by a store that
     // finds the 2 MiB entry with D clear
     tb_world::world_override.delete();
-    tb_world::world_override[base | 38'h3] = '{size: SIZE_4K, ppn: 44'h70033, dirty: 1'b1};
-    tb_world::world_override[base | 38'h1] = '{size: SIZE_4K, ppn: 44'h70011, dirty: 1'b1};
+    tb_world::world_map(WORLD_HOST, base | 38'h3, SIZE_4K, 44'h70033, 1'b1);
+    tb_world::world_map(WORLD_HOST, base | 38'h1, SIZE_4K, 44'h70011, 1'b1);
     set_req(0, page_va(base | 38'h3, 12'h0), ACC_STORE, 1'b0, PRIV_S);
     tick();
     drain(200);
@@ -564,6 +564,273 @@
     $display("rewalk: G-stage store failure and D-clear store went to the miss path");
   endtask
 
+  // Bits of the VPN inside a page of each size
+  function automatic int unsigned size_bits(input zt_size_e size);
+    case (size)
+      SIZE_4K: return 0;
+      SIZE_64K: return 4;
+      SIZE_2M: return 9;
+      default: return 18;
+    endcase
+  endfunction
+
+  // Old and new host PPNs of the remap tests, aligned for every size
+  localparam zt_ppn_t PPN_OLD = 44'h600_0000;
+  localparam zt_ppn_t PPN_NEW = 44'h700_0000;
+
+  // A 1 GiB region outside the hashed 512 GiB page, and a point inside it off every page base
+  localparam zt_vpn_t REGION = 38'h28_0000;
+  localparam zt_vpn_t POINT = REGION | 38'h2_4a35;
+
+  task automatic forget();
+    tb_world::world_override.delete();
+  endtask
+
+  // 64 KiB pages hit on all three ports every cycle
+  task automatic test_napot_hits();
+    zt_vpn_t base[4];
+    int unsigned hits;
+    int unsigned cycles;
+    int unsigned requests;
+    for (int unsigned n = 0; n < 4; n++) begin
+      base[n] = REGION | zt_vpn_t'(38'h1230 * (n + 1));
+      tb_world::world_map(WORLD_HOST, base[n], SIZE_64K, PPN_OLD + zt_ppn_t'(n * 32'h110), 1'b1);
+      warm(n % PORTS, page_va(base[n] | zt_vpn_t'(n * 5), 12'h40), 1'b0, PRIV_S);
+    end
+
+    // guest 64 KiB over G 64 KiB
+    ctx = make_ctx(0);
+    tb_world::world_map(WORLD_VS, POINT, SIZE_64K, 44'h12_3450, 1'b1);
+    tb_world::world_map(WORLD_G, 38'h12_3450, SIZE_64K, PPN_NEW, 1'b1);
+    warm(0, page_va(POINT, 12'h80), 1'b1, PRIV_S);
+
+    requests = l2_requests;
+    hits = 0;
+    cycles = 2000;
+    for (int unsigned c = 0; c < cycles; c++) begin
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        zt_vpn_t page;
+        bit virt;
+        virt = ((c + p) % 5) == 0;
+        page = virt ? (POINT & ~zt_vpn_t'(38'hf)) : base[(c * 3 + p) % 4];
+        page |= zt_vpn_t'((c + 7 * p) % 16);
+        set_req(p, page_va(page, 12'((c * 8 + p * 24) % 4096)), p == 2 ? ACC_STORE : ACC_LOAD,
+                virt, PRIV_S);
+      end
+      tick();
+      for (int unsigned p = 0; p < PORTS; p++) hits += (last_rsp[p].kind == RSP_HIT);
+    end
+    $display("napot_hits: %0d hits in %0d cycles on 64 KiB pages, %0.2f hits per cycle", hits,
+             cycles, real'(hits) / real'(cycles));
+    if (hits != 3 * cycles) fail("fewer than three 64 KiB hits a cycle");
+    if (l2_requests != requests) fail("a lookup in another 4 KiB piece of a 64 KiB page missed");
+    forget();
+  endtask
+
+  // Remap the page of POINT from one size to another without a fence, and fill the new page.
+  // A new larger page is reached by a load outside the held entry. A new smaller page is
+  // reached by a store that finds the held entry with D clear and walks again.
+  task automatic remap(input zt_size_e held, input zt_size_e fresh, input int unsigned port,
+                       output zt_vpn_t trigger, output bit store);
+    forget();
+    tb_world::world_map(WORLD_HOST, POINT, held, PPN_OLD, fresh < held ? 1'b0 : 1'b1);
+    warm(port, page_va(POINT, 12'h10), 1'b0, PRIV_S);
+    set_req(port, page_va(POINT, 12'h18), ACC_LOAD, 1'b0, PRIV_S);
+    tick();
+    expect_kind(port, RSP_HIT, $sformatf("held %s page", held.name()));
+    forget();
+    tb_world::world_map(WORLD_HOST, POINT, fresh, PPN_NEW, 1'b1);
+    store = fresh < held;
+    trigger = store ? POINT : POINT ^ (zt_vpn_t'(1) << size_bits(held));
+  endtask
+
+  // A fill removes every held entry it overlaps, whichever page is the larger
+  task automatic test_napot_overlap();
+    zt_size_e sizes[4] = '{SIZE_4K, SIZE_64K, SIZE_2M, SIZE_1G};
+    int unsigned cases;
+    cases = 0;
+    foreach (sizes[h]) begin
+      foreach (sizes[f]) begin
+        zt_vpn_t trigger;
+        zt_vpn_t outside;
+        bit store;
+        if (h == f) continue;
+        flush();
+        remap(sizes[h], sizes[f], h % PORTS, trigger, store);
+        set_req(store ? 2 : 0, page_va(trigger, 12'h20), store ? ACC_STORE : ACC_LOAD, 1'b0, PRIV_S);
+        tick();
+        expect_kind(store ? 2 : 0, RSP_MISS, "lookup that reaches the new page");
+        drain(200);
+
+        // the new page hits, and the rest of an old larger page no longer does
+        set_req(1, page_va(POINT, 12'h28), ACC_LOAD, 1'b0, PRIV_S);
+        tick();
+        expect_kind(1, RSP_HIT, $sformatf("%s page over a held %s entry", sizes[f].name(),
+                                          sizes[h].name()));
+        if (store) begin
+          outside = POINT ^ (zt_vpn_t'(1) << size_bits(sizes[f]));
+          set_req(0, page_va(outside, 12'h28), ACC_LOAD, 1'b0, PRIV_S);
+          tick();
+          expect_kind(0, RSP_MISS, $sformatf("rest of the %s page replaced by a %s page",
+                                             sizes[h].name(), sizes[f].name()));
+        end
+        drain(200);
+        cases++;
+      end
+    end
+    forget();
+    $display("napot_overlap: %0d pairs of held and new page sizes", cases);
+  endtask
+
+  // A stale entry that a response overlaps never hits in the response's cycle. A lookup inside
+  // the new page takes the response, and one inside only the stale entry misses.
+  task automatic double_hit_case(input int unsigned port, input zt_size_e held,
+                                 input zt_size_e fresh);
+    zt_vpn_t trigger;
+    zt_vpn_t outside;
+    zt_mq_tag_t tag;
+    int unsigned other;
+    bit store;
+    flush();
+    other = (port + 1) % PORTS;
+    remap(held, fresh, other, trigger, store);
+    l2_auto = 1'b0;
+    l2_ready_pct = 100;
+    set_req(store ? 2 : other, page_va(trigger, 12'h30), store ? ACC_STORE : ACC_LOAD, 1'b0,
+            PRIV_S);
+    tick();
+    expect_kind(store ? 2 : other, RSP_MISS, "lookup that reaches the new page");
+    tag = last_rsp[store ? 2 : other].tag;
+    wait_l2(tag);
+    l2_send(find_l2(tag), 1'b0);
+    if (!store) begin
+      set_req(port, page_va(POINT, 12'h38), port == 2 ? ACC_STORE : ACC_LOAD, 1'b0, PRIV_S);
+      tick();
+      expect_kind(port, RSP_HIT, $sformatf("port %0d on a stale %s entry as a %s page arrives",
+                                           port, held.name(), fresh.name()));
+    end else begin
+      outside = POINT ^ (zt_vpn_t'(1) << size_bits(fresh));
+      set_req(port, page_va(outside, 12'h38), ACC_LOAD, 1'b0, PRIV_S);
+      set_req(other, page_va(POINT, 12'h40), other == 2 ? ACC_STORE : ACC_LOAD, 1'b0, PRIV_S);
+      tick();
+      expect_kind(port, RSP_MISS, $sformatf("port %0d on a stale %s entry as a %s page arrives",
+                                            port, held.name(), fresh.name()));
+      expect_kind(other, RSP_HIT, $sformatf("port %0d in the arriving %s page", other,
+                                            fresh.name()));
+    end
+    l2_auto = 1'b1;
+    drain(200);
+  endtask
+
+  task automatic test_double_hit();
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      double_hit_case(p, SIZE_4K, SIZE_64K);
+      double_hit_case(p, SIZE_4K, SIZE_2M);
+      double_hit_case(p, SIZE_64K, SIZE_2M);
+      double_hit_case(p, SIZE_2M, SIZE_1G);
+      double_hit_case(p, SIZE_2M, SIZE_64K);
+      double_hit_case(p, SIZE_2M, SIZE_4K);
+      double_hit_case(p, SIZE_64K, SIZE_4K);
+      $display("double_hit: port %0d, stale 4 KiB, 64 KiB and 2 MiB entries in a response cycle",
+               p);
+    end
+    forget();
+  endtask
+
+  // Address fences match every entry at its VS leaf size. The entry is filled from one piece of
+  // the leaf, the G stage is remapped, and the fence names another piece.
+  task automatic fence_piece(input bit virt, input zt_size_e vs_size, input zt_size_e g_size);
+    zt_vpn_t piece;
+    zt_size_e size;
+    flush();
+    forget();
+    size = (virt && g_size < vs_size) ? g_size : vs_size;
+    if (virt) begin
+      tb_world::world_map(WORLD_VS, POINT, vs_size, 44'h12_0000, 1'b1);
+      tb_world::world_map(WORLD_G, 38'h12_0000 | (POINT & ~tb_world::world_mask(vs_size)),
+                          g_size, PPN_OLD, 1'b1);
+    end else begin
+      tb_world::world_map(WORLD_HOST, POINT, vs_size, PPN_OLD, 1'b1);
+    end
+    warm(0, page_va(POINT, 12'h10), virt, PRIV_S);
+    set_req(1, page_va(POINT, 12'h18), ACC_LOAD, virt, PRIV_S);
+    tick();
+    expect_kind(1, RSP_HIT, "entry before the fence");
+
+    // remap under the same VS leaf, so that a surviving entry would answer the old page
+    forget();
+    if (virt) begin
+      tb_world::world_map(WORLD_VS, POINT, vs_size, 44'h12_0000, 1'b1);
+      tb_world::world_map(WORLD_G, 38'h12_0000 | (POINT & ~tb_world::world_mask(vs_size)),
+                          g_size, PPN_NEW, 1'b1);
+    end else begin
+      tb_world::world_map(WORLD_HOST, POINT, vs_size, PPN_NEW, 1'b1);
+    end
+    piece = (size < vs_size) ? POINT ^ (zt_vpn_t'(1) << size_bits(size)) : POINT ^ zt_vpn_t'(1);
+    fence.inval = 1'b1;
+    fence.fence = '0;
+    fence.fence.kind = virt ? FENCE_HFENCE_VVMA : FENCE_SFENCE_VMA;
+    fence.fence.vmid = ctx.hgatp.vmid;
+    fence.fence.has_addr = 1'b1;
+    fence.fence.addr = page_va(piece, 12'h0);
+    tick();
+    set_req(2, page_va(POINT, 12'h20), ACC_LOAD, virt, PRIV_S);
+    tick();
+    expect_kind(2, RSP_MISS, $sformatf("%s entry under a %s VS leaf, fenced at another piece",
+                                       size.name(), vs_size.name()));
+    drain(200);
+    $display("napot_fence: %s entry under a %s VS leaf cleared by a fence at vpn %h",
+             size.name(), vs_size.name(), piece);
+  endtask
+
+  // An open miss covered by a fence at another piece of its page takes no merge and no fill
+  task automatic fence_open_miss();
+    zt_mq_tag_t tag;
+    flush();
+    forget();
+    tb_world::world_map(WORLD_VS, POINT, SIZE_2M, 44'h12_0000, 1'b1);
+    tb_world::world_map(WORLD_G, 38'h12_0000 | (POINT & 38'h1ff), SIZE_64K, PPN_OLD, 1'b1);
+    l2_auto = 1'b0;
+    l2_ready_pct = 100;
+    set_req(0, page_va(POINT, 12'h10), ACC_LOAD, 1'b1, PRIV_S);
+    tick();
+    expect_kind(0, RSP_MISS, "miss under a 2 MiB VS leaf");
+    tag = last_rsp[0].tag;
+    wait_l2(tag);
+    fence.start = 1'b1;
+    fence.fence = '0;
+    fence.fence.kind = FENCE_HFENCE_VVMA;
+    fence.fence.vmid = ctx.hgatp.vmid;
+    fence.fence.has_addr = 1'b1;
+    fence.fence.addr = page_va(POINT ^ 38'h100, 12'h0);
+    tick();
+    set_req(1, page_va(POINT, 12'h18), ACC_LOAD, 1'b1, PRIV_S);
+    tick();
+    if (last_rsp[1].kind == RSP_MISS && last_rsp[1].tag == tag) begin
+      fail("merge into a miss fenced at another 64 KiB piece of its VS leaf");
+    end
+    l2_queue[find_l2(tag)].covered = 1'b0;
+    l2_send(find_l2(tag), 1'b0);
+    tick();
+    set_req(2, page_va(POINT, 12'h20), ACC_LOAD, 1'b1, PRIV_S);
+    tick();
+    expect_kind(2, RSP_MISS, "page answered after the fence start was not filled");
+    l2_auto = 1'b1;
+    drain(200);
+    $display("napot_fence: a miss fenced at another 64 KiB piece took no merge and no fill");
+  endtask
+
+  task automatic test_napot_fence();
+    ctx = make_ctx(0);
+    fence_piece(1'b0, SIZE_64K, SIZE_4K);
+    fence_piece(1'b1, SIZE_64K, SIZE_64K);
+    fence_piece(1'b1, SIZE_2M, SIZE_64K);
+    fence_piece(1'b1, SIZE_2M, SIZE_4K);
+    fence_piece(1'b1, SIZE_64K, SIZE_4K);
+    fence_open_miss();
+    forget();
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "bare": test_bare();
@@ -577,6 +844,10 @@
       "retention": test_retention();
       "three_hits": test_three_hits();
       "rewalk": test_rewalk();
+      "napot_hits": test_napot_hits();
+      "napot_overlap": test_napot_overlap();
+      "double_hit": test_double_hit();
+      "napot_fence": test_napot_fence();
       "random": test_random(40000);
       "random_long": test_random(150000);
       "directed": begin
@@ -601,6 +872,11 @@
         test_three_hits();
         flush();
         test_rewalk();
+        flush();
+        test_napot_hits();
+        test_napot_overlap();
+        test_double_hit();
+        test_napot_fence();
       end
       default: fail($sformatf("unknown test %s", name));
     endcase

@@ -9,12 +9,19 @@
     zt_ppn_t host_ppn;
   } world_walk_t;
 
-  // Mapping overrides used by directed tests (4 KiB VPN of the page base)
+  // Mapping overrides used by directed tests, keyed by the table (0 for V=0, 1 for the VS stage
+  // of V=1, 2 for the G stage) above the 4 KiB VPN of the page base
   typedef struct {
     zt_size_e size;
     zt_ppn_t ppn;
     bit dirty;
   } world_override_t;
+
+  typedef logic [VPN_W+1:0] world_key_t;
+
+  localparam int unsigned WORLD_HOST = 0;
+  localparam int unsigned WORLD_VS = 1;
+  localparam int unsigned WORLD_G = 2;
 
   // Expected outcome of one lookup
   typedef struct {
@@ -33,7 +40,7 @@
   class tb_world;
 
     static int unsigned world_generation = 0;
-    static world_override_t world_override[zt_vpn_t];
+    static world_override_t world_override[world_key_t];
 
     static function automatic longint unsigned world_mix(input longint unsigned x);
       x ^= x >> 33;
@@ -47,6 +54,7 @@
     static function automatic zt_vpn_t world_mask(input zt_size_e size);
       case (size)
         SIZE_4K: return '1;
+        SIZE_64K: return ~zt_vpn_t'(38'hf);
         SIZE_2M: return ~zt_vpn_t'(38'h1ff);
         SIZE_1G: return ~zt_vpn_t'(38'h3ffff);
         default: return ~zt_vpn_t'(38'h7ffffff);
@@ -57,6 +65,28 @@
       return (a < b) ? a : b;
     endfunction
 
+    // Map one page of a table in place of the hashed tables
+    static function automatic void world_map(input int unsigned table_id, input zt_vpn_t base,
+                                             input zt_size_e size, input zt_ppn_t ppn,
+                                             input bit dirty);
+      world_override[{2'(table_id), base & world_mask(size)}] = '{size: size, ppn: ppn, dirty: dirty};
+    endfunction
+
+    // Override page of a table that holds a VPN, the smallest first
+    static function automatic bit world_find(input int unsigned table_id, input zt_vpn_t vpn,
+                                             output world_override_t found);
+      zt_size_e sizes[4] = '{SIZE_4K, SIZE_64K, SIZE_2M, SIZE_1G};
+      foreach (sizes[i]) begin
+        world_key_t key;
+        key = {2'(table_id), vpn & world_mask(sizes[i])};
+        if (world_override.exists(key) && world_override[key].size == sizes[i]) begin
+          found = world_override[key];
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
     // Guest or host first-stage leaf
     static function automatic void world_vs_leaf(input bit virt, input zt_vmid_t vmid, input zt_asid_t asid,
                                           input zt_vpn_t vpn, output bit valid,
@@ -65,6 +95,15 @@
       longint unsigned space;
       longint unsigned h;
       bit glob;
+      world_override_t found;
+      if (world_find(virt ? WORLD_VS : WORLD_HOST, vpn, found)) begin
+        size = found.size;
+        valid = 1'b1;
+        perm = '{d: found.dirty, a: 1'b1, g: 1'b0, u: 1'b0, x: 1'b1, w: 1'b1, r: 1'b1};
+        pbmt = 2'd0;
+        target = zt_vpn_t'(found.ppn) & world_mask(size);
+        return;
+      end
       glob = !virt && (world_mix(64'h5151 ^ 64'(vpn >> 18)) % 4 == 0);
       space = {virt, 1'b0, (virt ? vmid : 14'd0), (glob ? 16'd0 : asid), 16'd0};
       size = SIZE_4K;
@@ -72,22 +111,9 @@
       if (!virt && vpn[37:27] == 11'd7) size = SIZE_512G;
       else if (h % 16 == 0) size = SIZE_1G;
       else if (h % 16 < 5) size = SIZE_2M;
-      if (world_override.exists(vpn & world_mask(SIZE_2M)) && !virt) begin
-        size = world_override[vpn & world_mask(SIZE_2M)].size;
-      end
-      if (world_override.exists(vpn) && !virt) size = world_override[vpn].size;
+      else if (h % 16 < 8) size = SIZE_64K;
       h = world_mix(space ^ 64'(vpn & world_mask(size)) ^ 64'h77 ^ (64'(world_generation) << 48));
       valid = (h % 29) != 0;
-      if (!virt && (world_override.exists(vpn & world_mask(SIZE_2M)) || world_override.exists(vpn))) begin
-        valid = 1'b1;
-        perm = '{d: 1'b1, a: 1'b1, g: 1'b0, u: 1'b0, x: 1'b1, w: 1'b1, r: 1'b1};
-        perm.d = world_override.exists(vpn) ? world_override[vpn].dirty :
-            world_override[vpn & world_mask(SIZE_2M)].dirty;
-        pbmt = 2'd0;
-        target = zt_vpn_t'(world_override.exists(vpn) ? world_override[vpn].ppn :
-                           world_override[vpn & world_mask(SIZE_2M)].ppn) & world_mask(size);
-        return;
-      end
       perm = '0;
       perm.a = 1'b1;
       perm.g = glob;
@@ -105,10 +131,20 @@
                                          output zt_size_e size, output zt_ppn_t host,
                                          output zt_perm_t perm, output logic [1:0] pbmt);
       longint unsigned h;
+      world_override_t found;
+      if (world_find(WORLD_G, gpn, found)) begin
+        size = found.size;
+        valid = 1'b1;
+        perm = '{d: found.dirty, a: 1'b1, g: 1'b0, u: 1'b1, x: 1'b1, w: 1'b1, r: 1'b1};
+        pbmt = 2'd0;
+        host = found.ppn & {6'h3f, world_mask(size)};
+        return;
+      end
       h = world_mix(64'h9999 ^ (64'(vmid) << 40) ^ 64'(gpn >> 18) ^ (64'(world_generation) << 52));
       size = SIZE_4K;
       if (h % 8 == 0) size = SIZE_1G;
       else if (h % 8 < 4) size = SIZE_2M;
+      else if (h % 8 < 6) size = SIZE_64K;
       h = world_mix(64'h3131 ^ (64'(vmid) << 40) ^ 64'(gpn & world_mask(size)));
       valid = (h % 31) != 0;
       perm = '0;
@@ -185,6 +221,12 @@
       w.entry.tag.vpn = vpn & world_mask(size);
       w.entry.tag.size = size;
       w.entry.leaf.ppn = host & {6'h3f, world_mask(size)};
+
+      // Answer a 64 KiB page as the walk does, with the VPN's low bits in the tag and the PPN
+      if (size == SIZE_64K) begin
+        w.entry.tag.vpn  = vpn;
+        w.entry.leaf.ppn = host;
+      end
       w.entry.leaf.vs_size = s1_bare ? size : vs_size;
       w.entry.leaf.perm_vs = perm_vs;
       w.entry.leaf.perm_g = perm_g;

@@ -78,6 +78,7 @@ module tb_itlb
   int unsigned miss_responses = 0;
   int unsigned events = 0;
   int unsigned hint_requests = 0;
+  zt_vpn_t hint_vpn;
   int unsigned kinds[4];
   zt_lookup_rsp_t last_rsp[PORTS];
   zt_miss_rsp_t last_miss_rsp;
@@ -232,7 +233,10 @@ module tb_itlb
       entry.covered = 1'b0;
       l2_queue.push_back(entry);
       l2_requests++;
-      if (l2_req.hint) hint_requests++;
+      if (l2_req.hint) begin
+        hint_requests++;
+        hint_vpn = l2_req.vpn;
+      end
     end
     if (fence.start) begin
       fence_epoch++;

@@ -184,6 +184,219 @@
     $display("retention: entry kept through a slice reset and cleared by a fence");
   endtask
 
+  // Old and new host PPNs of the remap tests, aligned for every size
+  localparam zt_ppn_t PPN_OLD = 44'h600_0000;
+  localparam zt_ppn_t PPN_NEW = 44'h700_0000;
+
+  // A 1 GiB region outside the hashed 512 GiB page, and a point inside it off every page base
+  localparam zt_vpn_t REGION = 38'h28_0000;
+  localparam zt_vpn_t POINT = REGION | 38'h2_4a35;
+
+  function automatic int unsigned size_bits(input zt_size_e size);
+    case (size)
+      SIZE_4K: return 0;
+      SIZE_64K: return 4;
+      SIZE_2M: return 9;
+      default: return 18;
+    endcase
+  endfunction
+
+  task automatic forget();
+    tb_world::world_override.delete();
+  endtask
+
+  task automatic flush();
+    l2_auto = 1'b1;
+    l2_ready_pct = 80;
+    drain(500);
+    fence.inval = 1'b1;
+    fence.fence = '0;
+    fence.fence.kind = FENCE_FLUSH_ALL;
+    tick();
+    ctx = make_ctx(0);
+    tick();
+  endtask
+
+  // Fetches across the pieces of 64 KiB pages hit after one fill each
+  task automatic test_napot_hits();
+    int unsigned requests;
+    int unsigned hits;
+    for (int unsigned n = 0; n < 4; n++) begin
+      tb_world::world_map(WORLD_HOST, REGION | zt_vpn_t'(38'h1230 * (n + 1)), SIZE_64K,
+                          PPN_OLD + zt_ppn_t'(n * 32'h110), 1'b1);
+      fetch(page_va(REGION | zt_vpn_t'(38'h1230 * (n + 1) + n), 12'h100));
+      drain(100);
+    end
+    requests = l2_requests;
+    hits = 0;
+    for (int unsigned c = 0; c < 400; c++) begin
+      fetch(page_va(REGION | zt_vpn_t'(38'h1230 * (c % 4 + 1) + (c / 4) % 16), 12'((c * 4) % 3968)));
+      hits += (last_rsp[0].kind == RSP_HIT);
+    end
+    if (hits != 400) fail($sformatf("%0d of 400 fetches on 64 KiB pages hit", hits));
+    if (l2_requests != requests) fail("a fetch in another 4 KiB piece of a 64 KiB page missed");
+    forget();
+    $display("napot_hits: 400 fetches hit four 64 KiB pages filled once each");
+  endtask
+
+  // A stale entry that a response overlaps never hits in the response's cycle. A new larger
+  // page is reached by a demand fetch outside the stale entry, and the fetch of the response
+  // cycle lies in both.
+  task automatic double_hit_larger(input zt_size_e held, input zt_size_e fresh);
+    zt_vpn_t trigger;
+    flush();
+    forget();
+    tb_world::world_map(WORLD_HOST, POINT, held, PPN_OLD, 1'b1);
+    fetch(page_va(POINT, 12'h100));
+    drain(100);
+    fetch(page_va(POINT, 12'h108));
+    expect_kind(0, RSP_HIT, $sformatf("held %s page", held.name()));
+    forget();
+    tb_world::world_map(WORLD_HOST, POINT, fresh, PPN_NEW, 1'b1);
+    trigger = POINT ^ (zt_vpn_t'(1) << size_bits(held));
+    l2_auto = 1'b0;
+    l2_ready_pct = 100;
+    fetch(page_va(trigger, 12'h100));
+    expect_kind(0, RSP_MISS, "fetch that reaches the new page");
+    while (find_l2(3'd0) < 0) tick();
+    l2_send(find_l2(3'd0), 1'b0);
+    fetch(page_va(POINT, 12'h110));
+    expect_kind(0, RSP_HIT, $sformatf("fetch on a stale %s entry as a %s page arrives",
+                                      held.name(), fresh.name()));
+    l2_auto = 1'b1;
+    drain(100);
+    forget();
+  endtask
+
+  // A new smaller page inside a stale 2 MiB entry comes as the answer to a hint sent before
+  // the 2 MiB page was filled. The fetch of the response cycle lies only in the stale entry.
+  task automatic double_hit_smaller(input zt_size_e fresh);
+    zt_vpn_t region_2m;
+    zt_vpn_t page_before;
+    zt_vpn_t in_stale;
+    region_2m = POINT & ~zt_vpn_t'(38'h1ff);
+    page_before = region_2m - 1;
+    in_stale = region_2m | 38'h25;
+    flush();
+    forget();
+    tb_world::world_map(WORLD_HOST, page_before, SIZE_4K, PPN_OLD + 44'h1_0001, 1'b1);
+    tb_world::world_map(WORLD_HOST, region_2m, SIZE_2M, PPN_OLD, 1'b1);
+    fetch(page_va(page_before, 12'h100));
+    drain(100);
+    l2_auto = 1'b0;
+    l2_ready_pct = 100;
+    fetch(page_va(page_before, 12'hfc8));
+    expect_kind(0, RSP_HIT, "fetch at the end of the page before the 2 MiB page");
+    while (find_l2(3'd1) < 0) tick();
+    if (hint_vpn != region_2m) fail($sformatf("hint for vpn %h, expected %h", hint_vpn, region_2m));
+
+    // fill the 2 MiB page by a demand fetch while the hint waits, then remap
+    fetch(page_va(in_stale, 12'h100));
+    expect_kind(0, RSP_MISS, "demand fetch in the 2 MiB page");
+    while (find_l2(3'd0) < 0) tick();
+    l2_send(find_l2(3'd0), 1'b0);
+    ticks(4);
+    forget();
+    tb_world::world_map(WORLD_HOST, region_2m, fresh, PPN_NEW, 1'b1);
+    tb_world::world_map(WORLD_HOST, in_stale, SIZE_4K, PPN_NEW + 44'h25, 1'b1);
+    l2_send(find_l2(3'd1), 1'b0);
+    fetch(page_va(in_stale, 12'h108));
+    expect_kind(0, RSP_MISS, $sformatf("fetch on a stale 2 MiB entry as a %s page arrives",
+                                       fresh.name()));
+    l2_auto = 1'b1;
+    drain(100);
+    fetch(page_va(region_2m, 12'h40));
+    expect_kind(0, RSP_HIT, $sformatf("%s page filled by the hint", fresh.name()));
+    drain(100);
+    forget();
+  endtask
+
+  task automatic test_double_hit();
+    double_hit_larger(SIZE_4K, SIZE_64K);
+    double_hit_larger(SIZE_4K, SIZE_2M);
+    double_hit_larger(SIZE_64K, SIZE_2M);
+    double_hit_larger(SIZE_2M, SIZE_1G);
+    double_hit_smaller(SIZE_64K);
+    double_hit_smaller(SIZE_4K);
+    $display("double_hit: stale 4 KiB, 64 KiB and 2 MiB entries in the cycle of a response");
+  endtask
+
+  // The hint at the end of a large page asks for the page after it, not for VA plus the size
+  task automatic hint_after(input zt_size_e size);
+    zt_vpn_t base;
+    zt_vpn_t next;
+    int unsigned hints;
+    flush();
+    forget();
+    base = POINT & tb_world::world_mask(size);
+    next = base + (zt_vpn_t'(1) << size_bits(size));
+    tb_world::world_map(WORLD_HOST, base, size, PPN_OLD, 1'b1);
+    tb_world::world_map(WORLD_HOST, next, SIZE_4K, PPN_NEW, 1'b1);
+    tb_world::world_map(WORLD_HOST, next + 1, SIZE_4K, PPN_NEW + 44'h1, 1'b1);
+    fetch(page_va(base, 12'h100));
+    drain(100);
+    hints = hint_requests;
+    fetch(page_va(base, 12'hfc0));
+    ticks(6);
+    if (hint_requests != hints) fail($sformatf("hint at the end of the first 4 KiB of a %s page",
+                                               size.name()));
+    fetch(page_va(next - 1, 12'hfd0));
+    expect_kind(0, RSP_HIT, $sformatf("fetch at the end of a %s page", size.name()));
+    ticks(6);
+    if (hint_requests != hints + 1) fail($sformatf("no hint at the end of a %s page", size.name()));
+    else if (hint_vpn != next) begin
+      fail($sformatf("hint at the end of a %s page for vpn %h, expected %h", size.name(), hint_vpn,
+                     next));
+    end
+    drain(100);
+    fetch(page_va(next, 12'h80));
+    expect_kind(0, RSP_HIT, "4 KiB page after the large page, filled by the hint");
+    drain(100);
+    $display("hint_napot: the hint at the end of a %s page asked for vpn %h", size.name(), next);
+    forget();
+  endtask
+
+  task automatic test_hint_napot();
+    hint_after(SIZE_64K);
+    hint_after(SIZE_2M);
+  endtask
+
+  // Fences match ITLB entries at their VS leaf size
+  task automatic test_napot_fence();
+    zt_size_e vs_sizes[2] = '{SIZE_2M, SIZE_64K};
+    foreach (vs_sizes[i]) begin
+      zt_vpn_t gpn;
+      flush();
+      forget();
+      gpn = 38'h12_0000 | (POINT & ~tb_world::world_mask(vs_sizes[i]));
+      tb_world::world_map(WORLD_VS, POINT, vs_sizes[i], 44'h12_0000, 1'b1);
+      tb_world::world_map(WORLD_G, gpn, vs_sizes[i] == SIZE_2M ? SIZE_64K : SIZE_4K, PPN_OLD, 1'b1);
+      set_req(0, page_va(POINT, 12'h100), ACC_FETCH, 1'b1, PRIV_S);
+      tick();
+      drain(100);
+      set_req(0, page_va(POINT, 12'h108), ACC_FETCH, 1'b1, PRIV_S);
+      tick();
+      expect_kind(0, RSP_HIT, "fractured entry before the fence");
+      forget();
+      tb_world::world_map(WORLD_VS, POINT, vs_sizes[i], 44'h12_0000, 1'b1);
+      tb_world::world_map(WORLD_G, gpn, vs_sizes[i] == SIZE_2M ? SIZE_64K : SIZE_4K, PPN_NEW, 1'b1);
+      fence.inval = 1'b1;
+      fence.fence = '0;
+      fence.fence.kind = FENCE_HFENCE_VVMA;
+      fence.fence.vmid = ctx.hgatp.vmid;
+      fence.fence.has_addr = 1'b1;
+      fence.fence.addr = page_va(POINT ^ (vs_sizes[i] == SIZE_2M ? 38'h10 : 38'h1), 12'h0);
+      tick();
+      set_req(0, page_va(POINT, 12'h110), ACC_FETCH, 1'b1, PRIV_S);
+      tick();
+      expect_kind(0, RSP_MISS, $sformatf("fractured entry under a %s VS leaf after a fence at another piece",
+                                         vs_sizes[i].name()));
+      drain(100);
+    end
+    forget();
+    $display("napot_fence: fractured entries under 2 MiB and 64 KiB VS leaves fenced at another piece");
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "hint": test_hint();
@@ -191,6 +404,10 @@
       "hint_merge": test_hint_merge();
       "fill_bypass": test_fill_bypass();
       "retention": test_retention();
+      "napot_hits": test_napot_hits();
+      "double_hit": test_double_hit();
+      "hint_napot": test_hint_napot();
+      "napot_fence": test_napot_fence();
       "random": test_random(40000);
       default: fail($sformatf("unknown test %s", name));
     endcase
