@@ -424,15 +424,16 @@ one cycle later on the response port with ``valid`` 1 and one of four kinds.
    * - ``RSP_RETRY``
      - No miss-queue entry was free. You must present the lookup again later.
 
-The ports stay ready in normal operation. Ready is low while the slice is in reset, and whenever
-the core is not AWAKE (see `Power states`_), which includes the wake after a reset and the replay
-of the sleep queue. The three DTLB ports are looked up in the same cycle and do not depend on
-each other. Hits update the pseudo-LRU state in port order. When a fetch hits in the last 64 bytes
-of its page, the ITLB may also ask the L2 for the next page. That request never answers at the
-port. A fault on it is dropped, and the same page is not asked for again until the next fence
-starts. The request carries the ``hint`` flag to the L2. A hint fills the L2 and the ITLB like a
-demand miss and is walked as a demand walk, but it is not a demand miss for the prefetcher or the
-counters.
+The ports stay ready in normal operation. Ready is low while the slice is in reset, and whenever the
+core is not AWAKE (see `Power states`_), which includes the wake after a reset and the replay of the
+sleep queue. The three DTLB ports are looked up in the same cycle and do not depend on each other.
+Hits update the pseudo-LRU state in port order. When a fetch hits in the last 64 bytes of its page,
+the ITLB may also ask the L2 for the next page. That page starts at the base of the hit entry's page
+plus the entry's size, which for a 64 KiB or larger page is not the VA plus the size. That request
+never answers at the port. A fault on it is dropped, and the same page is not asked for again until
+the next fence starts. The request carries the ``hint`` flag to the L2. A hint fills the L2 and the
+ITLB like a demand miss and is walked as a demand walk, but it is not a demand miss for the
+prefetcher or the counters.
 
 A miss merges into an open miss-queue entry with the same key (4 KiB page, translation context,
 access class and privilege), including an entry opened in the same cycle by another port. The DTLB
@@ -554,8 +555,8 @@ Entries and matching
 
 An entry holds a final translation, from a VA to a host physical page. For V=1 it combines the VS
 stage and the G stage, and its page size is the smaller of the two leaf sizes. Page sizes are 4 KiB,
-2 MiB, 1 GiB and 512 GiB. A 512 GiB page, and a combined entry whose G leaf is smaller than its VS
-leaf, are held in the L1s only.
+64 KiB, 2 MiB, 1 GiB and 512 GiB. A 512 GiB page, and a combined entry whose G leaf is smaller than
+its VS leaf, are held in the L1s only.
 
 .. list-table:: Entry tag
    :header-rows: 1
@@ -580,9 +581,19 @@ leaf, are held in the L1s only.
    * - ``size``
      - page size
 
-An entry is only created from PTEs whose A bit is set. A fill first invalidates every L1 entry of
-the same context whose range overlaps the new entry, whatever the sizes, so one lookup never matches
-two entries, and a translation arriving in the lookup's cycle takes the place of the stored entry.
+An entry is only created from PTEs whose A bit is set. A lookup compares the VPN above the entry's
+page size and takes the bits below it from the VA. A 64 KiB entry compares VPN[37:4], so PA[15:12]
+is VA[15:12], and the bits of ``vpn`` and ``ppn`` below the page size are ignored.
+
+A fill into an L1 removes every entry of the same context whose page overlaps the new page,
+compared at the larger of the two sizes, so one lookup never matches two entries. A global entry
+counts as the same context for every ASID. Such an entry is normally gone already, because the
+fence that follows a remap removes it, but a remap without a fence can leave a stale 4 KiB entry
+under a new 64 KiB page, or a stale 2 MiB entry over a new 4 KiB page, and the fill removes it too.
+
+A translation arriving at an L1 takes part in the lookups of its cycle. In that cycle the entries
+that it overlaps are left out of the hits, whatever their size. A lookup in the arriving page takes
+the new translation, and a lookup that lies only in an overlapped entry misses.
 
 Permission check
 ~~~~~~~~~~~~~~~~
@@ -1077,7 +1088,9 @@ A fence is executed in five steps.
    demand lookups. An unfiltered fence clears every valid bit in one cycle.
 3. Drain. The fence waits until every L2 lookup that read the valid bits before the last clear, and
    every walk answer issued before it, has been delivered to the L1s.
-4. L1. The DTLB and ITLB invalidate every covered entry in one cycle.
+4. L1. The DTLB and ITLB invalidate every covered entry in one cycle. Each entry is compared at
+   the size of its VS leaf (its own size when the first stage is Bare), so a fractured 64 KiB or
+   4 KiB entry under a 2 MiB or 64 KiB VS leaf is removed by an address in any piece of that leaf.
 5. Done. The core gets ``fence_core_done``, or for a fence delivered by the hub, the hub gets the
    slice's acknowledgment.
 
