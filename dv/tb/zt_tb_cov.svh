@@ -508,7 +508,10 @@ class zt_cov;
       sample_reason(rsp.fault);
       if (rsp.fault.reason == RSN_RESERVED_BITS) sample_napot_reserved(world, tag_first[c][l1][t]);
     end else begin
-      if (latency < 20) sample_l2_page(world, tag_first[c][l1][t]);
+      // a G-stage leaf hit can answer as fast, but not for a page answered before
+      if (latency < 20 &&
+          answered[c].exists({tag_first[c][l1][t].req.virt, tag_first[c][l1][t].req.va[63:12]}))
+        sample_l2_page(world, tag_first[c][l1][t]);
 
       // sample before marking the page answered, which would hide its own G-stage leaf hit
       if (tag_alone[c][l1][t] && tag_id[c][l1][t] != -2) sample_wcache(world, c, l1, t);
