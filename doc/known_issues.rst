@@ -136,6 +136,17 @@ Weaknesses
        replays, as the handshakes show it. The completed wake is the accepted RUN, not the
        slice's wake-done report. The G-stage leaf hit excludes pages the core was answered
        since its last fence, but not pages the prefetcher put in the L2.
+   * - 64 KiB cover bins not hit
+     - The G-stage leaf hit sizes (``cg_gleaf``) and the fractured 64 KiB hits on every L1 port
+       (``cg_page``) were not hit in the random and nested tests run on the merged 64 KiB RTL,
+       and are listed in ``dv/coverage_known_misses.tsv``. A G-stage leaf hit is counted only on
+       a walk with vsatp Bare that runs alone on its core, which the random guest rarely makes,
+       and page sizes of hits are sampled on every eighth hit. The directed 64 KiB tests were
+       read but not run for coverage here.
+   * - L2 hit sizes inferred at the ports
+     - ``cg_l2_page`` counts a miss answered within 20 cycles for a page the core was answered
+       before as an L2 hit of the array that holds its size. The ports do not show which of
+       superpage ways 0 and 1 held a 2 MiB page, so the two share one bin.
    * - Wake report not in the protocol models
      - The cycle model numbers drains and wakes with the request bit and decides on echoed reports,
        but its cores leave ASLEEP_OFF and REPLAY without the slice's ``woken`` report, because it
