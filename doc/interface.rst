@@ -591,9 +591,10 @@ counts as the same context for every ASID. Such an entry is normally gone alread
 fence that follows a remap removes it, but a remap without a fence can leave a stale 4 KiB entry
 under a new 64 KiB page, or a stale 2 MiB entry over a new 4 KiB page, and the fill removes it too.
 
-A translation arriving at an L1 takes part in the lookups of its cycle. In that cycle the entries
-that it overlaps are left out of the hits, whatever their size. A lookup in the arriving page takes
-the new translation, and a lookup that lies only in an overlapped entry misses.
+A translation arriving at an L1 takes part in the lookups of its cycle when it is stored. In that
+cycle the entries that it overlaps are left out of the hits, whatever their size, even when the L1
+drops the translation because a fence covers its miss. A lookup in the arriving page takes the new
+translation, and a lookup that lies only in an overlapped entry misses.
 
 Permission check
 ~~~~~~~~~~~~~~~~

@@ -57,6 +57,7 @@ module zt_dtlb
   zt_lookup_rsp_t [PORTS-1:0]      rsp_d;
   zt_lookup_rsp_t [PORTS-1:0]      rsp_q;
   logic                            rsp_fill;
+  logic                            rsp_arrive;
 
   assign dtlb_lsu_ready = {PORTS{ports_open}};
 
@@ -79,6 +80,10 @@ module zt_dtlb
           !zt_gpa_in_range(lsu_dtlb_req[p].va, lookup_regime[p].g_mode);
     end
   end
+
+  // Find an answer that may fill, from the L2's flops
+  assign rsp_arrive = l2_dtlb_rsp.valid && !l2_dtlb_rsp.nofill &&
+      (l2_dtlb_rsp.fault.exc == EXC_NONE);
 
   zt_l1_array #(
       .ENTRIES(ENTRIES),
@@ -108,6 +113,7 @@ module zt_dtlb
       .probe_asid   ('0),
       .probe_regime ('0),
       .probe_hit    (probe_hit),
+      .fill_arrive  (rsp_arrive),
       .fill_valid   (rsp_fill),
       .fill_entry   (l2_dtlb_rsp.entry),
       .inval_valid  (fence_dtlb_req.inval),

@@ -46,6 +46,7 @@ module zt_itlb
   zt_mq_tag_t miss_tag;
   logic miss_retry;
   logic rsp_fill;
+  logic rsp_arrive;
   zt_lookup_rsp_t rsp_d;
   zt_lookup_rsp_t rsp_q;
 
@@ -83,6 +84,10 @@ module zt_itlb
       ifu_itlb_req.va, lookup_regime.g_mode
   );
 
+  // Find an answer that may fill, from the L2's flops
+  assign rsp_arrive = l2_itlb_rsp.valid && !l2_itlb_rsp.nofill &&
+      (l2_itlb_rsp.fault.exc == EXC_NONE);
+
   zt_l1_array #(
       .ENTRIES(ITLB_ENTRIES),
       .PORTS  (1)
@@ -111,6 +116,7 @@ module zt_itlb
       .probe_asid   (zt_ctx_asid(core_itlb_ctx, hint_next_virt_q)),
       .probe_regime (hint_regime),
       .probe_hit    (probe_hit),
+      .fill_arrive  (rsp_arrive),
       .fill_valid   (rsp_fill),
       .fill_entry   (l2_itlb_rsp.entry),
       .inval_valid  (fence_itlb_req.inval),

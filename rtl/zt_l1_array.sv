@@ -35,7 +35,8 @@ module zt_l1_array
     input  zt_regime_t probe_regime,
     output logic       probe_hit,
 
-    // fill and invalidate
+    // fill and invalidate; fill_arrive is an answer that may fill, known early from its flops
+    input logic      fill_arrive,
     input logic      fill_valid,
     input zt_entry_t fill_entry,
     input logic      inval_valid,
@@ -110,8 +111,10 @@ module zt_l1_array
   end
 
   // Compare tags and check permissions of every entry and the arriving fill in parallel.
-  // Entries that the fill overlaps are left out of this cycle's hits, so that a stale entry of
-  // any size never joins the fill in the one-hot OR.
+  // Entries that the answer overlaps are left out of this cycle's hits, so that a stale entry of
+  // any size never joins the fill in the one-hot OR. The mask takes the early arrival rather
+  // than fill_valid, which the miss queue's fence marks decide late, and an answer the queue
+  // then drops costs only misses in its cycle.
   always_comb begin
     for (int unsigned p = 0; p < PORTS; p++) begin
       zt_ppn_t ppn_any;
@@ -126,7 +129,7 @@ module zt_l1_array
       check_any = '0;
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         zt_check_t check;
-        match[p][e] = lookup_valid[p] && valid_q[e] && !(fill_valid && overlap[e]) && tag_hit(
+        match[p][e] = lookup_valid[p] && valid_q[e] && !(fill_arrive && overlap[e]) && tag_hit(
           entry_q[e].tag,
           care_q[e],
           lookup_vpn[p],
