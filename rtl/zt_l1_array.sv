@@ -110,11 +110,9 @@ module zt_l1_array
     end
   end
 
-  // Compare tags and check permissions of every entry and the arriving fill in parallel.
-  // Entries that the answer overlaps are left out of this cycle's hits, so that a stale entry of
-  // any size never joins the fill in the one-hot OR. The mask takes the early arrival rather
-  // than fill_valid, which the miss queue's fence marks decide late, and an answer the queue
-  // then drops costs only misses in its cycle.
+  // Compare every entry and the arriving fill in parallel. Entries that an arriving answer
+  // overlaps are left out of the hits, so a stale entry never joins the fill in the one-hot OR.
+  // The mask uses fill_arrive because fill_valid comes late from the miss queue's fence marks.
   always_comb begin
     for (int unsigned p = 0; p < PORTS; p++) begin
       zt_ppn_t ppn_any;
