@@ -73,7 +73,6 @@ module zt_dtlb_mq
   logic [PORTS-1:0][DEPTH-1:0] alloc_slot;
   logic [PORTS-1:0] alloc;
   logic [COUNT_W-1:0] alloc_count;
-  logic [COUNT_W-1:0] alloc_count_q;
   logic [DEPTH-1:0] alloc_any;
   logic [PORTS-1:0][DEPTH-1:0] hit_entries;
   logic [PORTS-1:0][PORTS-1:0] same_key;
@@ -402,6 +401,8 @@ module zt_dtlb_mq
   // Spread simultaneous allocations over one event pulse each. The allocation count is
   // registered first, because it is decided at the end of the lookup path and the count's
   // adder does not fit behind it. The pulses come one cycle later.
+  logic [COUNT_W-1:0] alloc_count_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) alloc_count_q <= '0;
     else alloc_count_q <= alloc_count;
