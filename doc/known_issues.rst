@@ -153,6 +153,11 @@ Weaknesses
        gone, so an SFENCE.VMA or HFENCE.VVMA with an address covers every miss of its context in
        the same 1 GiB page (512 GiB for Sv48). Those misses take no more merges and fill nothing,
        so under a stream of address fences the next access to such a page walks again.
+   * - L1 replacement sees hits late
+     - The L1s choose the slot of the next fill a cycle ahead from their pseudo-LRU state, which
+       takes each hit one cycle after its lookup. A hit in the cycle before a fill, or in the
+       fill's own cycle, does not protect its entry from that fill. Found by reasoning, not
+       measured.
    * - Address fences drop every prefetch stream of their context
      - The prefetcher compares contexts only, so an address fence drops the streams of its ASID
        whatever their pages.
