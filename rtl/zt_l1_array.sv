@@ -35,7 +35,8 @@ module zt_l1_array
     input  zt_regime_t probe_regime,
     output logic       probe_hit,
 
-    // fill and invalidate
+    // fill and invalidate; fill_arrive is an answer that may fill, known early from its flops
+    input logic      fill_arrive,
     input logic      fill_valid,
     input zt_entry_t fill_entry,
     input logic      inval_valid,
@@ -109,9 +110,9 @@ module zt_l1_array
     end
   end
 
-  // Compare tags and check permissions of every entry and the arriving fill in parallel.
-  // Entries that the fill overlaps are left out of this cycle's hits, so that a stale entry of
-  // any size never joins the fill in the one-hot OR.
+  // Compare every entry and the arriving fill in parallel. Entries that an arriving answer
+  // overlaps are left out of the hits, so a stale entry never joins the fill in the one-hot OR.
+  // The mask uses fill_arrive because fill_valid comes late from the miss queue's fence marks.
   always_comb begin
     for (int unsigned p = 0; p < PORTS; p++) begin
       zt_ppn_t ppn_any;
@@ -126,7 +127,7 @@ module zt_l1_array
       check_any = '0;
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         zt_check_t check;
-        match[p][e] = lookup_valid[p] && valid_q[e] && !(fill_valid && overlap[e]) && tag_hit(
+        match[p][e] = lookup_valid[p] && valid_q[e] && !(fill_arrive && overlap[e]) && tag_hit(
           entry_q[e].tag,
           care_q[e],
           lookup_vpn[p],
