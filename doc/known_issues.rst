@@ -143,6 +143,14 @@ Weaknesses
        a walk with vsatp Bare that runs alone on its core, which the random guest rarely makes,
        and page sizes of hits are sampled on every eighth hit. The directed 64 KiB tests were
        read but not run for coverage here.
+   * - Edits of both stages of one guest address between fences
+     - The scoreboard accepts, for an edited address, the whole old translation or the whole new
+       one until a covering fence is done. A walk that reads an old first-stage leaf and a new
+       G-stage leaf gives a mix that the privileged architecture allows and the scoreboard
+       fails. ``random`` on seed 4 (default build, not a listed seed) fails this way at cycle
+       10745 with a guest-page A-clear fault where the current first-stage leaf denies the load.
+       That this is the mix was found by reasoning and not confirmed with a trace. The listed
+       random seeds pass.
    * - L2 hit sizes inferred at the ports
      - ``cg_l2_page`` counts a miss answered within 20 cycles for a page the core was answered
        before as an L2 hit of the array that holds its size. The ports do not show which of
