@@ -125,6 +125,25 @@ Weaknesses
        replays, as the handshakes show it. The completed wake is the accepted RUN, not the
        slice's wake-done report. The G-stage leaf hit excludes pages the core was answered
        since its last fence, but not pages the prefetcher put in the L2.
+   * - 64 KiB cover bins not hit
+     - The G-stage leaf hit sizes (``cg_gleaf``) and the fractured 64 KiB hits on every L1 port
+       (``cg_page``) were not hit in the random and nested tests run on the merged 64 KiB RTL,
+       and are listed in ``dv/coverage_known_misses.tsv``. A G-stage leaf hit is counted only on
+       a walk with vsatp Bare that runs alone on its core, which the random guest rarely makes,
+       and page sizes of hits are sampled on every eighth hit. The directed 64 KiB tests were
+       read but not run for coverage here.
+   * - Edits of both stages of one guest address between fences
+     - The scoreboard accepts, for an edited address, the whole old translation or the whole new
+       one until a covering fence is done. A walk that reads an old first-stage leaf and a new
+       G-stage leaf gives a mix that the privileged architecture allows and the scoreboard
+       fails. ``random`` on seed 4 (default build, not a listed seed) fails this way at cycle
+       10745 with a guest-page A-clear fault where the current first-stage leaf denies the load.
+       That this is the mix was found by reasoning and not confirmed with a trace. The listed
+       random seeds pass.
+   * - L2 hit sizes inferred at the ports
+     - ``cg_l2_page`` counts a miss answered within 20 cycles for a page the core was answered
+       before as an L2 hit of the array that holds its size. The ports do not show which of
+       superpage ways 0 and 1 held a 2 MiB page, so the two share one bin.
    * - Wake report not in the protocol models
      - The cycle model numbers drains and wakes with the request bit and decides on echoed reports,
        but its cores leave ASLEEP_OFF and REPLAY without the slice's ``woken`` report, because it
@@ -146,6 +165,11 @@ Weaknesses
      - Way 2 of the superpage array holds one 64 KiB page per index, so 64 KiB pages whose
        VA[21:16] agree replace each other, and the L2 holds at most 64 of them (4 MiB). 2 MiB
        pages keep two ways (128 entries).
+   * - L1 replacement sees hits late
+     - The L1s choose the slot of the next fill a cycle ahead from their pseudo-LRU state, which
+       takes each hit one cycle after its lookup. A hit in the cycle before a fill, or in the
+       fill's own cycle, does not protect its entry from that fill. Found by reasoning, not
+       measured.
    * - Address fences drop every prefetch stream of their context
      - The prefetcher compares contexts only, so an address fence drops the streams of its ASID
        whatever their pages.
@@ -237,7 +261,8 @@ Weaknesses
        line. The equivalence proofs of M018 and M038 date from before the walk match of fences
        and the DTLB event count changed both miss queues, and were not run again. By reading, neither
        change touches the faulty lines or what they drive, and the demand bit of the ITLB miss
-       queue's demand flags is still read nowhere.
+       queue's demand flags is still read nowhere. That bit has since been removed, and M038 left
+       the table with its line.
    * - CI run time close to its aim
      - ``.ci/run`` took 1,631 s on a clean clone on 8 cores, against the half-hour aim, and an
        earlier run 1,756 s. The four cluster testbench builds with coverage points take most of it

@@ -398,8 +398,16 @@ module zt_dtlb_mq
     end
   end
 
-  // Spread simultaneous allocations over one event pulse each. The next count is formed for
-  // every allocation count ahead, so that the late count only selects it.
+  // Spread simultaneous allocations over one event pulse each. The allocation count is
+  // registered first, because it is decided at the end of the lookup path and the count's
+  // adder does not fit behind it. The pulses come one cycle later.
+  logic [COUNT_W-1:0] alloc_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) alloc_count_q <= '0;
+    else alloc_count_q <= alloc_count;
+  end
+
   always_comb begin
     for (int unsigned k = 0; k <= PORTS; k++) begin
       event_next[k] = event_count_q + EVENT_W'(k) - EVENT_W'((event_count_q != '0) || (k != 0));
@@ -411,8 +419,8 @@ module zt_dtlb_mq
       event_count_q <= '0;
       event_miss_q  <= 1'b0;
     end else begin
-      event_miss_q  <= (event_count_q != '0) || (alloc_count != '0);
-      event_count_q <= event_next[alloc_count];
+      event_miss_q  <= (event_count_q != '0) || (alloc_count_q != '0);
+      event_count_q <= event_next[alloc_count_q];
     end
   end
 
