@@ -31,11 +31,30 @@ module tb_slice_pwr;
   logic ptw_mem_rready;
   zt_pmp_req_t ptw_pmp_req;
 
+  // Power agent and reset sequencer ahead of the slice, as in the cluster, for sync_late only
+  bit joined = 1'b0;
+  zt_pwr_req_t pctl_pwr_req = '0;
+  zt_pwr_rsp_t pwr_pctl_rsp;
+  zt_pwr_slice_t agent_slice_ctl;
+  zt_slice_pwr_t slice_pwr_status_q;
+  logic agent_slice_clamp;
+  logic agent_ports_open;
+  zt_core_state_e agent_state;
+  logic agent_reset;
+  logic agent_commit;
+  logic seq_core_rst_n = 1'b1;
+  logic seq_core_ret_rst_n = 1'b1;
+  logic seq_slice_rst_n;
+  logic seq_slice_ret_rst_n;
+  logic seq_slice_clamp;
+  logic seq_slice_ret_hold;
+  logic seq_slice_ports_open;
+
   zt_slice u_slice (
       .clk                (clk),
-      .rst_n              (rst_n),
-      .ret_rst_n          (rst_n),
-      .ret_hold           (!rst_n),
+      .rst_n              (joined ? seq_slice_rst_n : rst_n),
+      .ret_rst_n          (joined ? seq_slice_ret_rst_n : rst_n),
+      .ret_hold           (joined ? seq_slice_ret_hold : !rst_n),
       .lsu_dtlb_req       (lsu_dtlb_req),
       .dtlb_lsu_ready     (dtlb_lsu_ready),
       .dtlb_lsu_rsp       (dtlb_lsu_rsp),
@@ -52,7 +71,7 @@ module tb_slice_pwr;
       .hub_slice_sync     (hub_slice_sync),
       .hub_slice_fence    (hub_slice_fence),
       .slice_hub_ack      (slice_hub_ack),
-      .pwr_slice_ctl      (pwr_slice_ctl),
+      .pwr_slice_ctl      (joined ? agent_slice_ctl : pwr_slice_ctl),
       .slice_pwr_status   (slice_pwr_status),
       .slice_perf_event   (slice_perf_event),
       .perf_slice_pref_cfg(perf_slice_pref_cfg),
@@ -67,14 +86,6 @@ module tb_slice_pwr;
   );
 
   // Reset sequencer, driven on its own
-  logic seq_core_rst_n = 1'b1;
-  logic seq_core_ret_rst_n = 1'b1;
-  logic seq_slice_rst_n;
-  logic seq_slice_ret_rst_n;
-  logic seq_slice_clamp;
-  logic seq_slice_ret_hold;
-  logic seq_slice_ports_open;
-
   zt_slice_rst u_slice_rst (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -86,6 +97,34 @@ module tb_slice_pwr;
       .slice_ret_hold  (seq_slice_ret_hold),
       .slice_ports_open(seq_slice_ports_open)
   );
+
+  // Hold the agent in reset in the other tests, which drive the slice's power port themselves
+  zt_pwr u_pwr (
+      .clk                (clk),
+      .rst_n              (rst_n && joined),
+      .pctl_pwr_req       (pctl_pwr_req),
+      .pwr_pctl_rsp       (pwr_pctl_rsp),
+      .rst_pwr_reset      (seq_slice_clamp),
+      .rst_pwr_ret_reset  (!seq_slice_ret_rst_n),
+      .rst_pwr_closing    (!seq_slice_ports_open),
+      .slice_pwr_status   (slice_pwr_status_q),
+      .pwr_slice_ctl      (agent_slice_ctl),
+      .pwr_slice_clamp    (agent_slice_clamp),
+      .pwr_ports_open     (agent_ports_open),
+      .pwr_hub_state      (agent_state),
+      .pwr_hub_reset      (agent_reset),
+      .pwr_hub_commit     (agent_commit),
+      .hub_pwr_busy       (1'b0),
+      .hub_pwr_replay_done(1'b1),
+      .hub_pwr_hold       (1'b0)
+  );
+
+  // Clamp and register the status at the always-on edge, as the cluster does
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slice_pwr_status_q <= '0;
+    else if (seq_slice_clamp || agent_slice_clamp) slice_pwr_status_q <= '0;
+    else slice_pwr_status_q <= slice_pwr_status;
+  end
 
   always #5 clk = ~clk;
 
@@ -457,6 +496,176 @@ module tb_slice_pwr;
     else $display("rst_pulse: every short pulse caught at %0d offsets", length + 2 - FIRST_WIDTH);
   endtask
 
+  // Phases of the two synchronizers that take the port close
+  typedef enum int {
+    ON_TIME,
+    AGENT_LATE,
+    SEQ_LATE,
+    BOTH_LATE
+  } sync_phase_e;
+
+  // Activity of the agent when core_rst_n falls
+  typedef enum int {
+    WAKE_RET,
+    WAKE_OFF,
+    SLEEP,
+    REOPEN
+  } close_kind_e;
+
+  // Cycles that core_rst_n stays low in each case
+  localparam int unsigned CLOSE_LOW_CYCLES = 12;
+  // Cycles that the slice checker wants between a wake pulse in the slice's register and the freeze
+  localparam int unsigned FREEZE_GAP_CYCLES = 2;
+
+  bit watch;
+  int hold_at;
+  int pulse_at;
+  int frozen_pulses;
+
+  // Note the first freeze, the last wake pulse in the slice's register up to it, and any pulse
+  // under the freeze
+  always @(negedge clk) begin
+    if (watch) begin
+      if (seq_slice_ret_hold && hold_at < 0) hold_at = cycle;
+      if ((u_slice.pwr_ctl_q.wake_ret || u_slice.pwr_ctl_q.wake_off) &&
+          (hold_at < 0 || hold_at == cycle)) begin
+        pulse_at = cycle;
+      end
+      if ((u_slice.pwr_ctl_q.wake_ret || u_slice.pwr_ctl_q.wake_off) && seq_slice_ret_hold) begin
+        frozen_pulses++;
+      end
+    end
+  end
+
+  // Drop the power request once it is answered, as the power controller does
+  always @(negedge clk) begin
+    if (joined && pctl_pwr_req.req && (pwr_pctl_rsp.accept || pwr_pctl_rsp.deny)) begin
+      pctl_pwr_req.req = 1'b0;
+    end
+  end
+
+  // Wait until the core is awake with its ports open and no request outstanding, and ask for a
+  // wake when it stays asleep
+  task automatic settle();
+    for (int count = 0; count < 200; count++) begin
+      if (agent_state == CS_AWAKE && seq_slice_ports_open && !seq_slice_clamp &&
+          !pctl_pwr_req.req && pwr_pctl_rsp == '0) begin
+        return;
+      end
+      if ((agent_state == CS_ASLEEP_RET || agent_state == CS_ASLEEP_OFF) && !pctl_pwr_req.req &&
+          pwr_pctl_rsp == '0 && seq_slice_ports_open && !seq_slice_clamp) begin
+        pctl_pwr_req = '{req: 1'b1, state: PWR_RUN};
+      end
+      step(1);
+    end
+    fail("core not awake with open ports after a close case");
+  endtask
+
+  // Put the core to sleep through the agent
+  task automatic sleep(input zt_pwr_state_e target);
+    pctl_pwr_req = '{req: 1'b1, state: target};
+    for (int count = 0; count < 40 && (pctl_pwr_req.req || pwr_pctl_rsp != '0); count++) step(1);
+    step(1);
+    if (agent_state != (target == PWR_OFF ? CS_ASLEEP_OFF : CS_ASLEEP_RET)) begin
+      fail($sformatf("core not asleep after a %s request", target.name()));
+    end
+  endtask
+
+  // Set the two synchronizers that take the port close for one phase
+  task automatic set_phase(input sync_phase_e phase);
+    u_pwr.u_sync_closing.late = (phase == AGENT_LATE || phase == BOTH_LATE);
+    u_slice_rst.u_sync_core.late = (phase == SEQ_LATE || phase == BOTH_LATE);
+  endtask
+
+  // Drop core_rst_n OFFSET cycles after a request, or after the ports reopen, and return the
+  // spare cycles between the last wake pulse before the freeze and the freeze
+  task automatic close_case(input sync_phase_e phase, input close_kind_e kind, input int offset,
+                            output int spare);
+    int fall_cycle;
+    string pulse_text;
+    settle();
+    set_phase(phase);
+    if (kind == WAKE_RET) sleep(PWR_RET);
+    if (kind == WAKE_OFF) sleep(PWR_OFF);
+    hold_at = -1;
+    pulse_at = -1;
+    frozen_pulses = 0;
+
+    // Start the activity, then close the ports
+    if (kind == REOPEN) begin
+      seq_core_rst_n = 1'b0;
+      step(FIRST_WIDTH);
+      seq_core_rst_n = 1'b1;
+      for (int count = 0; count < 40 && !seq_slice_ports_open; count++) step(1);
+      watch = 1'b1;
+    end else begin
+      watch = 1'b1;
+      if (offset >= 0) pctl_pwr_req = '{req: 1'b1, state: kind == SLEEP ? PWR_RET : PWR_RUN};
+    end
+    if (offset < 0) begin
+      fall_cycle = cycle;
+      seq_core_rst_n = 1'b0;
+      step(-offset);
+      pctl_pwr_req = '{req: 1'b1, state: kind == SLEEP ? PWR_RET : PWR_RUN};
+      step(CLOSE_LOW_CYCLES + offset);
+    end else begin
+      step(offset);
+      fall_cycle = cycle;
+      seq_core_rst_n = 1'b0;
+      step(CLOSE_LOW_CYCLES);
+    end
+    seq_core_rst_n = 1'b1;
+    settle();
+    watch = 1'b0;
+
+    // Check and print the margin
+    spare = 0;
+    if (hold_at < 0) fail("no freeze after the port close");
+    if (frozen_pulses != 0) fail($sformatf("%0d wake pulses in the slice under the freeze",
+                                           frozen_pulses));
+    if (pulse_at < 0) begin
+      pulse_text = "no pulse before the freeze";
+      spare = 99;
+    end else begin
+      spare = hold_at - pulse_at - FREEZE_GAP_CYCLES;
+      pulse_text = $sformatf("pulse in the slice at edge %0d, margin %0d cycles, %0d spare",
+                             pulse_at - fall_cycle, hold_at - pulse_at, spare);
+      if (spare < 0) fail($sformatf("wake pulse %0d cycles before the freeze, %0d needed",
+                                    hold_at - pulse_at, FREEZE_GAP_CYCLES));
+    end
+    $display("sync_late: %-10s %-8s offset %2d: freeze at edge %0d, %s", phase.name(), kind.name(),
+             offset, hold_at - fall_cycle, pulse_text);
+  endtask
+
+  // Sweep the port close over the phases of both synchronizers and over the agent's activity
+  task automatic check_sync_late();
+    int spare;
+    int least;
+    sync_phase_e phase;
+
+    // Check the instances that the plusarg chose
+    if (!u_pwr.u_sync_closing.late || u_slice_rst.u_sync_core.late || u_pwr.u_sync_req.late) begin
+      fail("+sync_late=u_pwr.u_sync_closing did not choose only the agent's close synchronizer");
+    end
+    for (int index = 0; index < 4; index++) begin
+      phase = sync_phase_e'(index);
+      least = 99;
+      for (int offset = -1; offset <= 5; offset++) begin
+        close_case(phase, WAKE_RET, offset, spare);
+        least = (spare < least) ? spare : least;
+        close_case(phase, WAKE_OFF, offset, spare);
+        least = (spare < least) ? spare : least;
+        close_case(phase, SLEEP, offset, spare);
+        least = (spare < least) ? spare : least;
+      end
+      for (int offset = 0; offset <= 4; offset++) begin
+        close_case(phase, REOPEN, offset, spare);
+        least = (spare < least) ? spare : least;
+      end
+      $display("sync_late: %s, fewest spare cycles %0d", phase.name(), least);
+    end
+  endtask
+
   initial begin
     string test_name;
     cycle  = 0;
@@ -464,9 +673,17 @@ module tb_slice_pwr;
     pulse_cycle = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "ports";
     $display("tb_slice_pwr: start, test %s", test_name);
+    joined = (test_name == "sync_late");
     step(4);
     rst_n = 1'b1;
     step(8);
+    if (test_name == "sync_late") begin
+      settle();
+      check_sync_late();
+      if (errors == 0) $display("PASS tb_slice_pwr");
+      else $fatal(1, "FAIL tb_slice_pwr: %0d errors", errors);
+      $finish;
+    end
     if (test_name == "rst_pulse") begin
       check_rst_pulse();
       if (errors == 0) $display("PASS tb_slice_pwr");
