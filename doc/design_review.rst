@@ -394,8 +394,9 @@ progress of walks that fences kill.
      - pwr_reset_replay_ret_early and pwr_reset_replay_ret_early_core (dv/tb), run again by hand
        at every delay from 1 to 14 cycles after RUN with and without ``+keep_ret``, all passing
        with the slice checker's wake-after-freeze assertion. The pwr_reset tests of dv/tb and
-       dv/unit/pwr, and planted fault M074. A synchronizer that takes a cycle longer is not
-       simulated (see the known issues).
+       dv/unit/pwr, and planted fault M074. slice_sync_late (dv/unit/fence) runs the close with
+       the agent's synchronizer, the sequencer's or both resolving one edge late, and passes
+       with no cycle to spare when only the agent is late (see the known issues).
 
 An HFENCE.GVMA still kills every V=1 walk of its VMIDs, because combined entries and nested walks
 are not indexed by guest-physical address, so it can wait for a protected guest walk. The

@@ -303,15 +303,18 @@ Checks not run
        wake from 3 on (``make test``, the FIGURE line of pwr_drain_prefetch). Not swept: the ITLB
        and its next-page hint, a prefetch walk still reading non-leaf levels, a prefetch MSHR
        still waiting for a walker context, and OFF requests.
-   * - Port close within the setup time of a clock edge
+   * - Port close within the setup time of a clock edge, in the cluster
      - The power agent and the reset sequencer each take the port close through their own
        two-stage synchronizer, so either can see it one cycle late when ``core_rst_n`` falls just
-       before an edge. In the worst case only the agent is late, and it can still send a wake
-       pulse two cycles after the cycle of the close. The pulse is then in the slice's register
-       two cycles before the freeze rises at the sixth edge after the close, which meets the slice
-       checker's wake-after-freeze assertion with no cycle to spare. This holds by counting the
-       cycles of the RTL. The testbenches drive ``core_rst_n`` between edges and the simulator
-       does not model a late synchronizer, so that case is not simulated.
+       before an edge. slice_sync_late (dv/unit/fence) wires the agent, the sequencer and the
+       slice as the cluster does, makes each synchronizer late or on time with ``+sync_late``,
+       and passes with the slice checker's wake-after-freeze assertion (``make test
+       TESTS=slice_sync_late``). When only the agent is late, a wake pulse reaches the slice's
+       register at the fourth edge after the close and the freeze rises at the sixth. That is the
+       two cycles the assertion needs, with none to spare. The fewest spare cycles are 1 on time,
+       2 with the sequencer late (the freeze then rises at the seventh edge) and 1 with both late.
+       No cluster test runs with a late synchronizer, and a synchronizer that resolves more than
+       one edge late is not modelled.
    * - Planted fault M050
      - Waived, because no throttle decision can differ. The prefetcher's feedback flag, set
        instead of cleared at the end of an interval, is read only by the level choice (and by its
