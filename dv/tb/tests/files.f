@@ -21,4 +21,6 @@ dv/tb/tests/zt_dir_power.sv
 dv/tb/tests/zt_rand_power.sv
 dv/tb/tests/zt_dir_rst_timing.sv
 dv/tb/tests/zt_dir_cover.sv
+dv/tb/tests/zt_napot_base.sv
+dv/tb/tests/zt_dir_napot.sv
 dv/tb/tb_cluster.sv
