@@ -603,9 +603,10 @@ package zt_dir_napot;
       zt_axi_ar_t ar;
       first = layout.va_base + 64'h5_3000;
       second = layout.va_base + 64'h5_9000;
-      for (int i = 0; i < 2; i++)
-        leaf[i] = virt ? world.mem.pte_addr(guest.hgatp.ppn, mode, layout.gpa_of(i ? second : first), 0) :
-            world.mem.pte_addr(space.satp.ppn, mode, i ? second : first, 0);
+
+      // first-stage leaves are never cached, so each walk reads its own
+      leaf[0] = world.mem.pte_addr(layout.root, mode, first, 0);
+      leaf[1] = world.mem.pte_addr(layout.root, mode, second, 0);
       zt_info($sformatf("%s: misses of %h and %h in one cycle", layout.text(), first, second));
 
       // both lookups in one cycle, then every read until both are answered
