@@ -330,3 +330,13 @@ Checks not run
        2), because the flag holds a different value in reachable states, so registers paired by
        name differ, and the equivalence job names no reset. It was not run again. It is not
        proved.
+   * - ITLB double hit under a smaller response, at the top level
+     - dir_napot_double_hit (dv/tb/tests) gives the ITLB a stale 4 KiB entry under new 64 KiB and
+       2 MiB pages and a stale 2 MiB entry under a new 1 GiB page, but no stale entry under a
+       smaller response. The DTLB gets that case from a store to a stale entry with D clear, which
+       the L1 handles as a miss. A fetch has no such miss of a page the ITLB holds, and a
+       next-page hint is never sent for a page it holds. A hint walked before a remap and answered
+       after a demand fill of the new 2 MiB page would do, but the demand walk follows the
+       first-stage pointer that the hint's walk cached and reads the same small page, so the case
+       was not arranged from the ports. The ITLB unit test itlb_double_hit (dv/unit/itlb) makes it
+       with L2 answers that its testbench times.
