@@ -444,14 +444,17 @@ package zt_dir_napot;
 
   // Every reserved use of N in each stage: N in a pointer PTE, N in a leaf above level 0, and
   // a level-0 leaf with N and PPN[3:0] other than 1000. A first-stage PTE, alone (V=0) or
-  // nested, gives a page fault; a G-stage PTE of the final guest-physical address, nested or
-  // with vsatp Bare, gives a guest-page fault with the page's GPA. The reason is reserved bits.
+  // nested, gives a page fault. A G-stage PTE of the final guest-physical address, nested or
+  // with vsatp Bare, gives a guest-page fault with the page's GPA, and one that maps a VS
+  // level-0 table gives an implicit guest-page fault with the GPA of the VS PTE. The reason is
+  // reserved bits.
   class zt_dir_napot_reserved extends zt_napot_test;
     typedef enum int unsigned {
       STAGE_SINGLE,
       STAGE_VS,
       STAGE_G,
       STAGE_G_ONLY,
+      STAGE_G_TABLE,
       STAGES
     } zt_stage_e;
 
@@ -526,6 +529,10 @@ package zt_dir_napot;
         place(guest.hgatp.ppn, case_gpa(stage, k), case_host(stage, k), FLAGS_G_RWX, k);
         stage = STAGE_G_ONLY;
         place(guest.hgatp.ppn, case_gpa(stage, k), case_host(stage, k), FLAGS_G_RWX, k);
+        stage = STAGE_G_TABLE;
+        world.mem.set_pte(guest.vsatp.ppn, mode, case_va(stage, k), 1,
+                          pointer_pte(PPN_W'(case_gpa(stage, k) >> 12)));
+        place(guest.hgatp.ppn, case_gpa(stage, k), case_host(stage, k), FLAGS_G_RW, k);
       end
       gmap_pool_levels();
     endfunction
@@ -547,10 +554,16 @@ package zt_dir_napot;
           if (!applies(k)) continue;
           va = (stage == STAGE_G_ONLY) ? case_gpa(stage, k) : case_va(stage, k);
           expected = '0;
-          expected.exc = (stage == STAGE_G || stage == STAGE_G_ONLY) ? EXC_GUEST_PAGE : EXC_PAGE;
+          expected.exc = (stage == STAGE_SINGLE || stage == STAGE_VS) ? EXC_PAGE : EXC_GUEST_PAGE;
           expected.reason = RSN_RESERVED_BITS;
           if (stage == STAGE_G) expected.gpa = GPA_W'(case_gpa(stage, k) & ~64'hFFF);
           if (stage == STAGE_G_ONLY) expected.gpa = GPA_W'(va & ~64'hFFF);
+
+          // the level-0 table's own PTE, read for the VA's index
+          if (stage == STAGE_G_TABLE) begin
+            expected.gpa = GPA_W'((case_gpa(stage, k) & ~64'hFFF) + 64'(va[20:12]) * 8);
+            expected.implicit = 1'b1;
+          end
           for (int pass = 0; pass < 2; pass++) begin
             lookup_wait(0, pass == 0 ? 0 : ITLB_PORT, va + 64'h40, pass == 0 ? ACC_LOAD : ACC_FETCH,
                         PRIV_S, rsp, miss, virt);
