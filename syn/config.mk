@@ -14,6 +14,12 @@ export VERILOG_FILES = $(addprefix $(ZT_ROOT)/,$(shell sed -e 's#//.*##' $(ZT_RO
 export SYNTH_NETLIST_FILES = $(ZT_ROOT)/build/synth-$(ZT_PNR_SET)/zt_cluster.v
 export SDC_FILE = $(ZT_ROOT)/syn/zt_cluster.sdc
 
+# Units kept as modules through synthesis and layout, so that each can be proved alone
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_KEEP_MODULES = zt_slice zt_dtlb zt_itlb zt_l2tlb zt_ptw zt_fence zt_pref \
+                            zt_hub zt_axi_guard zt_perf zt_pwr zt_slice_rst
+export OPENROAD_HIERARCHICAL = 1
+
 # Macros of the L2 TLB arrays
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
                          $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
