@@ -31,6 +31,13 @@ if {[info exists ::env(ZT_PARAMS)]} {
   }
 }
 
+# Keep the units that ZT_KEEP names as modules with the ports of the text, each built in
+# place with the times of the whole design
+if {[info exists ::env(ZT_KEEP)] && $::env(ZT_KEEP) ne ""} {
+  set_keep_hierarchy -in_place {*}$::env(ZT_KEEP)
+  puts "synth: keeping the modules $::env(ZT_KEEP)"
+}
+
 read_rtl -top zt_cluster {*}$parameter_options {*}[read_file_list $file_list]
 set_design_rules -same_polarity -no_loops
 set_thread_count $threads

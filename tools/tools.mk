@@ -41,7 +41,7 @@ synth-%:
 	@$(call need,gatesyn)
 	@test -d $(ASAP7) || { echo "ASAP7 platform not found at $(ASAP7)"; exit 1; }
 	mkdir -p $(BUILD)/synth-$*
-	set -o pipefail; TMPDIR=/tmp ZT_PARAMS="$(PARAMS_$*)" ZT_STAGES="$(SYNTH_STAGES)" ZT_EFFORT="$(SYNTH_EFFORT)" ZT_SEED="$(SYNTH_SEED)" gatesyn tools/synth.tcl $(BUILD)/synth-$* $(CLUSTER_F) \
+	set -o pipefail; TMPDIR=/tmp ZT_PARAMS="$(PARAMS_$*)" ZT_STAGES="$(SYNTH_STAGES)" ZT_KEEP="$(SYNTH_KEEP)" ZT_EFFORT="$(SYNTH_EFFORT)" ZT_SEED="$(SYNTH_SEED)" gatesyn tools/synth.tcl $(BUILD)/synth-$* $(CLUSTER_F) \
 	  syn/zt_cluster.sdc $(SYNTH_THREADS) $(ASAP7_LIBS) 2>&1 | tee $(BUILD)/synth-$*/synth.log
 	@! grep -q 'SDC-002' $(BUILD)/synth-$*/synth.log || \
 	  { echo "synth: a constraint was not applied (SDC-002), so the timing report is not valid"; exit 1; }
@@ -79,13 +79,17 @@ four-state:
 
 # Place and route the reduced build with the stock flow on laypnr (make pnr). The netlist and
 # SDC are copied into the flow's results, and make takes them as old (-o), so that the flow
-# neither reads the RTL nor synthesizes again.
+# neither reads the RTL nor synthesizes again. The units that syn/config.mk keeps stay modules
+# in synthesis, and laypnr keeps their ports (PNR_KEEP_MODULES), so that pnr-equiv can prove
+# them one by one.
+PNR_UNITS := $(strip $(shell sed -n '/^export SYNTH_KEEP_MODULES/,/[^\\]$$/p' syn/config.mk | \
+  sed -e 's/^export SYNTH_KEEP_MODULES *= *//' -e 's/\\$$//'))
 PNR_SET ?= small
 PNR_CORES ?= 4
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_RESULTS = $(PNR_WORK)/results/asap7/zt_cluster/base
 PNR_REPORTS = $(PNR_WORK)/reports/asap7/zt_cluster/base
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+PNR_FLOW = PNR_KEEP_MODULES=1 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(PNR_WORK) ZT_PNR_SET=$(PNR_SET) NUM_CORES=$(PNR_CORES) \
   OPENROAD_EXE=$$(command -v laypnr) \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
@@ -100,8 +104,9 @@ pnr: pnr-layout
 pnr-layout:
 	@$(call need,laypnr)
 	@test -d $(FLOW_HOME)/platforms/asap7 || { echo "pnr: OpenROAD-flow-scripts not found at FLOW_HOME"; exit 1; }
+	@test -n "$(PNR_UNITS)" || { echo "pnr: syn/config.mk names no units in SYNTH_KEEP_MODULES"; exit 1; }
 	$(MAKE) --no-print-directory synth-$(PNR_SET) SYNTH_THREADS=$(PNR_CORES) SYNTH_EFFORT=medium \
-	  SYNTH_STAGES=$(abspath $(BUILD))/synth-$(PNR_SET)/stages
+	  SYNTH_STAGES=$(abspath $(BUILD))/synth-$(PNR_SET)/stages SYNTH_KEEP="$(PNR_UNITS)"
 	rm -rf $(PNR_WORK)/results $(PNR_WORK)/logs $(PNR_WORK)/reports $(PNR_WORK)/objects
 	mkdir -p $(PNR_RESULTS)
 	cp $(BUILD)/synth-$(PNR_SET)/zt_cluster.v $(PNR_RESULTS)/1_2_yosys.v
