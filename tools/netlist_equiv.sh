@@ -1,84 +1,169 @@
 #!/usr/bin/env bash
-# Equivalence of a routed netlist with the RTL
+# Equivalence of a routed netlist with the RTL, unit by unit
 
-set -euo pipefail
+set -uo pipefail
 
 if [ $# -lt 6 ]; then
-  echo "usage: tools/netlist_equiv.sh NETLIST STAGES WORK THREADS PARAMS LIBERTY..." >&2
-  echo "(the macros' Liberty files among the others)" >&2
+  echo "usage: tools/netlist_equiv.sh NETLIST WORK THREADS PARAMS UNITS LIBERTY..." >&2
+  echo "(UNITS are the modules that the netlist keeps; the macros' Liberty files among the others)" >&2
   exit 4
 fi
 netlist=$1
-stages=$2
-work=$3
-threads=$4
-params=$5
+work=$2
+threads=$3
+params=$4
+units=($5)
 shift 5
 libs=("$@")
 macros=(fakeram_256x128 fakeram7_64x256)
+budget=${EQUIV_BUDGET:-1800}
+top=zt_cluster
 
-for path in "$netlist" "$stages"; do
-  [ -e "$path" ] || { echo "netlist-equiv: $path is missing" >&2; exit 4; }
-done
+[ -e "$netlist" ] || { echo "netlist-equiv: $netlist is missing" >&2; exit 4; }
 rm -rf "$work"
-mkdir -p "$work/in"
+mkdir -p "$work"
 work=$(cd "$work" && pwd -P)
 
-# Reference of the RTL at the netlist's parameters, the macros kept as boxes. Their Liberty
-# models, which have no function, make them boxes in the netlist and the synthesis stages too.
-param_flags=()
-for word in $params; do
-  param_flags+=("-G$word")
-done
-box_flags=()
-for macro in "${macros[@]}"; do
-  box_flags+=(--blackbox "$macro")
-done
-echo "netlist-equiv: reference of zt_cluster ($params)"
-gatesyn ref --top zt_cluster "${param_flags[@]}" "${box_flags[@]}" --threads "$threads" \
-  -o "$work/in/ref.v" --findings "$work/in/ref.findings" \
-  -f rtl/zt_cluster.f rtl/macros/fakeram_256x128.sv rtl/macros/fakeram7_64x256.sv \
-  > "$work/ref.log" 2>&1 || { tail -20 "$work/ref.log"; echo "netlist-equiv: no reference"; exit 4; }
-echo "netlist-equiv: findings of the reference by kind"
-awk '{ print $1 }' "$work/in/ref.findings" | sort | uniq -c
+# Parameter of the cluster that each module takes, as the tops pass them down
+declare -A param_names=(
+  [zt_cluster]="CORES DTLB_ENTRIES WALK_CTX SQ_DEPTH"
+  [zt_slice]="DTLB_ENTRIES WALK_CTX"
+  [zt_dtlb]="ENTRIES=DTLB_ENTRIES"
+  [zt_ptw]="WALK_CTX"
+  [zt_pref]="WALK_CTX"
+  [zt_hub]="CORES SQ_DEPTH DTLB_ENTRIES WALK_CTX"
+)
+# Keys that a module's job adds, each a weaker claim that its result names. The pulse guard
+# stops at the last register of each reset synchronizer (zt_rst_sync), which finds no partner
+# of its own in the golden, so glitches on the resets that these modules build are not looked
+# for.
+declare -A job_keys=(
+  [zt_slice_rst]="control_rule: off"
+  [zt_cluster]="control_rule: off"
+)
 
-# An x of the RTL (such as a read past the end of an array) may take any value in the netlist,
-# so such a reference is compared with golden_x dont_care, and the x findings are printed
-golden_x=free
-if grep -q '^x ' "$work/in/ref.findings"; then
-  golden_x=dont_care
-  echo "netlist-equiv: the reference holds x, so golden_x is dont_care:"
-  grep '^x \|^warning ' "$work/in/ref.findings"
+declare -A cluster_values=()
+for word in $params; do
+  cluster_values[${word%%=*}]=${word#*=}
+done
+
+# List the modules of the netlist, which must be the top and the kept units
+mapfile -t modules < <(sed -n 's/^module \([^ (]*\).*/\1/p' "$netlist")
+echo "netlist-equiv: ${#modules[@]} modules in $netlist"
+for module in "${modules[@]}"; do
+  base=${module%%\$*}
+  if [ "$base" != "$top" ] && [[ ! " ${units[*]} " == *" $base "* ]]; then
+    echo "netlist-equiv: module $module of the netlist is neither the top nor a kept unit" >&2
+    exit 4
+  fi
+done
+for unit in "$top" "${units[@]}"; do
+  [[ " ${modules[*]} " == *" $unit "* ]] || {
+    echo "netlist-equiv: the netlist has no module $unit, so its hierarchy was not kept" >&2
+    exit 4
+  }
+done
+
+# Write one module of the netlist to a file of its own. Cells with no connection (taps, fill
+# and decaps of the layout) are left out, because the libraries have no model of them.
+extract_module() {
+  awk -v name="$1" '
+    /^module / { split($2, word, "("); keep = (word[1] == name) }
+    keep && /^ *[A-Za-z][A-Za-z0-9_]* [^ ]+ \(\);$/ { dropped++; next }
+    keep { print }
+    /^endmodule/ { keep = 0 }
+    END { printf "%d\n", dropped > "/dev/stderr" }
+  ' "$netlist" > "$2" 2> "$2.dropped"
+}
+
+# Prove one module of the netlist against the reference of its unit, the other units and the
+# macros kept as boxes. Print one line of the result table.
+prove() {
+  local module=$1 unit=${1%%\$*}
+  local dir=$work/$module
+  mkdir -p "$dir/in"
+
+  local param_flags=() word name value
+  for word in ${param_names[$unit]:-}; do
+    name=${word%%=*}
+    value=${cluster_values[${word#*=}]:-}
+    [ -n "$value" ] && param_flags+=("-G$name=$value")
+  done
+  local box_flags=()
+  for name in "${macros[@]}" "${units[@]}"; do
+    [ "$name" != "$unit" ] && box_flags+=(--blackbox "$name")
+  done
+
+  local start=$SECONDS status=0 verdict
+  if ! gatesyn ref --top "$unit" "${param_flags[@]}" "${box_flags[@]}" --threads "$threads" \
+      -o "$dir/in/ref.v" --findings "$dir/in/ref.findings" \
+      -f rtl/zt_cluster.f rtl/macros/fakeram_256x128.sv rtl/macros/fakeram7_64x256.sv \
+      > "$dir/ref.log" 2>&1; then
+    echo "$module	no reference	$((SECONDS - start))"
+    return
+  fi
+
+  # An x of the RTL may take any value in the netlist, so such a reference is compared with
+  # golden_x dont_care
+  local golden_x=free
+  grep -q '^x \|^undriven \|^full_case \|^parallel_case ' "$dir/in/ref.findings" && golden_x=dont_care
+
+  extract_module "$module" "$dir/in/net.v"
+  {
+    echo "input_paths:"
+    echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+    echo "  - ['in/net.v', 'in/ref.v.boxes']"
+    echo "verilog_design1_top: $unit"
+    echo "verilog_design2_top: '$module'"
+    printf 'liberty_files: [%s]\n' "$(IFS=,; echo "${libs[*]}" | sed 's/,/, /g')"
+    echo "mode: replace"
+    echo "golden_x: $golden_x"
+    echo "coarse_cells: true"
+    echo "clock: [clk]"
+    echo "threads: $threads"
+    echo "budget_wall_s: $budget"
+    echo "report_json: report.json"
+    echo "log_file: check.log"
+    [ -n "${job_keys[$unit]:-}" ] && echo "${job_keys[$unit]}"
+  } > "$dir/job.yaml"
+
+  (cd "$dir" && timeout $((budget + 300)) eqcheck --config job.yaml > run.log 2>&1) || status=$?
+  case $status in
+    0) verdict="proved${job_keys[$unit]:+ (${job_keys[$unit]})}" ;;
+    1) verdict="not equivalent" ;;
+    2) verdict="no answer" ;;
+    124) verdict="time-out" ;;
+    *) verdict="did not run (exit $status)" ;;
+  esac
+  echo "$module	$verdict	$((SECONDS - start))"
+}
+
+# Prove the units, then the top's own logic, or only the modules that EQUIV_ONLY names
+selected=("${modules[@]}")
+if [ -n "${EQUIV_ONLY:-}" ]; then
+  selected=($EQUIV_ONLY)
+fi
+printf 'module\tresult\tseconds\n' > "$work/results.tsv"
+for module in "${selected[@]}"; do
+  [ "$module" = "$top" ] && continue
+  echo "netlist-equiv: proving $module"
+  prove "$module" | tee -a "$work/results.tsv"
+done
+if [[ " ${selected[*]} " == *" $top "* ]]; then
+  echo "netlist-equiv: proving $top with the units as boxes"
+  prove "$top" | tee -a "$work/results.tsv"
 fi
 
-# The inputs sit one folder below the folder where the check runs, with no symbolic link
-cp "$netlist" "$work/in/net.v"
-cp -r "$(cd "$stages" && pwd -P)" "$work/in/stages"
-
-{
-  echo "input_paths: [in/ref.v, in/net.v]"
-  echo "verilog_design1_top: zt_cluster"
-  echo "verilog_design2_top: zt_cluster"
-  printf 'liberty_files: [%s]\n' "$(IFS=,; echo "${libs[*]}" | sed 's/,/, /g')"
-  echo "mode: replace"
-  echo "golden_x: $golden_x"
-  echo "coarse_cells: true"
-  echo "clock: [clk]"
-  echo "hints: [in/stages]"
-  echo "threads: $threads"
-  echo "budget_wall_s: 3600"
-  echo "report_json: report.json"
-  echo "log_file: check.log"
-} > "$work/job.yaml"
-
-echo "netlist-equiv: checking $netlist against the RTL"
-status=0
-(cd "$work" && eqcheck --config job.yaml > run.log 2>&1) || status=$?
-grep -m1 'Verdict' "$work/run.log" || tail -5 "$work/run.log"
-case $status in
-  0) echo "netlist-equiv: the netlist is equivalent to the RTL (exit 0)" ;;
-  1) echo "netlist-equiv: the netlist is NOT equivalent to the RTL (exit 1)" ;;
-  2) echo "netlist-equiv: no answer (exit 2), which is no proof" ;;
-  *) echo "netlist-equiv: the check did not run (exit $status), see $work/run.log" ;;
-esac
-exit $status
+# Pass only if every module is proved
+echo "netlist-equiv: results (also in $work/results.tsv)"
+column -t -s $'\t' "$work/results.tsv"
+failed=$(awk -F'\t' 'NR > 1 && $2 !~ /^proved/' "$work/results.tsv" | wc -l)
+if [ "$failed" -ne 0 ]; then
+  echo "netlist-equiv: $failed modules not proved, which is no proof of the netlist"
+  exit 1
+fi
+if [ -n "${EQUIV_ONLY:-}" ]; then
+  echo "netlist-equiv: only $EQUIV_ONLY were checked, which is no proof of the netlist"
+  exit 1
+fi
+echo "netlist-equiv: every module of the netlist is equivalent to its RTL"

@@ -119,13 +119,16 @@ pnr-layout:
 pnr-report:
 	python3 syn/check_layout.py $(PNR_REPORTS)
 
-# Prove the routed netlist equal to the RTL at the layout's parameters, macros at their pins.
-# Only exit 0 is a proof.
+# Prove each kept unit of the routed netlist, and the top's own logic, equal to the RTL at the
+# layout's parameters, with the other units and the macros compared at their pins. Only exit 0
+# of every proof passes. EQUIV_NETLIST proves another netlist of the same build, such as the
+# synthesized one (make pnr-equiv EQUIV_NETLIST=build/synth-small/zt_cluster.v).
+EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
+EQUIV_THREADS ?= $(PNR_CORES)
 pnr-equiv:
 	@$(call need,gatesyn) && $(call need,eqcheck)
-	tools/netlist_equiv.sh $(PNR_RESULTS)/6_final.v $(BUILD)/synth-$(PNR_SET)/stages \
-	  $(BUILD)/pnr-equiv $(PNR_CORES) "$(PARAMS_$(PNR_SET))" \
-	  $(ASAP7_LIBS)
+	tools/netlist_equiv.sh $(EQUIV_NETLIST) $(BUILD)/pnr-equiv $(EQUIV_THREADS) \
+	  "$(PARAMS_$(PNR_SET))" "$(PNR_UNITS)" $(ASAP7_LIBS)
 
 # Four-state simulation of the synthesized netlist with the kit's cell models and no timing
 ASAP7_CELL_MODELS ?= $(ASAP7)/verilog/stdcell
