@@ -141,6 +141,18 @@ the paths between units and into the macros are timed as they are in the product
 do not change with these parameters. The flow needs `FLOW_HOME` set to the OpenROAD-flow-scripts
 folder and writes everything to build/pnr/.
 
+The units stay modules through synthesis and layout: `zt_slice`, `zt_dtlb`, `zt_itlb`, `zt_l2tlb`,
+`zt_ptw`, `zt_fence`, `zt_pref`, `zt_hub`, `zt_axi_guard`, `zt_perf`, `zt_pwr` and `zt_slice_rst`
+(`SYNTH_KEEP_MODULES` in syn/config.mk). Each keeps the ports of its text and is built with the
+timing of the whole design, and the layout adds no ports to them, so the routed netlist can be
+proved one unit at a time.
+
+The port delays in syn/zt_cluster.sdc count from a virtual clock `clk_port` with a source latency
+of 500 ps, the insertion delay of the block's own clock tree, because the flops outside that
+drive and read the ports sit on the same tree. Before the tree is built the clock `clk` has the
+same figure as its ideal latency, so synthesis and placement time the ports as from the clock
+itself, and after it the port paths need no hold buffers for the tree's delay.
+
 The target runs these steps in order and stops at the first failure:
 
 1. Synthesis of the small build at the slow corner.
@@ -149,8 +161,11 @@ The target runs these steps in order and stops at the first failure:
 3. syn/check_layout.py reads the flow's reports and fails on a missing report or section, an
    unparsed line, an unrouted net, a router DRC violation or a negative setup or hold slack at
    either corner. The figures it reads come from syn/corner_report.tcl.
-4. The equivalence check of the routed netlist against the RTL, with the L2 macros compared at
-   their pins. Only a proof passes.
+4. The equivalence check of the routed netlist against the RTL, one module at a time. Each unit
+   is proved against its own RTL at the parameters that the cluster passes down to it, with the
+   other units and the L2 macros compared at their pins, and the top's own logic is proved last
+   with every unit as a box. Only a proof of every module passes, and no answer or a time-out
+   fails (results below).
 5. dv/gate/tb_reset_x.sv on the synthesized netlist in the four-state simulator. Every register
    starts unknown and every input but the clock is unknown during reset. After reset the
    testbench reads the 19 control outputs it lists (ready, valid, done, accept, deny, PREADY and
