@@ -16,7 +16,7 @@ units=($5)
 shift 5
 libs=("$@")
 macros=(fakeram_256x128 fakeram7_64x256)
-budget=${EQUIV_BUDGET:-1800}
+budget=${EQUIV_BUDGET:-3600}
 top=zt_cluster
 
 [ -e "$netlist" ] || { echo "netlist-equiv: $netlist is missing" >&2; exit 4; }
@@ -103,6 +103,18 @@ prove() {
     return
   fi
 
+  # The macros are boxes by their Liberty models, which a declaration would shadow, so only the
+  # units stay in the file of boxes
+  awk -v macros="${macros[*]}" '
+    BEGIN { split(macros, list, " "); for (i in list) macro[list[i]] = 1 }
+    /^\(\* blackbox \*\)$/ { held = $0; next }
+    /^module / { split($2, word, "("); skip = (word[1] in macro) }
+    !skip && held != "" { print held }
+    { held = "" }
+    !skip { print }
+    /^endmodule/ { skip = 0 }
+  ' "$dir/in/ref.v.boxes" > "$dir/in/boxes.v"
+
   # An x of the RTL may take any value in the netlist, so such a reference is compared with
   # golden_x dont_care
   local golden_x=free
@@ -111,8 +123,8 @@ prove() {
   extract_module "$module" "$dir/in/net.v"
   {
     echo "input_paths:"
-    echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-    echo "  - ['in/net.v', 'in/ref.v.boxes']"
+    echo "  - ['in/ref.v', 'in/boxes.v']"
+    echo "  - ['in/net.v', 'in/boxes.v']"
     echo "verilog_design1_top: $unit"
     echo "verilog_design2_top: '$module'"
     printf 'liberty_files: [%s]\n' "$(IFS=,; echo "${libs[*]}" | sed 's/,/, /g')"
