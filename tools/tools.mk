@@ -106,7 +106,7 @@ pnr-layout:
 	@test -d $(FLOW_HOME)/platforms/asap7 || { echo "pnr: OpenROAD-flow-scripts not found at FLOW_HOME"; exit 1; }
 	@test -n "$(PNR_UNITS)" || { echo "pnr: syn/config.mk names no units in SYNTH_KEEP_MODULES"; exit 1; }
 	$(MAKE) --no-print-directory synth-$(PNR_SET) SYNTH_THREADS=$(PNR_CORES) SYNTH_EFFORT=medium \
-	  SYNTH_STAGES=$(abspath $(BUILD))/synth-$(PNR_SET)/stages SYNTH_KEEP="$(PNR_UNITS)"
+	  SYNTH_KEEP="$(PNR_UNITS)"
 	rm -rf $(PNR_WORK)/results $(PNR_WORK)/logs $(PNR_WORK)/reports $(PNR_WORK)/objects
 	mkdir -p $(PNR_RESULTS)
 	cp $(BUILD)/synth-$(PNR_SET)/zt_cluster.v $(PNR_RESULTS)/1_2_yosys.v
