@@ -80,8 +80,9 @@ four-state:
 # Place and route the reduced build with the stock flow on laypnr (make pnr). The netlist and
 # SDC are copied into the flow's results, and make takes them as old (-o), so that the flow
 # neither reads the RTL nor synthesizes again. The units that syn/config.mk keeps stay modules
-# in synthesis, and laypnr keeps their ports (PNR_KEEP_MODULES), so that pnr-equiv can prove
-# them one by one.
+# in synthesis, and laypnr keeps their ports, so that pnr-equiv can prove them one by one. The
+# stock flow does not pass laypnr's own setting for that, so tools/pnr_floorplan.tcl takes the
+# place of the floorplan hook of syn/config.mk, sets it, and then sources that hook.
 PNR_UNITS := $(strip $(shell sed -n '/^export SYNTH_KEEP_MODULES/,/[^\\]$$/p' syn/config.mk | \
   sed -e 's/^export SYNTH_KEEP_MODULES *= *//' -e 's/\\$$//'))
 PNR_SET ?= small
@@ -89,8 +90,9 @@ PNR_CORES ?= 4
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_RESULTS = $(PNR_WORK)/results/asap7/zt_cluster/base
 PNR_REPORTS = $(PNR_WORK)/reports/asap7/zt_cluster/base
-PNR_FLOW = PNR_KEEP_MODULES=1 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(PNR_WORK) ZT_PNR_SET=$(PNR_SET) NUM_CORES=$(PNR_CORES) \
+  PRE_FLOORPLAN_TCL=$(abspath tools/pnr_floorplan.tcl) \
   OPENROAD_EXE=$$(command -v laypnr) \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
