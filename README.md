@@ -91,11 +91,12 @@ The measured results below give the CI time.
 | CI run time (.ci/run on a clean clone, 8 cores) | half an hour | 1,631 s, with 2.3 GB left in build/ at its end | .ci/run |
 | Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met: worst slack -42.5 ps, total -820.1 ps (1,523,497 cells, area 301,789 µm²), 54 failing endpoints in one core's walker contexts, from the AXI read register. Other draws of the synthesis missed by up to -194.4 ps, and the RTL before the reset sequencer's last change met it with +41.7 ps, so the design has no margin at this clock | make synth |
 | The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | not met: worst slack -100.4 ps, total -38,185.3 ps (3,216,493 cells, area 628,891 µm²), 2,014 failing endpoints, most in the 64-entry L1 arrays' replacement and the worst in the prefetcher's stream registers | make synth-large |
-| Layout of the small build (1 core, 16 DTLB entries, 2 contexts, depth 4) at 320 MHz, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | met. Worst setup slack +410.5 ps (WC) and +1,358.6 ps (BC), worst hold slack +35.0 ps (WC) and +6.7 ps (BC), 387,727 signal nets all routed, 0 router DRC violations. 385,453 cells and 12 macros, 71,192.5 um2, 43.4% of the core | make pnr-layout, make pnr-report |
-| Run time of the layout | none | 7,295 s on 4 threads of a machine shared by 8 workers (load about 40): 5,840 s until the first run was stopped in detailed routing for lack of memory, and 1,455 s for detailed routing, resumed from the global route, the final reports and the GDS merge. Synthesis of the small build took 67 s | make pnr-layout |
-| Synthesized small build leaves reset from X | every control output known | all 19 control outputs known in each of the 200 cycles after reset | make pnr-reset-x |
-| One cluster test on the synthesized netlist | passes | pwr_drain (seed 23) passes in 7,151 cycles, as on the RTL | make pnr-netlist-test |
-| Routed netlist equal to the RTL | proved | not proved (see doc/known_issues.rst) | make pnr-equiv |
+| Layout of the small build (1 core, 16 DTLB entries, 2 contexts, depth 4) at 320 MHz, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | not met: hold at BC (doc/known_issues.rst). Worst setup slack +634.2 ps (WC) and +1,363.5 ps (BC), worst hold slack +42.1 ps (WC) and -50.7 ps (BC, total -8,132.9 ps, on output ports), 392,821 signal nets all routed, 0 router DRC violations. 390,542 cells and 12 macros, 71,774.2 um2, 42.9% of the core | make pnr (pnr-layout, pnr-report) |
+| Hold buffers of the layout | none set | 13,794 in the routed netlist: 9,137 at the clock tree (834 failing ends, worst -185.6 ps) and 4,657 after global routing (181 ends, worst -25.9 ps). The layout before the port clock took about 20,000 at the clock tree (4,157 failing ends, worst -480 ps) | make pnr (pnr-layout) |
+| Run time of the layout | none | 5,954 s on 4 threads of a machine shared by 8 workers (load 17 to 28), from start to end in one run, with a peak of 5.65 GB in detailed routing. Synthesis of the small build took about 100 s | make pnr (pnr-layout) |
+| Synthesized small build leaves reset from X | every control output known | on the flat netlist before the units were kept (not run since): all 19 control outputs known in each of the 200 cycles after reset | make pnr-reset-x |
+| One cluster test on the synthesized netlist | passes | on the flat netlist before the units were kept (not run since): pwr_drain (seed 23) passes in 7,151 cycles, as on the RTL | make pnr-netlist-test |
+| Routed netlist equal to the RTL | proved | not proved: the layout added ports to the units, so no unit of the routed netlist could be checked. On the synthesized netlist 11 of 13 modules are proved (see Layout and doc/known_issues.rst) | make pnr-equiv |
 
 ## Running
 
@@ -171,5 +172,29 @@ The target runs these steps in order and stops at the first failure:
    testbench reads the 19 control outputs it lists (ready, valid, done, accept, deny, PREADY and
    PSLVERR) for 200 cycles and fails on any unknown bit.
 6. The cluster test `pwr_drain` (seed 23) on the synthesized netlist in the same simulator.
+
+The table gives the equivalence results by module. The synthesized netlist is that of the layout
+run (`make pnr-equiv EQUIV_NETLIST=build/synth-small/zt_cluster.v`, each module on 2 threads of
+the loaded machine). The routed netlist of that run could not be checked, because the layout added
+ports to every unit, so that each module's ports differ from its text. The layout now keeps them
+(tools/README.rst), as a netlist written after its floorplan step shows, but no layout has been
+routed with that setting, and the floorplan step still removes the drivers of unit outputs that
+nothing reads, which the check refuses (doc/known_issues.rst).
+
+| Module | Synthesized netlist | Time (s) |
+|---|---|---|
+| zt_fence | proved | 27 |
+| zt_axi_guard | proved | 18 |
+| zt_pwr | proved | 18 |
+| zt_perf | proved | 36 |
+| zt_pref | proved | 20 |
+| zt_hub | proved | 15 |
+| zt_dtlb | proved | 294 |
+| zt_itlb | proved | 240 |
+| zt_slice (units as boxes) | proved | 14 |
+| zt_slice_rst | proved without the pulse guard on clears | 13 |
+| zt_cluster (units as boxes) | proved without the pulse guard on clears | 20 |
+| zt_ptw | no answer at 1,200 s, and again at 1,800 s with hints | 1,200 and 1,800 |
+| zt_l2tlb | no answer at 1,800 s | 1,800 |
 
 The tools behind each step and their versions are in tools/README.rst.
