@@ -52,29 +52,46 @@ Rules and figures not met
        the DTLB arrays, worst -44.2 ps). The worst runs in the prefetcher, from its last-written
        flag into the stream registers (136 endpoints), and 20 are in the walker's contexts from
        the AXI read register (-18.5 ps). Only draw 0 was run.
-   * - Layout run resumed
-     - The layout of the small build passes ``make pnr-report`` at 320 MHz at both corners, but
-       not from one uninterrupted ``make pnr-layout``. The first run was stopped in detailed
-       routing after 5,840 s, when the machine ran out of memory (the router had reached 5.6 GB
-       on a machine of 23 GB without swap that 8 workers share). Detailed routing and the final
-       reports were then resumed from the global route with the same settings. The router needs
-       about 6 GB at this size, so ``make pnr`` should run where that much memory is free.
-   * - Hold buffers on the lookup inputs
-     - At the clock tree the hold repair met 4,157 failing ends (worst -480 ps, from the lookup
-       ports into the L1 response registers) with about 20,000 buffers. These inputs have a
-       minimum delay of 20 ps from the clock port, while the registers see the tree's 490 to
-       515 ps. A clock latency for the port delays in the constraints would model the core's
-       own tree and save most of these buffers. It has not been tried.
+   * - Hold at the fast corner of the layout
+     - ``make pnr`` ran once from start to end (5,954 s for the layout, peak 5.65 GB in detailed
+       routing) and stopped at ``pnr-report``: every net is routed with no router DRC violation,
+       setup is met at both corners and hold at WC (+42.1 ps), but hold misses at BC by -50.7 ps
+       (total -8,132.9 ps), on output ports such as ``dtlb_lsu_ready[2]``. The port clock's
+       latency of 500 ps is the tree's delay at WC (514 to 543 ps at the clock tree step),
+       while at BC the tree reaches the registers in about 255 ps, so at BC the outputs must be
+       held about 250 ps longer than the tree gives them. The hold repair had padded them to
+       +44.2 ps at global routing, where the estimated tree at BC was longer than the extracted
+       one after routing. A port clock latency that follows the tree at each corner, or a hold
+       margin at the fast corner, would be needed. Neither was tried, because the constraint
+       change made was the one fixed figure.
+   * - Hold buffers after the port clock
+     - The port clock cut the hold buffers at the clock tree from about 20,000 (4,157 failing
+       ends, worst -480 ps) to 9,137 (834 ends, worst -185.6 ps). Global routing added 4,657
+       more (181 ends, worst -25.9 ps, between registers), so the routed netlist holds 13,794.
    * - Routed netlist not proved equal to the RTL
-     - ``make pnr-equiv`` on the routed netlist of the small build (385,453 cells) ran for
-       1,740 s with no answer and was stopped at the end of the working session, so no proof is
-       shown. Two attempts were made before on the
-       synthesized netlist (319,106 cells). The first ended with no answer when its 3,600 s
-       budget ran out (exit 2), because the synthesis stages name the L2 macros, which the check
-       could not find, so it searched without hints. The second gave the check the macros'
-       Liberty models, so that the stages were read, and was stopped with no answer after 920 s
-       to leave memory for the router. The equivalence guide advises a design this size to be
-       checked unit by unit, which needs a layout that keeps the units' hierarchy.
+     - ``make pnr-equiv`` proves each kept unit of the netlist against its own RTL and then the
+       top with the units as boxes. On the synthesized netlist of the layout run, 12 of the 13
+       modules are proved, on 2 threads of a machine loaded by other builds. ``zt_ptw`` could
+       not be proved after two attempts: it gave no answer at 1,200 s, and again at 1,800 s with
+       hints from a synthesis of the walker alone, with 1,244 bits of the walker's context
+       registers undecided. Each run had about a quarter of a core's time, so a run on an idle
+       machine may decide it. ``zt_l2tlb`` gave no answer at 1,800 s (11,880 compare points
+       undecided, among them the macros' pins) and was proved at the second attempt in 2,738 s
+       with a budget of 3,600 s, which is the default since. ``zt_slice_rst`` and
+       ``zt_cluster`` are proved only with the checker's guard
+       against pulses on clocks and clears turned off, because the last register of each reset
+       synchronizer finds no partner of its own in the reference, so glitches on the resets
+       that these modules build are not looked for. The routed netlist of the run was not
+       checked at all: the layout added ports to every unit, because its setting to keep module
+       ports had not reached it, and the checker refused each module (exit 3). The setting is
+       now made in the floorplan step. On a netlist written after that step the units keep the
+       ports of their text, but the flow's removal of dead logic takes the drivers of unit
+       output bits that nothing reads (such as ``fence_ptw_probe[97]`` of ``zt_fence``), and
+       the checker refuses an undriven net that it compares. On that netlist ``zt_slice_rst``,
+       ``zt_pwr``, ``zt_perf`` and ``zt_pref`` are proved, and ``zt_fence``, ``zt_axi_guard``,
+       ``zt_hub``, ``zt_slice`` and ``zt_cluster`` are refused for this reason (the walker, the
+       L1 and L2 TLBs were not run there). ``make pnr-equiv`` therefore fails on a routed
+       netlist until those bits keep their drivers or are left out of the comparison.
    * - Replay-ordering and walk-kill proofs bounded only
      - ``make formal`` proves without a bound the hub's sync done, broadcast hold and DR-4 rule,
        the L2's fill decision, the ``nofill`` marks that a fence start sets on the L2's pipeline
