@@ -96,7 +96,7 @@ The measured results below give the CI time.
 | Run time of the layout | none | 5,954 s on 4 threads of a machine shared by 8 workers (load 17 to 28), from start to end in one run, with a peak of 5.65 GB in detailed routing. Synthesis of the small build took about 100 s | make pnr (pnr-layout) |
 | Synthesized small build leaves reset from X | every control output known | on the flat netlist before the units were kept (not run since): all 19 control outputs known in each of the 200 cycles after reset | make pnr-reset-x |
 | One cluster test on the synthesized netlist | passes | on the flat netlist before the units were kept (not run since): pwr_drain (seed 23) passes in 7,151 cycles, as on the RTL | make pnr-netlist-test |
-| Routed netlist equal to the RTL | proved | not proved: the layout added ports to the units, so no unit of the routed netlist could be checked. On the synthesized netlist 11 of 13 modules are proved (see Layout and doc/known_issues.rst) | make pnr-equiv |
+| Routed netlist equal to the RTL | proved | not proved: the layout added ports to the units, so no unit of the routed netlist could be checked. On the synthesized netlist 12 of 13 modules are proved (see Layout and doc/known_issues.rst) | make pnr-equiv |
 
 ## Running
 
@@ -195,6 +195,6 @@ nothing reads, which the check refuses (doc/known_issues.rst).
 | zt_slice_rst | proved without the pulse guard on clears | 13 |
 | zt_cluster (units as boxes) | proved without the pulse guard on clears | 20 |
 | zt_ptw | no answer at 1,200 s, and again at 1,800 s with hints | 1,200 and 1,800 |
-| zt_l2tlb | no answer at 1,800 s | 1,800 |
+| zt_l2tlb | no answer at 1,800 s, proved at the second attempt | 1,800 and 2,738 |
 
 The tools behind each step and their versions are in tools/README.rst.
