@@ -41,7 +41,7 @@ synth-%:
 	@$(call need,gatesyn)
 	@test -d $(ASAP7) || { echo "ASAP7 platform not found at $(ASAP7)"; exit 1; }
 	mkdir -p $(BUILD)/synth-$*
-	set -o pipefail; TMPDIR=/tmp ZT_PARAMS="$(PARAMS_$*)" ZT_STAGES="$(SYNTH_STAGES)" ZT_EFFORT="$(SYNTH_EFFORT)" ZT_SEED="$(SYNTH_SEED)" gatesyn tools/synth.tcl $(BUILD)/synth-$* $(CLUSTER_F) \
+	set -o pipefail; TMPDIR=/tmp ZT_PARAMS="$(PARAMS_$*)" ZT_STAGES="$(SYNTH_STAGES)" ZT_KEEP="$(SYNTH_KEEP)" ZT_EFFORT="$(SYNTH_EFFORT)" ZT_SEED="$(SYNTH_SEED)" gatesyn tools/synth.tcl $(BUILD)/synth-$* $(CLUSTER_F) \
 	  syn/zt_cluster.sdc $(SYNTH_THREADS) $(ASAP7_LIBS) 2>&1 | tee $(BUILD)/synth-$*/synth.log
 	@! grep -q 'SDC-002' $(BUILD)/synth-$*/synth.log || \
 	  { echo "synth: a constraint was not applied (SDC-002), so the timing report is not valid"; exit 1; }
@@ -79,7 +79,12 @@ four-state:
 
 # Place and route the reduced build with the stock flow on laypnr (make pnr). The netlist and
 # SDC are copied into the flow's results, and make takes them as old (-o), so that the flow
-# neither reads the RTL nor synthesizes again.
+# neither reads the RTL nor synthesizes again. The units that syn/config.mk keeps stay modules
+# in synthesis, and laypnr keeps their ports, so that pnr-equiv can prove them one by one. The
+# stock flow does not pass laypnr's own setting for that, so tools/pnr_floorplan.tcl takes the
+# place of the floorplan hook of syn/config.mk, sets it, and then sources that hook.
+PNR_UNITS := $(strip $(shell sed -n '/^export SYNTH_KEEP_MODULES/,/[^\\]$$/p' syn/config.mk | \
+  sed -e 's/^export SYNTH_KEEP_MODULES *= *//' -e 's/\\$$//'))
 PNR_SET ?= small
 PNR_CORES ?= 4
 PNR_WORK = $(abspath $(BUILD))/pnr
@@ -87,6 +92,7 @@ PNR_RESULTS = $(PNR_WORK)/results/asap7/zt_cluster/base
 PNR_REPORTS = $(PNR_WORK)/reports/asap7/zt_cluster/base
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(PNR_WORK) ZT_PNR_SET=$(PNR_SET) NUM_CORES=$(PNR_CORES) \
+  PRE_FLOORPLAN_TCL=$(abspath tools/pnr_floorplan.tcl) \
   OPENROAD_EXE=$$(command -v laypnr) \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
@@ -100,8 +106,9 @@ pnr: pnr-layout
 pnr-layout:
 	@$(call need,laypnr)
 	@test -d $(FLOW_HOME)/platforms/asap7 || { echo "pnr: OpenROAD-flow-scripts not found at FLOW_HOME"; exit 1; }
+	@test -n "$(PNR_UNITS)" || { echo "pnr: syn/config.mk names no units in SYNTH_KEEP_MODULES"; exit 1; }
 	$(MAKE) --no-print-directory synth-$(PNR_SET) SYNTH_THREADS=$(PNR_CORES) SYNTH_EFFORT=medium \
-	  SYNTH_STAGES=$(abspath $(BUILD))/synth-$(PNR_SET)/stages
+	  SYNTH_KEEP="$(PNR_UNITS)"
 	rm -rf $(PNR_WORK)/results $(PNR_WORK)/logs $(PNR_WORK)/reports $(PNR_WORK)/objects
 	mkdir -p $(PNR_RESULTS)
 	cp $(BUILD)/synth-$(PNR_SET)/zt_cluster.v $(PNR_RESULTS)/1_2_yosys.v
@@ -114,13 +121,16 @@ pnr-layout:
 pnr-report:
 	python3 syn/check_layout.py $(PNR_REPORTS)
 
-# Prove the routed netlist equal to the RTL at the layout's parameters, macros at their pins.
-# Only exit 0 is a proof.
+# Prove each kept unit of the routed netlist, and the top's own logic, equal to the RTL at the
+# layout's parameters, with the other units and the macros compared at their pins. Only exit 0
+# of every proof passes. EQUIV_NETLIST proves another netlist of the same build, such as the
+# synthesized one (make pnr-equiv EQUIV_NETLIST=build/synth-small/zt_cluster.v).
+EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
+EQUIV_THREADS ?= $(PNR_CORES)
 pnr-equiv:
 	@$(call need,gatesyn) && $(call need,eqcheck)
-	tools/netlist_equiv.sh $(PNR_RESULTS)/6_final.v $(BUILD)/synth-$(PNR_SET)/stages \
-	  $(BUILD)/pnr-equiv $(PNR_CORES) "$(PARAMS_$(PNR_SET))" \
-	  $(ASAP7_LIBS)
+	tools/netlist_equiv.sh $(EQUIV_NETLIST) $(BUILD)/pnr-equiv $(EQUIV_THREADS) \
+	  "$(PARAMS_$(PNR_SET))" "$(PNR_UNITS)" $(ASAP7_LIBS)
 
 # Four-state simulation of the synthesized netlist with the kit's cell models and no timing
 ASAP7_CELL_MODELS ?= $(ASAP7)/verilog/stdcell
