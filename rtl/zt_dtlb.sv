@@ -48,6 +48,7 @@ module zt_dtlb
   logic                            probe_hit;
   /* verilator lint_on UNUSEDSIGNAL */
   zt_check_t      [PORTS-1:0]      array_check;
+  logic           [PORTS-1:0]      array_rewalk;
   logic           [PORTS-1:0]      bare;
   logic           [PORTS-1:0]      noncanonical;
   logic           [PORTS-1:0]      gpa_range;
@@ -107,6 +108,7 @@ module zt_dtlb
       .lookup_pbmt  (array_pbmt),
       .lookup_size  (array_size),
       .lookup_check (array_check),
+      .lookup_rewalk(array_rewalk),
       .probe_vpn    ('0),
       .probe_virt   (1'b0),
       .probe_vmid   ('0),
@@ -124,7 +126,7 @@ module zt_dtlb
   always_comb begin
     for (int unsigned p = 0; p < PORTS; p++) begin
       miss_valid[p] = lookup_fire[p] && !bare[p] && !noncanonical[p] && !gpa_range[p] &&
-          (!array_hit[p] || zt_check_rewalk(array_check[p]));
+          (!array_hit[p] || array_rewalk[p]);
     end
   end
 

@@ -42,6 +42,7 @@ module zt_itlb
   logic [1:0] array_pbmt;
   zt_size_e [0:0] array_size;
   zt_check_t array_check;
+  logic array_rewalk;
   logic miss_valid;
   zt_mq_tag_t miss_tag;
   logic miss_retry;
@@ -110,6 +111,7 @@ module zt_itlb
       .lookup_pbmt  (array_pbmt),
       .lookup_size  (array_size),
       .lookup_check (array_check),
+      .lookup_rewalk(array_rewalk),
       .probe_vpn    (zt_va_vpn(hint_next_va_q)),
       .probe_virt   (hint_next_virt_q),
       .probe_vmid   (zt_ctx_vmid(core_itlb_ctx, hint_next_virt_q)),
@@ -125,9 +127,7 @@ module zt_itlb
 
   // Send misses and hits that need a fresh walk to the miss queue
   assign miss_valid = lookup_fire && !bare && !noncanonical && !gpa_range &&
-      (!array_hit || zt_check_rewalk(
-      array_check
-  ));
+      (!array_hit || array_rewalk);
 
   zt_itlb_mq u_mq (
       .clk        (clk),

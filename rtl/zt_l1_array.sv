@@ -26,6 +26,7 @@ module zt_l1_array
     output logic       [PORTS-1:0][1:0] lookup_pbmt,
     output zt_size_e   [PORTS-1:0]      lookup_size,
     output zt_check_t  [PORTS-1:0]      lookup_check,
+    output logic       [PORTS-1:0]      lookup_rewalk,
 
     // presence probe, no permission check and no replacement update
     input  zt_vpn_t    probe_vpn,
@@ -120,11 +121,13 @@ module zt_l1_array
       logic [1:0] pbmt_any;
       logic [$bits(zt_size_e)-1:0] size_any;
       logic [CHECK_W-1:0] check_any;
-      ppn_any   = '0;
-      mask_any  = '0;
-      pbmt_any  = '0;
-      size_any  = '0;
+      logic rewalk_any;
+      ppn_any = '0;
+      mask_any = '0;
+      pbmt_any = '0;
+      size_any = '0;
       check_any = '0;
+      rewalk_any = 1'b0;
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         zt_check_t check;
         match[p][e] = lookup_valid[p] && valid_q[e] && !(fill_arrive && overlap[e]) && tag_hit(
@@ -150,6 +153,7 @@ module zt_l1_array
         pbmt_any |= {2{match[p][e]}} & entry_q[e].leaf.pbmt;
         size_any |= {$bits(zt_size_e) {match[p][e]}} & entry_q[e].tag.size;
         check_any |= {CHECK_W{match[p][e]}} & check;
+        rewalk_any |= match[p][e] && zt_check_rewalk(check);
       end
 
       fill_match[p] = lookup_valid[p] && fill_valid && tag_hit(
@@ -175,12 +179,16 @@ module zt_l1_array
       pbmt_any |= {2{fill_match[p]}} & fill_entry.leaf.pbmt;
       size_any |= {$bits(zt_size_e) {fill_match[p]}} & fill_entry.tag.size;
       check_any |= {CHECK_W{fill_match[p]}} & fill_check[p];
+      rewalk_any |= fill_match[p] && zt_check_rewalk(fill_check[p]);
 
-      lookup_hit[p]   = fill_match[p] || (|match[p]);
-      lookup_ppn[p]   = ppn_any | ({{(PPN_W - VPN_W) {1'b0}}, lookup_vpn[p]} & ~mask_any);
-      lookup_pbmt[p]  = pbmt_any;
-      lookup_size[p]  = zt_size_e'(size_any);
+      lookup_hit[p] = fill_match[p] || (|match[p]);
+      lookup_ppn[p] = ppn_any | ({{(PPN_W - VPN_W) {1'b0}}, lookup_vpn[p]} & ~mask_any);
+      lookup_pbmt[p] = pbmt_any;
+      lookup_size[p] = zt_size_e'(size_any);
       lookup_check[p] = zt_check_t'(check_any);
+
+      // Decode the fresh-walk cases per entry, ahead of the OR, for the miss queue's late input
+      lookup_rewalk[p] = rewalk_any;
     end
   end
 
