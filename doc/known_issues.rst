@@ -248,7 +248,7 @@ Weaknesses
        the cycle after. An earlier opening must give a deny and a later one an accept.
        ``race_run_waking_core`` and ``race_run_waking_cluster`` raise RUN at every cycle of the
        wake and past it, and fail unless one request was taken within a cycle of the ports
-       opening, so the case no longer rests on the kept seeds of the random tests.
+       opening, so the case no longer rests on particular seeds of the random tests.
    * - Status registers compared against allowed values
      - The register model compares every random read, but the status fields only against the
        values allowed within 4 cycles of the read, derived from the ports (dv/README.rst, Register
