@@ -158,19 +158,19 @@ module zt_dtlb_mq
     end
   end
 
-  // Compare each port's key with the open entries and with the earlier ports
+  // Compare each port's key with the stored and staged keys apart, and with the earlier ports
   always_comb begin
     for (int unsigned p = 0; p < PORTS; p++) begin
-      port_key[p] = '{
-          vpn: miss_vpn[p],
-          virt: miss_virt[p],
-          access : miss_access[p],
-          priv: miss_priv[p]
-      };
+      port_key[p] = {miss_vpn[p], miss_virt[p], miss_access[p], miss_priv[p]};
     end
     for (int unsigned p = 0; p < PORTS; p++) begin
       for (int unsigned e = 0; e < DEPTH; e++) begin
-        hit_entries[p][e] = open_entries[e] && (entry_key[e] == port_key[p]);
+        logic key_equal;
+        key_equal = (key_q[e] == port_key[p]);
+        for (int unsigned s = 0; s < PORTS; s++) begin
+          if (staged_slot_q[s][e]) key_equal = (staged_key_q[s] == port_key[p]);
+        end
+        hit_entries[p][e] = open_entries[e] && key_equal;
       end
       for (int unsigned q = 0; q < PORTS; q++) begin
         same_key[p][q] = (q < p) && (port_key[q] == port_key[p]);
