@@ -162,19 +162,24 @@ module zt_pref
   delta_high_t report_down;
   delta_t report_delta;
   delta_t previous_delta;
-  logic report_same;
   logic report_valid_q;
   zt_pref_train_t report_q;
   high_t report_up_q;
   high_t report_down_q;
+  delta_t delta_q;
+  delta_t previous_delta_q;
+  zt_vpn_t previous_vpn_q;
 
   // Training, stage 2
-  delta_t delta_q;
-  logic delta_near;
-  logic delta_fits;
-  logic delta_zero;
-  zt_vpn_t retrain_next;
-  logic last_written;
+  logic stream_near;
+  logic stream_fits;
+  logic stream_zero;
+  logic previous_near;
+  logic previous_fits;
+  logic previous_zero;
+  zt_vpn_t stream_retrain;
+  zt_vpn_t previous_retrain;
+  logic [STREAMS-1:0] use_previous;
   logic [STREAMS-1:0] advance;
   logic allocate;
   logic train_valid;
@@ -235,14 +240,13 @@ module zt_pref
       end
     end
     previous_delta = vpn_delta(l2_pref_train.vpn, report_up, report_down, report_q.vpn);
-    report_same = report_valid_q && (report_q.virt == l2_pref_train.virt) &&
-        (report_q.vmid == l2_pref_train.vmid) && (report_q.asid == l2_pref_train.asid);
   end
 
   // Register the event for stage 2
-  // The event in stage 2 can still move the last VPN of this event's stream. When it does, the
-  // distance from that event's VPN is registered instead. The select sits here rather than in
-  // stage 2, because in stage 2 it fanned out into every stream's compare and missed the clock.
+  // The event in stage 2 can still move the last VPN of this event's stream, to its own VPN. The
+  // distance from that VPN is registered as well, and stage 2 uses it for a stream whose last VPN
+  // now equals it, which is right also when the two VPNs were equal before. The choice is not made
+  // here from stage 2's outcome, because that chain missed the clock.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       report_valid_q <= 1'b0;
@@ -255,7 +259,9 @@ module zt_pref
     report_q <= l2_pref_train;
     report_up_q <= l2_pref_train.vpn[VPN_W-1:STRIDE_W] + 1'b1;
     report_down_q <= l2_pref_train.vpn[VPN_W-1:STRIDE_W] - 1'b1;
-    delta_q <= (report_same && last_written) ? previous_delta : report_delta;
+    delta_q <= report_delta;
+    previous_delta_q <= previous_delta;
+    previous_vpn_q <= report_q.vpn;
   end
 
   // Match the registered event and the fence against the streams
@@ -263,13 +269,29 @@ module zt_pref
     train_killed = fence_ptw_kill.valid &&
         zt_fence_hits_ctx(fence_ptw_kill.fence, report_q.virt, report_q.vmid, report_q.asid);
     train_valid = report_valid_q && !train_killed && !halt;
-    delta_zero = delta_q.high_zero && (delta_q.low == '0);
-    delta_near = (delta_q.high_zero && !delta_q.low[STEP_W-1]) ||
+
+    // classify both distances
+    stream_zero = delta_q.high_zero && (delta_q.low == '0);
+    stream_near = (delta_q.high_zero && !delta_q.low[STEP_W-1]) ||
         (delta_q.high_ones && delta_q.low[STEP_W-1]);
-    delta_fits = (delta_q.high_zero && !(|delta_q.low[STEP_W-1:STRIDE_W-1])) ||
+    stream_fits = (delta_q.high_zero && !(|delta_q.low[STEP_W-1:STRIDE_W-1])) ||
         (delta_q.high_ones && (&delta_q.low[STEP_W-1:STRIDE_W-1]));
-    retrain_next = !delta_fits ? report_q.vpn :
+    previous_zero = previous_delta_q.high_zero && (previous_delta_q.low == '0);
+    previous_near = (previous_delta_q.high_zero && !previous_delta_q.low[STEP_W-1]) ||
+        (previous_delta_q.high_ones && previous_delta_q.low[STEP_W-1]);
+    previous_fits = (previous_delta_q.high_zero &&
+        !(|previous_delta_q.low[STEP_W-1:STRIDE_W-1])) ||
+        (previous_delta_q.high_ones && (&previous_delta_q.low[STEP_W-1:STRIDE_W-1]));
+    stream_retrain = !stream_fits ? report_q.vpn :
         vpn_step(report_q.vpn, report_up_q, report_down_q, stride_t'(delta_q.low[STRIDE_W-1:0]));
+    previous_retrain = !previous_fits ? report_q.vpn : vpn_step(
+        report_q.vpn, report_up_q, report_down_q, stride_t'(previous_delta_q.low[STRIDE_W-1:0]));
+
+    // pick the distance from the previous event where it wrote the last VPN
+    for (int i = 0; i < STREAMS; i++) begin
+      use_previous[i] = (streams_q[i].last == previous_vpn_q);
+    end
+
     for (int i = 0; i < STREAMS; i++) begin
       train_match[i] = stream_valid_q[i] && (streams_q[i].virt == report_q.virt) &&
           (streams_q[i].vmid == report_q.vmid) && (streams_q[i].asid == report_q.asid);
@@ -373,18 +395,29 @@ module zt_pref
   // because a chain of adders through it misses the clock.
   always_comb begin
     for (int i = 0; i < STREAMS; i++) begin
-      logic near;
       logic signed [STEP_W-1:0] multiple;
+      logic stream_hit;
+      logic previous_hit;
+      logic zero;
+      logic fits;
+      stride_t stride;
+      zt_vpn_t retrain;
       logic [AHEAD_W-1:0] steps;
       zt_vpn_t step_next;
       trained[i] = streams_q[i];
       trained_moved[i] = 1'b0;
-      near = delta_near;
+      zero = use_previous[i] ? previous_zero : stream_zero;
+      fits = use_previous[i] ? previous_fits : stream_fits;
+      stride = use_previous[i] ? stride_t'(previous_delta_q.low[STRIDE_W-1:0]) :
+          stride_t'(delta_q.low[STRIDE_W-1:0]);
+      retrain = use_previous[i] ? previous_retrain : stream_retrain;
       step_next = vpn_step(report_q.vpn, report_up_q, report_down_q, streams_q[i].stride);
       steps = '0;
       for (int k = 1; k <= STEPS_MAX; k++) begin
         multiple = STEP_W'(streams_q[i].stride) * STEP_W'(k);
-        if (near && (delta_q.low == multiple) && (k <= 32'(streams_q[i].ahead) + 1) &&
+        stream_hit = stream_near && (delta_q.low == multiple);
+        previous_hit = previous_near && (previous_delta_q.low == multiple);
+        if ((use_previous[i] ? previous_hit : stream_hit) && (k <= 32'(streams_q[i].ahead) + 1) &&
             (steps == '0)) begin
           steps = AHEAD_W'(k);
         end
@@ -403,13 +436,13 @@ module zt_pref
           trained[i].next  = step_next;
           trained_moved[i] = 1'b1;
         end
-      end else if (report_q.demand_miss && !delta_zero) begin
+      end else if (report_q.demand_miss && !zero) begin
         if (streams_q[i].confidence != '0) begin
           trained[i].confidence = streams_q[i].confidence - 2'd1;
           trained[i].next = step_next;
         end else begin
-          trained[i].stride = delta_fits ? stride_t'(delta_q.low[STRIDE_W-1:0]) : '0;
-          trained[i].next   = retrain_next;
+          trained[i].stride = fits ? stride : '0;
+          trained[i].next   = retrain;
         end
         trained[i].last  = report_q.vpn;
         trained[i].ahead = '0;
@@ -426,9 +459,6 @@ module zt_pref
         next: report_q.vpn,
         ahead: '0
     };
-
-    // Note whether the stream now holds this event's VPN as its last
-    last_written = train_valid && (report_q.demand_miss || (|(train_match & advance)));
   end
 
   // Update the streams and the held request
