@@ -53,6 +53,9 @@ module zt_ptw
   logic [WALK_CTX-1:0] ctx_prefetch;
   logic [WALK_CTX-1:0] ctx_waiting;
   logic [WALK_CTX-1:0] ctx_cancel;
+  logic [WALK_CTX-1:0] ctx_killed;
+  logic [WALK_CTX-1:0] ctx_restart;
+  logic [WALK_CTX-1:0] ctx_drop;
   logic [WALK_CTX-1:0][PA_W-1:0] ctx_addr;
   logic [WALK_CTX-1:0] kill_hit;
   logic kill_all;
@@ -86,6 +89,11 @@ module zt_ptw
   /* verilator lint_on UNUSEDSIGNAL */
   logic beat_valid;
   logic [CTX_W-1:0] beat_index;
+  logic [CTX_W-1:0] arrive_index;
+  // The kill marks and the prefetch bit are taken from the live context
+  /* verilator lint_off UNUSEDSIGNAL */
+  walk_ctx_t beat_ctx_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   walk_ctx_t beat_walk;
   walk_ctx_t beat_walk_d;
   logic beat_step;
@@ -149,6 +157,9 @@ module zt_ptw
       ctx_demand[i] = !ctx_q[i].prefetch;
       ctx_prefetch[i] = ctx_q[i].prefetch;
       ctx_cancel[i] = ctx_q[i].restart || ctx_q[i].drop;
+      ctx_killed[i] = ctx_q[i].killed;
+      ctx_restart[i] = ctx_q[i].restart;
+      ctx_drop[i] = ctx_q[i].drop;
       ctx_waiting[i] = (ctx_q[i].state == CTX_ARQ);
       ctx_addr[i] = ctx_q[i].addr;
       promote_hit[i] = l2_ptw_promote.valid && !ctx_idle[i] &&
@@ -295,8 +306,8 @@ module zt_ptw
     end
   end
 
-  // Register the R beat and its ID. The context select and the PTE decode start from this
-  // register, because the path from the bus through both into the contexts has no margin.
+  // Register the R beat and its ID. The PTE decode starts from this register, because the
+  // path from the bus through the decode into the contexts has no margin.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) beat_valid_q <= 1'b0;
     else beat_valid_q <= mem_ptw_rvalid;
@@ -307,10 +318,27 @@ module zt_ptw
     else if (mem_ptw_rvalid) beat_r_q <= mem_ptw_r;
   end
 
+  // Register the context of the arriving beat, selected by the bus ID alone. The decode then
+  // starts from flops. A context in READ changes only in its kill marks and its prefetch bit
+  // until its beat is decoded, so those bits are taken from the live context below.
+  assign arrive_index = CTX_W'(mem_ptw_r.id);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) beat_ctx_q <= '0;
+    else if (mem_ptw_rvalid) beat_ctx_q <= ctx_q[arrive_index];
+  end
+
   // Decode the registered beat of one context
   assign beat_valid = beat_valid_q;
   assign beat_index = CTX_W'(beat_r_q.id);
-  assign beat_walk  = ctx_q[beat_index];
+
+  always_comb begin
+    beat_walk = beat_ctx_q;
+    beat_walk.prefetch = ctx_prefetch[beat_index];
+    beat_walk.killed = ctx_killed[beat_index];
+    beat_walk.restart = ctx_restart[beat_index];
+    beat_walk.drop = ctx_drop[beat_index];
+  end
 
   zt_ptw_beat u_beat (
       .beat_valid      (beat_valid),
