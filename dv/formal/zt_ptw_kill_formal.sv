@@ -27,6 +27,7 @@ module zt_ptw_kill_formal
     input logic [CTX_W-1:0] beat_index,
     input logic             beat_valid,
     input logic [AXI_ID_W-1:0] beat_id,
+    input walk_ctx_t        beat_walk,
     input logic             vs_fill_valid,
     input logic             gnode_fill_valid,
     input logic             gleaf_fill_valid,
@@ -87,7 +88,8 @@ module zt_ptw_kill_formal
     end
   end
 
-  // Open reads and the registered R beat belong to contexts in READ
+  // Open reads and the registered R beat belong to contexts in READ. The context registered
+  // with the beat, with its live marks, is the context itself.
   always_comb begin
     if (rst_n) begin
       assert ((zt_ptw_formal.read_open_q & ~CTX_IDS) == '0);
@@ -104,6 +106,7 @@ module zt_ptw_kill_formal
         assert (ctx_q[beat_index].state == CTX_READ);
         assert (!zt_ptw_formal.read_open_q[beat_id]);
         assert (!(ptw_mem_arvalid && (ptw_mem_ar.id == beat_id)));
+        assert (beat_walk == ctx_q[beat_index]);
       end
     end
   end
@@ -165,6 +168,7 @@ bind zt_ptw zt_ptw_kill_formal #(
     .beat_index       (beat_index),
     .beat_valid       (beat_valid),
     .beat_id          (beat_r_q.id),
+    .beat_walk        (beat_walk),
     .vs_fill_valid    (vs_fill_valid),
     .gnode_fill_valid (gnode_fill_valid),
     .gleaf_fill_valid (gleaf_fill_valid),
