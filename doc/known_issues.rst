@@ -142,13 +142,15 @@ Weaknesses
        replays, as the handshakes show it. The completed wake is the accepted RUN, not the
        slice's wake-done report. The G-stage leaf hit excludes pages the core was answered
        since its last fence, but not pages the prefetcher put in the L2.
-   * - 64 KiB cover bins not hit
-     - The G-stage leaf hit sizes (``cg_gleaf``) and the fractured 64 KiB hits on every L1 port
-       (``cg_page``) were not hit in the random and nested tests run on the merged 64 KiB RTL,
-       and are listed in ``dv/coverage_known_misses.tsv``. A G-stage leaf hit is counted only on
-       a walk with vsatp Bare that runs alone on its core, which the random guest rarely makes,
-       and page sizes of hits are sampled on every eighth hit. The directed 64 KiB tests were
-       read but not run for coverage here.
+   * - Page-size cover bins not hit
+     - In the whole test run on the merged 64 KiB design (``make test``, then ``make
+       coverage-report``), 10 of 211 cover bins were not hit, and they are listed in
+       ``dv/coverage_known_misses.tsv``: the G-stage leaf hits of 64 KiB, 2 MiB and 1 GiB
+       (``cg_gleaf``), the fractured 64 KiB hits on every L1 port (``cg_page``), and 512 GiB hits
+       on the store port and the ITLB. A G-stage leaf hit is counted only on a walk with vsatp
+       Bare that runs alone on its core, which the random guest rarely makes, page sizes of hits
+       are sampled on every eighth hit, and no directed test stores or fetches through a 512 GiB
+       page.
    * - Edits of both stages of one guest address between fences
      - The scoreboard accepts, for an edited address, the whole old translation or the whole new
        one until a covering fence is done. A walk that reads an old first-stage leaf and a new
