@@ -21,10 +21,13 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
 ## Features
 
 - L1 DTLB with 16 to 64 fully associative entries (48 by default) and three lookup ports, and an
-  L1 ITLB with 32 entries and a next-page hint. Both answer in the next cycle, hold 4 KiB, 2 MiB,
-  1 GiB and 512 GiB pages, and keep their entries in retention flops.
-- L2 TLB of 2,048 4 KiB entries (8 ways) and 256 superpage entries (4 ways) in SRAM macros, with
-  a four-cycle pipelined hit, sixteen merging MSHRs and out-of-order walk answers.
+  L1 ITLB with 32 entries and a next-page hint. Both answer in the next cycle, hold 4 KiB,
+  64 KiB, 2 MiB, 1 GiB and 512 GiB pages, and keep their entries in retention flops.
+- 64 KiB pages (Svnapot) in both stages, always enabled, with every reserved use of the N bit
+  reported as a reserved-bits fault.
+- L2 TLB of 2,048 4 KiB entries (8 ways) and 256 superpage entries (4 ways: two for 2 MiB pages,
+  one for 64 KiB pages and one for 1 GiB pages) in SRAM macros, with a four-cycle pipelined hit,
+  sixteen merging MSHRs and out-of-order walk answers.
 - Page-table walker with 2 to 8 concurrent walks sharing one AXI4 read master: Sv39 and Sv48,
   Sv39x4 and Sv48x4 G-stage walks, and nested walks. Every read is checked on the PMP/PMA port.
   Faults are classified with a reason code and the GPA. Walk caches in flops (64 first-stage
@@ -59,10 +62,12 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
 
 ## Release
 
-This is release 1.0, and the identification register reads 0x5A54_0100 (major 1, minor 0). It
-has every feature listed above, and no data corruption or hang is known in it. The targets and
-checks it does not meet are listed in doc/known_issues.rst with their best figures and reasons.
-The main ones are the 320 MHz clock after synthesis of the full-size design (`make synth`), the
+The identification register reads 0x5A54_0101 (major 1, minor 1), the minor version that adds
+64 KiB pages to release 1.0 (0x5A54_0100). This version has every feature listed above, and no
+data corruption or hang is known in it, but it is not a release: its layout misses hold at the
+fast corner (`make pnr`). The targets and checks it does not meet are listed in
+doc/known_issues.rst with their best figures and reasons. The main ones are the 320 MHz clock
+after synthesis of the full-size design (`make synth`), the layout's hold at the fast corner, the
 40-cycle broadcast while walks that the fence covers are in flight, and the equivalence proof of
 the routed netlist (`make pnr-equiv`).
 The measured results below give the CI time.
