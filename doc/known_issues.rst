@@ -15,43 +15,22 @@ Rules and figures not met
    * - Item
      - Reason
    * - Clock of the full-size design
-     - ``make synth`` misses 320 MHz at the slow corner. On the final RTL it gives a worst slack
-       of -42.5 ps and a total of -820.1 ps (1,523,497 cells, area 301,789 µm²), with 54 failing
-       endpoints, all in one core's walker context registers, on the path from the AXI read
-       register through the PTE decode. Synthesis now builds at high effort. The same RTL at two
-       other draws of the synthesis (``make synth SYNTH_SEED=1`` and ``SYNTH_SEED=2``) missed by
-       -157.1 and -194.4 ps, again in the walker's contexts and also in the prefetcher's step
-       adder and the DTLB miss queue. Main's RTL before the reset sequencer's changes, which do
-       not touch those units, met the clock at high effort with +41.7 ps. So the design has no
-       margin at this clock, and the figure of one run moves by about 150 ps with the draw and
-       with small changes of the text. The walker now registers the AXI read beat before its
-       decode, which cuts the failing path, and the specification gives 7 cycles per read for
-       it. The figures of this item were measured before that change.
-       At medium effort, the earlier default, the final RTL before those changes missed by
-       -88.1 ps (251 endpoints in the prefetcher's step adder, the walker's walk-cache match
-       registers from the PMP answer, the DTLB array and the DTLB miss queue). Earlier runs
-       missed by -131.1 ps and -26.9 ps with other units failing.
-       The prefetcher holds each stream's stepped next VPN in a register. A first run of the
-       final prefetcher missed by -437.8 ps in the counter banks, from the APB write data through
-       the increment of a counter load, and a byte-wise carry still missed by -367.3 ps. The load
-       is now staged for the cycle after the write, and no counter bank path fails.
-       Three attempts changed the RTL of the failing paths at medium effort without improving
-       the worst slack by more than the spread between runs, and were not kept: the walker's
-       answered read taking part in the AR arbitration before its PMP answer (-239.8 ps), the
-       walk caches' bare key compares registered with the valid bits applied a cycle later,
-       together with split key compares in the DTLB miss queue and an AND-OR step in the
-       prefetcher (-101.5 ps), and that change with the L1 array's victim chosen after its slot
-       search and the miss queue's event count formed for each allocation plan (-131.6 ps). The
-       RTL has no path from the PMP answer into the walk caches, but the medium-effort netlists
-       had one through gates shared with the contexts' next state.
-       The runs are logged in ``tools/synth_timing_log.rst``.
-       ``make synth-large`` (8 cores, 64 DTLB entries, 8 contexts, depth 32) misses by -100.4 ps
-       on the final design at high effort, with a total of -38,185.3 ps (3,216,493 cells, area
-       628,891 µm²) and 2,014 failing endpoints. Most lie in the 64-entry L1 arrays, from the
-       replacement state into the entries (1,682 in the ITLB arrays, worst -39.9 ps, and 156 in
-       the DTLB arrays, worst -44.2 ps). The worst runs in the prefetcher, from its last-written
-       flag into the stream registers (136 endpoints), and 20 are in the walker's contexts from
-       the AXI read register (-18.5 ps). Only draw 0 was run.
+     - ``make synth`` misses 320 MHz at the slow corner at every draw on the final RTL: worst slack
+       -10.8 ps at draw 0 (total -646.0 ps, 1,525,967 cells, 304,519 µm², 106 failing endpoints,
+       all in the walker's first-stage walk-cache match registers ``vs_match_q`` from the context
+       registers), -200.1 ps at draw 1 and -204.5 ps at draw 2 (``SYNTH_SEED=1`` and ``2``), whose
+       worst paths run from the DTLB miss queue's staged slot and valid flags into the DTLB
+       response register, the queue's own state and the L1 fill slot. Four rounds were run on the
+       way (tools/synth_timing_log.rst). Registering the AXI read beat (7 cycles per read) moved
+       the walker's failing path to start at that register, and registering the beat's context
+       on arrival then cut it, but left the walk-cache match behind it. The prefetcher's distance
+       register, which failed by up to -375.2 ps after its first timing change, passes after its
+       distance choice was split across training stages 1 and 2. The L1 arrays now choose the
+       next fill's slot a cycle ahead. The remaining fixes are to start the walk-cache match from
+       registered keys and to take the staged slot out of the DTLB's response select, and neither
+       was tried in this round. ``make synth-large`` was not run on the final RTL. Its last figure,
+       on the RTL before 64 KiB pages, is -100.4 ps (3,216,493 cells), mostly in the 64-entry L1
+       arrays' replacement, which these changes rework.
    * - Hold at the fast corner of the layout
      - ``make pnr`` ran once from start to end (5,954 s for the layout, peak 5.65 GB in detailed
        routing) and stopped at ``pnr-report``: every net is routed with no router DRC violation,
@@ -377,6 +356,16 @@ Checks not run
        2 with the sequencer late (the freeze then rises at the seventh edge) and 1 with both late.
        No cluster test runs with a late synchronizer, and a synchronizer that resolves more than
        one edge late is not modelled.
+   * - Planted faults M083, M084 and M085 survive
+     - Three of the six rows drawn from the lines added for 64 KiB pages and the timing changes
+       survive every test tried and are kept with the status ``known`` in
+       dv/mutants/mutants.tsv, with the tests tried and the reason (``make mutants`` reports them
+       as known survivors and does not fail on them). M083 moves the bit that decides whether the
+       prefetcher's previous distance is near, M084 lets an ITLB answer marked nofill mask the held
+       entries it overlaps in its own cycle, and M085 turns the L1 replacement tree toward the
+       entry just hit. None is proved equivalent, and each still needs a test: a stride whose
+       distance lies between the two bits, a lookup of a held page in the cycle of an overlapping
+       nofill answer, and a check of which entry an L1 fill replaces.
    * - Planted fault M050
      - Waived, because no throttle decision can differ. The prefetcher's feedback flag, set
        instead of cleared at the end of an interval, is read only by the level choice (and by its

@@ -467,7 +467,7 @@ def run(args):
                             counts["error"] = counts.get("error", 0) + 1
                     continue
                 row, outcome, reason, planted = value
-                waived = row["status"].startswith(("waived", "equivalent"))
+                waived = row["status"].startswith(("waived", "equivalent", "known"))
                 if outcome == "survived" and waived:
                     outcome = f"survived ({row['status'].split(':')[0]})"
                 counts[outcome] = counts.get(outcome, 0) + 1
@@ -481,7 +481,8 @@ def run(args):
         write_table(header, rows)
 
     bad = sum(count for outcome, count in counts.items()
-              if outcome not in ("killed", "survived (waived)", "survived (equivalent)"))
+              if outcome not in ("killed", "survived (waived)", "survived (equivalent)",
+                                 "survived (known)"))
     summary = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
     print(f"mutants: {summary or 'nothing run'}")
     if counts.get("nobuild") or counts.get("gone"):

@@ -76,7 +76,7 @@ The measured results below give the CI time.
 
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
-| DTLB hits per cycle per core | 3, no bubble | 3.00 | make test (dtlb_hit_rate, dtlb_three_hits) |
+| DTLB hits per cycle per core | 3, no bubble | 3.00, and 3.00 on 64 KiB pages | make test (dtlb_hit_rate, dtlb_three_hits, dir_napot_hits) |
 | Single-address broadcast to sync done, four cores awake | 40 cycles | SFENCE.VMA 21, HFENCE.VVMA 21, HFENCE.GVMA 18 | make test (bcast_latency) |
 | The same with walks of the fenced ASID in flight on every other core | 40 cycles | SFENCE.VMA 21, HFENCE.VVMA 21 | make test (bcast_walks_latency) |
 | HFENCE.GVMA with guest walks of its VMID in flight, which waits for protected walks | 40 cycles | not met: 816 (doc/known_issues.rst) | make test (bcast_walks_latency) |
@@ -85,16 +85,17 @@ The measured results below give the CI time.
 | Full sleep queue replay (16 fences), RUN at the power port to the first lookup | 64 cycles | 29 | make test (replay_latency) |
 | The same at queue depth 4 (8 cores) and 32 (2 cores) | none set | 17 and 45 | make test (replay_latency_large, replay_latency_pair) |
 | Demand walks per 100 cycles per slice, warm walk caches | 8 | 8.26 on the slowest of four slices, 1.53 to 1.60 reads per walk | make test (walk_throughput) |
-| Prefetch cut of demand walks, page-stride stream | at least 50% | 94% to 95% | make test (pref_stride) |
-| Prefetch cost in demand walk throughput, random stream | at most 5% | none (8.51 to 8.65 walks per 100 cycles off, 8.56 to 8.85 on) | make test (pref_random_rate) |
+| The same over 64 KiB G-stage pages in place of 2 MiB ones | none set (a figure beside the target) | 4.48 on the slowest slice, 3.16 to 3.36 reads per walk, because 256 MiB of random guest pages lie far beyond the 8 MiB that the G-stage leaf TLB covers at this page size | make test (walk_throughput_napot) |
+| Prefetch cut of demand walks, page-stride stream | at least 50% | 90% on every core | make test (pref_stride) |
+| Prefetch cost in demand walk throughput, random stream | at most 5% | none (8.33 to 8.46 walks per 100 cycles off, 8.50 to 8.71 on) | make test (pref_random_rate) |
 | Cycles added by the walker to each read | at most 7 | 7 | make test (ptw_latency) |
 | L2 hit latency at one lookup a cycle | 4 cycles | 4 | make test (hit_latency) |
-| Line coverage of the RTL in rtl/ and rtl/lib/, checkers and macro models left out | 90% | 99.2% (2,694 of 2,715 lines) | make coverage |
-| Branch coverage of the same RTL | 90% | 97.7% (973 of 996 arms) | make coverage |
-| Cover points of the test plan | every bin hit | 187 of 187 bins | make coverage |
+| Line coverage of the RTL in rtl/ and rtl/lib/, checkers and macro models left out | 90% | 99.3% (2,804 of 2,823 lines) | make coverage |
+| Branch coverage of the same RTL | 90% | 98.1% (1,008 of 1,027 arms) | make coverage |
+| Cover points of the test plan | every bin hit | 201 of 211 bins, the 10 others listed in doc/known_issues.rst | make coverage |
 | CI run time (.ci/run on a clean clone, 8 cores) | half an hour | 1,631 s, with 2.3 GB left in build/ at its end | .ci/run |
-| Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met: worst slack -42.5 ps, total -820.1 ps (1,523,497 cells, area 301,789 µm²), 54 failing endpoints in one core's walker contexts, from the AXI read register. Other draws of the synthesis missed by up to -194.4 ps, and the RTL before the reset sequencer's last change met it with +41.7 ps, so the design has no margin at this clock | make synth |
-| The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | not met: worst slack -100.4 ps, total -38,185.3 ps (3,216,493 cells, area 628,891 µm²), 2,014 failing endpoints, most in the 64-entry L1 arrays' replacement and the worst in the prefetcher's stream registers | make synth-large |
+| Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met at any of three draws: worst slack -10.8 ps (draw 0, total -646.0 ps, 1,525,967 cells, area 304,519 µm², 106 failing endpoints in the walker's first-stage walk-cache match registers from the context registers), -200.1 ps (draw 1) and -204.5 ps (draw 2), both worst in the DTLB response register from the miss queue's staged slot | make synth (SYNTH_SEED=0, 1 and 2) |
+| The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | not run on this RTL. On the RTL before 64 KiB pages: not met, worst slack -100.4 ps (3,216,493 cells), most failing endpoints in the 64-entry L1 arrays' replacement, which now chooses its slot a cycle ahead | make synth-large |
 | Layout of the small build (1 core, 16 DTLB entries, 2 contexts, depth 4) at 320 MHz, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | not met: hold at BC (doc/known_issues.rst). Worst setup slack +634.2 ps (WC) and +1,363.5 ps (BC), worst hold slack +42.1 ps (WC) and -50.7 ps (BC, total -8,132.9 ps, on output ports), 392,821 signal nets all routed, 0 router DRC violations. 390,542 cells and 12 macros, 71,774.2 um2, 42.9% of the core | make pnr (pnr-layout, pnr-report) |
 | Hold buffers of the layout | none set | 13,794 in the routed netlist: 9,137 at the clock tree (834 failing ends, worst -185.6 ps) and 4,657 after global routing (181 ends, worst -25.9 ps). The layout before the port clock took about 20,000 at the clock tree (4,157 failing ends, worst -480 ps) | make pnr (pnr-layout) |
 | Run time of the layout | none | 5,954 s on 4 threads of a machine shared by 8 workers (load 17 to 28), from start to end in one run, with a peak of 5.65 GB in detailed routing. Synthesis of the small build took about 100 s | make pnr (pnr-layout) |
