@@ -261,9 +261,10 @@ Weaknesses
        change touches the faulty lines or what they drive, and the demand bit of the ITLB miss
        queue's demand flags is still read nowhere. That bit has since been removed, and M038 left
        the table with its line.
-   * - CI run time close to its aim
-     - ``.ci/run`` took 1,631 s on a clean clone on 8 cores, against the half-hour aim, and an
-       earlier run 1,756 s. The four cluster testbench builds with coverage points take most of it
+   * - CI run time over its aim
+     - ``.ci/run`` on a clean clone on 8 cores took 2,042 s with the 64 KiB tests and the new
+       planted-fault rows (365 tests, with the cluster builds grown by the new logic), over the
+       half-hour aim. The runs before them took 1,631 s and 1,756 s. The four cluster testbench builds with coverage points take most of it
        (413 s for one core, 838 s for two, 1,015 s for four and 1,327 s for eight), because the
        design is flattened into each
        build and its generated code grows with the core count. The runner compiles small files in

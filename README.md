@@ -90,10 +90,10 @@ The measured results below give the CI time.
 | Prefetch cost in demand walk throughput, random stream | at most 5% | none (8.33 to 8.46 walks per 100 cycles off, 8.50 to 8.71 on) | make test (pref_random_rate) |
 | Cycles added by the walker to each read | at most 7 | 7 | make test (ptw_latency) |
 | L2 hit latency at one lookup a cycle | 4 cycles | 4 | make test (hit_latency) |
-| Line coverage of the RTL in rtl/ and rtl/lib/, checkers and macro models left out | 90% | 99.3% (2,804 of 2,823 lines) | make coverage |
-| Branch coverage of the same RTL | 90% | 98.1% (1,008 of 1,027 arms) | make coverage |
+| Line coverage of the RTL in rtl/ and rtl/lib/, checkers and macro models left out | 90% | 99.3% (2,834 of 2,853 lines) | make coverage |
+| Branch coverage of the same RTL | 90% | 98.2% (1,021 of 1,040 arms) | make coverage |
 | Cover points of the test plan | every bin hit | 201 of 211 bins, the 10 others listed in doc/known_issues.rst | make coverage |
-| CI run time (.ci/run on a clean clone, 8 cores) | half an hour | 1,631 s, with 2.3 GB left in build/ at its end | .ci/run |
+| CI run time (.ci/run on a clean clone, 8 cores) | half an hour | not met: 2,042 s (386 checks passed, 0 failed), with 2.5 GB left in build/ at its end | .ci/run |
 | Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met at any of three draws: worst slack -10.8 ps (draw 0, total -646.0 ps, 1,525,967 cells, area 304,519 µm², 106 failing endpoints in the walker's first-stage walk-cache match registers from the context registers), -200.1 ps (draw 1) and -204.5 ps (draw 2), both worst in the DTLB response register from the miss queue's staged slot | make synth (SYNTH_SEED=0, 1 and 2) |
 | The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | not run on this RTL. On the RTL before 64 KiB pages: not met, worst slack -100.4 ps (3,216,493 cells), most failing endpoints in the 64-entry L1 arrays' replacement, which now chooses its slot a cycle ahead | make synth-large |
 | Layout of the small build (1 core, 16 DTLB entries, 2 contexts, depth 4) at 320 MHz, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | not met: hold at BC (doc/known_issues.rst). Worst setup slack +634.2 ps (WC) and +1,363.5 ps (BC), worst hold slack +42.1 ps (WC) and -50.7 ps (BC, total -8,132.9 ps, on output ports), 392,821 signal nets all routed, 0 router DRC violations. 390,542 cells and 12 macros, 71,774.2 um2, 42.9% of the core | make pnr (pnr-layout, pnr-report) |
