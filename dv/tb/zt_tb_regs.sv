@@ -83,6 +83,17 @@ package zt_tb_regs;
     longint unsigned quiet_since;
   } zt_bank_t;
 
+  // CONFIG of a build
+  function automatic logic [31:0] config_value_of(zt_tb_cfg cfg);
+    logic [31:0] value;
+    value = '0;
+    value[3:0] = 4'(cfg.cores);
+    value[15:8] = 8'(cfg.dtlb_entries);
+    value[19:16] = 4'(cfg.walk_ctx);
+    value[29:24] = 6'(cfg.sq_depth);
+    return value;
+  endfunction
+
   class zt_reg_model extends zt_apb_observer;
     zt_env env;
     zt_tb_cfg cfg;
@@ -454,13 +465,7 @@ package zt_tb_regs;
     endfunction
 
     function logic [31:0] config_value();
-      logic [31:0] value;
-      value = '0;
-      value[3:0] = 4'(cfg.cores);
-      value[15:8] = 8'(cfg.dtlb_entries);
-      value[19:16] = 4'(cfg.walk_ctx);
-      value[29:24] = 6'(cfg.sq_depth);
-      return value;
+      return config_value_of(cfg);
     endfunction
 
     function logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);

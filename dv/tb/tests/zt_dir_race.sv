@@ -7,9 +7,8 @@ package zt_dir_race;
   import zt_dir_base::*;
   import zt_walk_base::*;
   import zt_tb_pwr::*;
-
-  localparam logic [APB_ADDR_W-1:0] REG_ID = 16'h0000;
-  localparam logic [31:0] ID_VALUE = 32'h5A54_0101;
+  import zt_tb_regs::REG_ID;
+  import zt_tb_regs::ID_VALUE;
 
   // CORE_STATUS of an awake, idle core with no overflows
   localparam logic [31:0] STATUS_AWAKE_IDLE = 32'h0000_0010;

@@ -7,13 +7,14 @@ package zt_dir_regs;
   import zt_dir_base::*;
   import zt_walk_base::*;
   import zt_tb_pwr::*;
+  import zt_tb_regs::REG_ID;
+  import zt_tb_regs::REG_CONFIG;
+  import zt_tb_regs::REG_BCAST_STATUS;
+  import zt_tb_regs::REG_ERROR_STATUS;
+  import zt_tb_regs::ID_VALUE;
+  import zt_tb_regs::config_value_of;
 
-  localparam logic [APB_ADDR_W-1:0] REG_ID = 16'h0000;
-  localparam logic [APB_ADDR_W-1:0] REG_CONFIG = 16'h0004;
-  localparam logic [APB_ADDR_W-1:0] REG_BCAST_STATUS = 16'h0008;
-  localparam logic [APB_ADDR_W-1:0] REG_ERROR_STATUS = 16'h000C;
   localparam logic [APB_ADDR_W-1:0] REG_CORE_STATUS = 16'h0100;
-  localparam logic [31:0] ID_VALUE = 32'h5A54_0101;
 
   virtual class zt_reg_test extends zt_walk_test;
     int unsigned transfers;
@@ -51,16 +52,6 @@ package zt_dir_regs;
                         waits));
     endtask
 
-    function logic [31:0] config_value();
-      logic [31:0] value;
-      value = '0;
-      value[3:0] = 4'(cfg.cores);
-      value[15:8] = 8'(cfg.dtlb_entries);
-      value[19:16] = 4'(cfg.walk_ctx);
-      value[29:24] = 6'(cfg.sq_depth);
-      return value;
-    endfunction
-
     function bit hub_mapped(logic [APB_ADDR_W-1:0] addr);
       if (addr <= REG_ERROR_STATUS) return 1'b1;
       return addr >= REG_CORE_STATUS && addr < REG_CORE_STATUS + APB_ADDR_W'(4 * cfg.cores);
@@ -89,7 +80,7 @@ package zt_dir_regs;
       // reset values
       zt_info("reset values");
       expect_read(REG_ID, 1'b0, ID_VALUE);
-      expect_read(REG_CONFIG, 1'b0, config_value());
+      expect_read(REG_CONFIG, 1'b0, config_value_of(cfg));
       expect_read(REG_BCAST_STATUS, 1'b0, 32'h0);
       expect_read(REG_ERROR_STATUS, 1'b0, 32'h0);
       for (int c = 0; c < cfg.cores; c++)
@@ -122,7 +113,7 @@ package zt_dir_regs;
       expect_write(16'h0800, 32'h1, 1'b1);
       expect_write(16'h2000, 32'h1, 1'b1);
       expect_read(REG_ID, 1'b0, ID_VALUE);
-      expect_read(REG_CONFIG, 1'b0, config_value());
+      expect_read(REG_CONFIG, 1'b0, config_value_of(cfg));
       expect_write(REG_ERROR_STATUS, 32'hFFFF_FFFF, 1'b0);
       expect_read(REG_ERROR_STATUS, 1'b0, 32'h0);
 
