@@ -831,6 +831,8 @@
     forget();
   endtask
 
+  `include "tb_plru.svh"
+
   task automatic run_test(input string name);
     case (name)
       "bare": test_bare();
@@ -848,6 +850,7 @@
       "napot_overlap": test_napot_overlap();
       "double_hit": test_double_hit();
       "napot_fence": test_napot_fence();
+      "replace": test_replace();
       "random": test_random(40000);
       "random_long": test_random(150000);
       "directed": begin

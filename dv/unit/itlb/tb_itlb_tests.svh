@@ -397,6 +397,8 @@
     $display("napot_fence: fractured entries under 2 MiB and 64 KiB VS leaves fenced at another piece");
   endtask
 
+  `include "../dtlb/tb_plru.svh"
+
   task automatic run_test(input string name);
     case (name)
       "hint": test_hint();
@@ -408,6 +410,7 @@
       "double_hit": test_double_hit();
       "hint_napot": test_hint_napot();
       "napot_fence": test_napot_fence();
+      "replace": test_replace();
       "random": test_random(40000);
       default: fail($sformatf("unknown test %s", name));
     endcase
