@@ -399,6 +399,110 @@
 
   `include "../dtlb/tb_plru.svh"
 
+  // Pages of the no-fill tests: two held 4 KiB pages inside a 2 MiB page that the L2 answers
+  // later, with the same host pages in both mappings
+  localparam zt_vpn_t NOFILL_REGION = 38'h2c_0000;
+
+  function automatic zt_ppn_t nofill_ppn(input zt_vpn_t vpn);
+    return PPN_OLD | zt_ppn_t'(vpn & 38'h1ff);
+  endfunction
+
+  task automatic nofill_hold(input zt_vpn_t first, input zt_vpn_t second);
+    flush();
+    forget();
+    tb_world::world_map(WORLD_HOST, first, SIZE_4K, nofill_ppn(first), 1'b1);
+    tb_world::world_map(WORLD_HOST, second, SIZE_4K, nofill_ppn(second), 1'b1);
+    fetch(page_va(first, 12'h100));
+    drain(100);
+    fetch(page_va(second, 12'h100));
+    drain(100);
+    fetch(page_va(first, 12'h108));
+    expect_kind(0, RSP_HIT, "first held page");
+    fetch(page_va(second, 12'h108));
+    expect_kind(0, RSP_HIT, "second held page");
+
+    // promote the region to one 2 MiB page without a fence
+    forget();
+    tb_world::world_map(WORLD_HOST, NOFILL_REGION, SIZE_2M, PPN_OLD, 1'b1);
+    l2_auto = 1'b0;
+    l2_ready_pct = 100;
+  endtask
+
+  // Start a fence over ASID 1 while the tag waits in the L2. With no_fill clear the L2 answers
+  // as if the fence had reached it only after the walk, so the L1 alone drops the answer.
+  task automatic nofill_fence(input zt_mq_tag_t tag, input bit no_fill);
+    while (find_l2(tag) < 0) tick();
+    fence.start = 1'b1;
+    fence.fence = '0;
+    fence.fence.kind = FENCE_SFENCE_VMA;
+    fence.fence.has_asid = 1'b1;
+    fence.fence.asid = 16'd1;
+    tick();
+    if (!l2_queue[find_l2(tag)].covered) fail("the fence did not cover the waiting miss");
+    l2_queue[find_l2(tag)].covered = no_fill;
+    l2_send(find_l2(tag), 1'b0);
+  endtask
+
+  // An L2 answer marked nofill is not stored and leaves the held entries that it overlaps
+  // in the hits of its cycle. An answer without nofill that the L1 drops because a fence
+  // covers its miss still leaves them out.
+  task automatic test_nofill();
+    zt_vpn_t first;
+    zt_vpn_t second;
+    zt_vpn_t missing;
+    first = NOFILL_REGION | 38'h40;
+    second = NOFILL_REGION | 38'h90;
+    missing = NOFILL_REGION | 38'h120;
+
+    // answer of a killed demand walk
+    nofill_hold(first, second);
+    fetch(page_va(missing, 12'h100));
+    expect_kind(0, RSP_MISS, "fetch in the 2 MiB page");
+    nofill_fence(3'd0, 1'b1);
+    fetch(page_va(first, 12'h110));
+    expect_kind(0, RSP_HIT, "held page in the cycle of an overlapping nofill demand answer");
+    fetch(page_va(second, 12'h110));
+    expect_kind(0, RSP_HIT, "held page after an overlapping nofill demand answer");
+    l2_auto = 1'b1;
+    drain(100);
+    fetch(page_va(missing, 12'h110));
+    expect_kind(0, RSP_MISS, "page of the nofill answer");
+    drain(100);
+    $display("nofill: held 4 KiB pages hit as a nofill 2 MiB demand answer arrived");
+
+    // answer of a killed next-page hint
+    nofill_hold(first, second);
+    fetch(page_va(first, 12'hfc8));
+    expect_kind(0, RSP_HIT, "fetch at the end of a held page");
+    while (find_l2(3'd1) < 0) tick();
+    if (hint_vpn != first + 1) fail($sformatf("hint for vpn %h, expected %h", hint_vpn, first + 1));
+    nofill_fence(3'd1, 1'b1);
+    fetch(page_va(first, 12'h120));
+    expect_kind(0, RSP_HIT, "held page in the cycle of an overlapping nofill hint answer");
+    fetch(page_va(second, 12'h120));
+    expect_kind(0, RSP_HIT, "other held page after an overlapping nofill hint answer");
+    l2_auto = 1'b1;
+    drain(100);
+    $display("nofill: held 4 KiB pages hit as a nofill 2 MiB hint answer arrived");
+
+    // answer without nofill that the L1 drops
+    nofill_hold(first, second);
+    fetch(page_va(missing, 12'h100));
+    expect_kind(0, RSP_MISS, "fetch in the 2 MiB page");
+    nofill_fence(3'd0, 1'b0);
+    fetch(page_va(first, 12'h130));
+    if (last_rsp[0].kind == RSP_HIT) begin
+      fail("held page hit in the cycle of an overlapping answer that a fence made the L1 drop");
+    end
+    l2_auto = 1'b1;
+    drain(100);
+    fetch(page_va(missing, 12'h130));
+    expect_kind(0, RSP_MISS, "page of the dropped answer");
+    drain(100);
+    forget();
+    $display("nofill: a held page was left out as an answer that the L1 dropped arrived");
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "hint": test_hint();
@@ -411,6 +515,7 @@
       "hint_napot": test_hint_napot();
       "napot_fence": test_napot_fence();
       "replace": test_replace();
+      "nofill": test_nofill();
       "random": test_random(40000);
       default: fail($sformatf("unknown test %s", name));
     endcase
