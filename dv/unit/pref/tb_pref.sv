@@ -719,6 +719,305 @@ module tb_pref #(
     end
   endtask
 
+  // Drive two demand misses of one context in consecutive cycles
+  task automatic train_pair(input int context_index, input vpn_t first, input vpn_t second);
+    @(negedge clk);
+    l2_pref_train = '0;
+    l2_pref_train.valid = 1'b1;
+    l2_pref_train.demand_miss = 1'b1;
+    l2_pref_train.vpn = first;
+    l2_pref_train.virt = contexts[context_index].virt;
+    l2_pref_train.vmid = contexts[context_index].vmid;
+    l2_pref_train.asid = contexts[context_index].asid;
+    @(negedge clk);
+    l2_pref_train.vpn = second;
+    @(negedge clk);
+    l2_pref_train = '0;
+  endtask
+
+  // Strides near the ends of the 16-bit stride range. The second and third misses are spaced
+  // (pairing 0), in consecutive cycles (1), or in consecutive cycles with the third distance
+  // equal to the low 16 bits of the second as a signed value (2). A distance that does not fit
+  // in 16 bits leaves the stride at 0, also for the event that follows it in the next cycle.
+  task automatic far_case(input int index, input int stride, input int skip_max,
+                          input int pairing);
+    zt_fence_t flush;
+    int c;
+    int second;
+    int start_requests;
+    bit fits;
+    string fit_text;
+    vpn_t start;
+    c = index % CONTEXTS;
+    fits = (stride >= -32768) && (stride <= 32767);
+    fit_text = fits ? "fits in" : "does not fit in";
+    second = (pairing == 2) ? int'($signed(stride[15:0])) : stride;
+
+    // Drop every stream, so that the case starts from an empty one
+    flush = '0;
+    flush.kind = FENCE_FLUSH_ALL;
+    fence_start(flush);
+    select_context(c);
+    contexts[c].stride = stride;
+    start = contexts[c].vpn;
+    start_requests = requests;
+
+    // Train on three misses, then walk on with gaps of up to skip_max strides
+    train(1'b1, c, start);
+    if (pairing == 0) begin
+      train(1'b1, c, start + vpn_t'(stride));
+      train(1'b1, c, start + vpn_t'(stride + second));
+    end else begin
+      train_pair(c, start + vpn_t'(stride), start + vpn_t'(stride + second));
+    end
+    contexts[c].vpn = start + vpn_t'(stride + second);
+    check_ahead($sformatf("far stride %0d, pairing %0d", stride, pairing));
+    for (int n = 0; n < 8; n++) begin
+      int gap;
+      gap = $urandom_range(1, skip_max);
+      contexts[c].vpn = contexts[c].vpn + vpn_t'((gap - 1) * stride);
+      demand_step(c);
+    end
+    check_ahead($sformatf("far stride %0d, pairing %0d, gaps up to %0d", stride, pairing,
+                          skip_max));
+
+    $display("far: stride %0d, which %s 16 bits, pairing %0d, gaps up to %0d strides, %0d prefetches",
+             stride, fit_text, pairing, skip_max, requests - start_requests);
+    if (fits && requests - start_requests < 4) begin
+      fail($sformatf("far: stride %0d gave %0d prefetches, expected at least 4", stride,
+                     requests - start_requests));
+    end
+    if (!fits && requests != start_requests) begin
+      fail($sformatf("far: stride %0d does not fit in 16 bits and gave %0d prefetches", stride,
+                     requests - start_requests));
+    end
+  endtask
+
+  // Misses that jump a fixed distance from a confident stream that is four pages ahead. A jump
+  // of five strides still matches, and a jump that differs from five strides by 2^19 does not.
+  task automatic far_jump(input int index, input int stride, input int distance);
+    zt_fence_t flush;
+    int c;
+    int start_requests;
+    vpn_t last;
+    c = index % CONTEXTS;
+    flush = '0;
+    flush.kind = FENCE_FLUSH_ALL;
+    fence_start(flush);
+    select_context(c);
+    last = contexts[c].vpn;
+    start_requests = requests;
+
+    // Train on three spaced misses
+    for (int n = 0; n < 3; n++) train(1'b1, c, last + vpn_t'(n * stride));
+    last = last + vpn_t'(2 * stride);
+    check_ahead($sformatf("jump stride %0d", stride));
+
+    // Jump four times, each after the stream has caught up
+    for (int n = 0; n < 4; n++) begin
+      last = last + vpn_t'(distance);
+      train(1'b1, c, last);
+      check_ahead($sformatf("jump stride %0d, distance %0d", stride, distance));
+    end
+    contexts[c].vpn = last;
+    $display("far: jumps of %0d pages from a stream at stride %0d, %0d prefetches", distance,
+             stride, requests - start_requests);
+  endtask
+
+  // Drive one event of a context in the next cycle, and leave it there for the next one
+  task automatic hold_event(input bit demand, input int context_index, input vpn_t vpn);
+    @(negedge clk);
+    l2_pref_train = '0;
+    l2_pref_train.valid = 1'b1;
+    l2_pref_train.demand_miss = demand;
+    l2_pref_train.pref_hit = !demand;
+    l2_pref_train.vpn = vpn;
+    l2_pref_train.virt = contexts[context_index].virt;
+    l2_pref_train.vmid = contexts[context_index].vmid;
+    l2_pref_train.asid = contexts[context_index].asid;
+  endtask
+
+  // A confident stream four pages ahead takes a demand miss on its last page, which changes
+  // nothing, and in the next cycle a miss far_distance pages on from the last page
+  task automatic far_still_pair(input int index, input int stride, input int far_distance);
+    zt_fence_t flush;
+    int c;
+    vpn_t last;
+    c = index % CONTEXTS;
+    flush = '0;
+    flush.kind = FENCE_FLUSH_ALL;
+    fence_start(flush);
+    select_context(c);
+    last = contexts[c].vpn;
+    for (int n = 0; n < 3; n++) train(1'b1, c, last + vpn_t'(n * stride));
+    last = last + vpn_t'(2 * stride);
+    check_ahead("still pair");
+    hold_event(1'b1, c, last);
+    hold_event(1'b1, c, last + vpn_t'(far_distance));
+    @(negedge clk);
+    l2_pref_train = '0;
+    check_ahead($sformatf("stride %0d, a miss on the last page, then one %0d pages on", stride,
+                          far_distance));
+    contexts[c].vpn = last + vpn_t'(far_distance);
+    $display("far: stride %0d, a miss on the last page, then one %0d pages on", stride,
+             far_distance);
+  endtask
+
+  // Model stream of a context, or -1
+  function automatic int stream_of(input int context_index);
+    foreach (model[i]) begin
+      if (model[i].valid && model[i].virt == contexts[context_index].virt &&
+          model[i].vmid == contexts[context_index].vmid &&
+          model[i].asid == contexts[context_index].asid) return i;
+    end
+    return -1;
+  endfunction
+
+  // A confident stream at a large stride takes an event and, in the next cycle, a far event
+  // measured from the stream's last page or from the first event's page. The first event
+  // leaves the stream alone, advances it, or retrains it.
+  task automatic far_pairs(input int index, input int rounds);
+    zt_fence_t flush;
+    int c;
+    int stride;
+    int stream;
+    string state;
+    vpn_t last;
+    c = index % CONTEXTS;
+    flush = '0;
+    flush.kind = FENCE_FLUSH_ALL;
+    fence_start(flush);
+    select_context(c);
+    stride = $urandom_range(20000, 32767);
+    if ($urandom_range(1)) stride = -stride;
+    last = contexts[c].vpn;
+    for (int n = 0; n < 3; n++) train(1'b1, c, last + vpn_t'(n * stride));
+    last = last + vpn_t'(2 * stride);
+    check_ahead("pairs");
+    for (int round = 0; round < rounds; round++) begin
+      vpn_t first;
+      vpn_t base;
+      int distance;
+      int kind;
+      bit first_demand;
+      kind = $urandom_range(0, 3);
+      first_demand = 1'b1;
+      case (kind)
+        0: first = last;
+        1: begin
+          first = last - vpn_t'($urandom_range(1, 9));
+          first_demand = 1'b0;
+        end
+        2: first = last + vpn_t'($urandom_range(1, 5) * stride);
+        default: first = last + vpn_t'($urandom_range(1, 200000));
+      endcase
+      base = $urandom_range(1) ? first : last;
+      distance = $urandom_range(1, 5) * stride;
+      case ($urandom_range(0, 2))
+        0: ;
+        1: distance = (distance > 0) ? distance - 524288 : distance + 524288;
+        default: begin
+          distance = $urandom_range(131072, 393216);
+          if ($urandom_range(1)) distance = -distance;
+        end
+      endcase
+      stream = stream_of(c);
+      state = $sformatf("last page %h, confidence %0d, %0d ahead, next %0d pages from the last",
+                        last, model[stream].confidence, model[stream].ahead,
+                        int'($signed(model[stream].next - last)));
+      hold_event(first_demand, c, first);
+      hold_event(1'b1, c, base + vpn_t'(distance));
+      @(negedge clk);
+      l2_pref_train = '0;
+      check_ahead($sformatf("pairs stride %0d, %s, %s event %0d pages from the last, far event %0d pages from the %s",
+                            stride, state, first_demand ? "demand" : "prefetch hit",
+                            int'($signed(first - last)), distance,
+                            (base == first) ? "first event" : "last page"));
+
+      // follow the model's stream, and retrain it when it is no longer confident
+      stream = stream_of(c);
+      if (stream < 0) begin
+        fail("pairs: the stream of a trained context is gone");
+        return;
+      end
+      last = model[stream].last;
+      if (model[stream].confidence > 0 && model[stream].stride != 0) begin
+        stride = model[stream].stride;
+      end else begin
+        stride = $urandom_range(20000, 32767);
+        if ($urandom_range(1)) stride = -stride;
+        for (int n = 1; n < 3; n++) train(1'b1, c, last + vpn_t'(n * stride));
+        last = last + vpn_t'(2 * stride);
+        check_ahead("pairs retrained");
+      end
+    end
+    $display("far: %0d pairs of events in consecutive cycles on context %0d", rounds, c);
+  endtask
+
+  task automatic test_far();
+    int strides[$] = '{16384, 20000, 24577, 32767, -16385, -20000, -24577, -32768, 8192, -8193,
+                      32768, 40000, 49151, 65535, -32769, -40000, -49152};
+    int index;
+    reach_level(3);
+    index = 0;
+    for (int pairing = 0; pairing < 3; pairing++) begin
+      foreach (strides[i]) begin
+        far_case(index, strides[i], 1, pairing);
+        index++;
+      end
+    end
+
+    // multiples of a stride that cross bit 14 and bit 15 of the distance
+    far_case(index, 6000, 5, 0);
+    far_case(index + 1, -6000, 5, 1);
+    far_case(index + 2, 7000, 5, 0);
+    far_case(index + 3, -9000, 4, 1);
+    index += 4;
+
+    // jumps of five strides near bit 17 and bit 18 of the distance, and jumps 2^19 away
+    far_jump(index, 30000, 150000);
+    far_jump(index + 1, 32767, 163835);
+    far_jump(index + 2, 26215, 131075);
+    far_jump(index + 3, -30000, -150000);
+    far_jump(index + 4, -32768, -163840);
+    far_jump(index + 5, -30000, 524288 - 150000);
+    far_jump(index + 6, -26215, 524288 - 131075);
+    far_jump(index + 7, -32768, 524288 - 163840);
+    far_jump(index + 8, 30000, 150000 - 524288);
+    far_jump(index + 9, 26215, 131075 - 524288);
+    index += 10;
+    for (int n = 0; n < 12; n++) begin
+      int stride;
+      int distance;
+      stride = $urandom_range(20000, 32767);
+      if ($urandom_range(1)) stride = -stride;
+      distance = $urandom_range(1, 5) * stride;
+      if ($urandom_range(1)) distance = (distance > 0) ? distance - 524288 : distance + 524288;
+      far_jump(index + n, stride, distance);
+    end
+    index += 12;
+
+    // far events right after another event of the stream
+    far_still_pair(index, 31215, 5 * 31215);
+    far_still_pair(index + 1, 26215, 5 * 26215);
+    far_still_pair(index + 2, 32767, 5 * 32767);
+    far_still_pair(index + 3, -31215, -5 * 31215);
+    far_still_pair(index + 4, -30000, 524288 - 150000);
+    far_still_pair(index + 5, -32768, 524288 - 163840);
+    far_still_pair(index + 6, 30000, 150000 - 524288);
+    index += 7;
+    for (int n = 0; n < 6; n++) far_pairs(index + n, 40);
+    index += 6;
+
+    // random distances around both bits
+    for (int n = 0; n < 30; n++) begin
+      int stride;
+      stride = $urandom_range(8192, 57344);
+      if ($urandom_range(1)) stride = -stride;
+      far_case(index + n, stride, $urandom_range(1, 3), $urandom_range(0, 2));
+    end
+  endtask
+
   // Levels from accuracy and walker occupancy
   task automatic test_throttle();
     @(negedge clk);
@@ -846,6 +1145,7 @@ module tb_pref #(
     else if (test_name == "burst") test_burst();
     else if (test_name == "napot") test_napot();
     else if (test_name == "step_timing") test_step_timing();
+    else if (test_name == "far") test_far();
     else $fatal(1, "unknown test %s", test_name);
 
     repeat (20) @(negedge clk);
