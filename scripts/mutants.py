@@ -21,14 +21,20 @@ UNITS = ["dtlb", "itlb", "l1", "l2tlb", "wcache", "ptw", "axi_guard", "fence", "
 NOT_UNITS = {"zt_pkg.sv", "zt_slice.sv", "zt_cluster.sv", "zt_slice_rst.sv"}
 MAX_WAIVERS = 2
 
+# Statuses a row may carry. Only a proof named by its make target or a waiver with its reason
+# excuses a survivor.
+STATUS = re.compile(r"(drawn|killed|survived)$|equivalent: make \S.*|waived: \S.*")
+EXCUSED = ("waived", "equivalent")
+
 HEADER = """\
 # Deliberate test bugs (mutants). Each row plants one fault in one RTL line. scripts/mutants.py
 # applies it to a copy of rtl/ under build/mutants/ and runs the named test, which must fail.
 # The product RTL never carries these faults. Draws only append rows. A row leaves only when it
 # does not build or its line is gone. Status is drawn, killed or survived (the last recorded run),
 # equivalent: followed by the make target of the equivalence proof, or waived: followed by the
-# reason (at most two rows). A row whose text occurs more than once in its file must name the
-# line that holds it, and a row whose text is unique is planted where the text now is.
+# reason (at most two rows). Any other survivor fails make mutants, and so does a row with any
+# other status. A row whose text occurs more than once in its file must name the line that holds
+# it, and a row whose text is unique is planted where the text now is.
 # Only rows of the units listed on the enabled line run in make mutants.
 # enabled:
 """
@@ -429,6 +435,13 @@ def run(args):
         print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
         errors += 1
 
+    # Check every row's status, because a survivor passes only when proved or waived
+    for row in rows:
+        if not STATUS.match(row["status"]):
+            print(f"{row['id']} error: status '{row['status'].split(':')[0]}' is none of drawn, "
+                  "killed, survived, 'equivalent: make <target>' or 'waived: <reason>'")
+            errors += 1
+
     # Every named test must pass on the unchanged RTL first. Each testbench's baseline runs as
     # one task beside the rows, so that the rows of a testbench start once its own tests pass.
     counts = {}
@@ -467,7 +480,7 @@ def run(args):
                             counts["error"] = counts.get("error", 0) + 1
                     continue
                 row, outcome, reason, planted = value
-                waived = row["status"].startswith(("waived", "equivalent", "known"))
+                waived = row["status"].startswith(EXCUSED) and bool(STATUS.match(row["status"]))
                 if outcome == "survived" and waived:
                     outcome = f"survived ({row['status'].split(':')[0]})"
                 counts[outcome] = counts.get(outcome, 0) + 1
@@ -481,8 +494,7 @@ def run(args):
         write_table(header, rows)
 
     bad = sum(count for outcome, count in counts.items()
-              if outcome not in ("killed", "survived (waived)", "survived (equivalent)",
-                                 "survived (known)"))
+              if outcome not in ("killed", "survived (waived)", "survived (equivalent)"))
     summary = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
     print(f"mutants: {summary or 'nothing run'}")
     if counts.get("nobuild") or counts.get("gone"):
