@@ -876,19 +876,13 @@ package zt_tb_tests;
     endtask
 
     virtual task run();
-      logic [APB_DATA_W-1:0] config_value;
       bit error;
 
       // identification and build parameters
-      config_value = '0;
-      config_value[3:0] = 4'(cfg.cores);
-      config_value[15:8] = 8'(cfg.dtlb_entries);
-      config_value[19:16] = 4'(cfg.walk_ctx);
-      config_value[29:24] = 6'(cfg.sq_depth);
-      expect_read(16'h0000, 1'b0, 32'h5A54_0101, '1);
-      expect_read(16'h0004, 1'b0, config_value, '1);
-      expect_read(16'h0008, 1'b0, 32'h0, 32'h1);
-      expect_read(16'h000C, 1'b0, 32'h0, '1);
+      expect_read(REG_ID, 1'b0, ID_VALUE, '1);
+      expect_read(REG_CONFIG, 1'b0, config_value_of(cfg), '1);
+      expect_read(REG_BCAST_STATUS, 1'b0, 32'h0, 32'h1);
+      expect_read(REG_ERROR_STATUS, 1'b0, 32'h0, '1);
 
       // every core awake and idle
       for (int c = 0; c < cfg.cores; c++) expect_read(16'h0100 + 16'(4 * c), 1'b0, 32'h10, 32'h17);
@@ -902,12 +896,12 @@ package zt_tb_tests;
         expect_read(16'h1000 + 16'(256 * cfg.cores), 1'b1, 0, 0);
         expect_read(16'h17FC, 1'b1, 0, 0);
       end
-      apb_write(16'h0000, 32'h1234_5678, error);
+      apb_write(REG_ID, 32'h1234_5678, error);
       if (!error) zt_error("APB write of ID answered without PSLVERR");
-      expect_read(16'h0000, 1'b0, 32'h5A54_0101, '1);
-      apb_write(16'h000C, 32'hFFFF_FFFF, error);
+      expect_read(REG_ID, 1'b0, ID_VALUE, '1);
+      apb_write(REG_ERROR_STATUS, 32'hFFFF_FFFF, error);
       if (error) zt_error("APB write of ERROR_STATUS answered PSLVERR");
-      expect_read(16'h000C, 1'b0, 32'h0, '1);
+      expect_read(REG_ERROR_STATUS, 1'b0, 32'h0, '1);
 
       // the status registers while traffic and fences run
       traffic(1'b1, 40);
