@@ -121,15 +121,6 @@ Weaknesses
        replays, as the handshakes show it. The completed wake is the accepted RUN, not the
        slice's wake-done report. The G-stage leaf hit excludes pages the core was answered
        since its last fence, but not pages the prefetcher put in the L2.
-   * - Page-size cover bins not hit
-     - In the whole test run on the merged 64 KiB design (``make test``, then ``make
-       coverage-report``), 10 of 211 cover bins were not hit, and they are listed in
-       ``dv/coverage_known_misses.tsv``: the G-stage leaf hits of 64 KiB, 2 MiB and 1 GiB
-       (``cg_gleaf``), the fractured 64 KiB hits on every L1 port (``cg_page``), and 512 GiB hits
-       on the store port and the ITLB. A G-stage leaf hit is counted only on a walk with vsatp
-       Bare that runs alone on its core, which the random guest rarely makes, page sizes of hits
-       are sampled on every eighth hit, and no directed test stores or fetches through a 512 GiB
-       page.
    * - Edits of both stages of one guest address between fences
      - The scoreboard accepts, for an edited address, the whole old translation or the whole new
        one until a covering fence is done. A walk that reads an old first-stage leaf and a new
@@ -357,16 +348,6 @@ Checks not run
        2 with the sequencer late (the freeze then rises at the seventh edge) and 1 with both late.
        No cluster test runs with a late synchronizer, and a synchronizer that resolves more than
        one edge late is not modelled.
-   * - Planted faults M083, M084 and M085 survive
-     - Three of the six rows drawn from the lines added for 64 KiB pages and the timing changes
-       survive every test tried and are kept with the status ``known`` in
-       dv/mutants/mutants.tsv, with the tests tried and the reason (``make mutants`` reports them
-       as known survivors and does not fail on them). M083 moves the bit that decides whether the
-       prefetcher's previous distance is near, M084 lets an ITLB answer marked nofill mask the held
-       entries it overlaps in its own cycle, and M085 turns the L1 replacement tree toward the
-       entry just hit. None is proved equivalent, and each still needs a test: a stride whose
-       distance lies between the two bits, a lookup of a held page in the cycle of an overlapping
-       nofill answer, and a check of which entry an L1 fill replaces.
    * - Planted fault M050
      - Waived, because no throttle decision can differ. The prefetcher's feedback flag, set
        instead of cleared at the end of an interval, is read only by the level choice (and by its
