@@ -26,6 +26,7 @@ rtl/assert/zt_axi_guard_checker.sv
 rtl/assert/zt_hub_held_track.sv
 rtl/assert/zt_hub_checker.sv
 rtl/assert/zt_hub_core_checker.sv
+rtl/assert/zt_hub_replay_track.sv
 rtl/assert/zt_hub_replay_checker.sv
 rtl/assert/zt_pwr_checker.sv
 rtl/assert/zt_slice_rst_checker.sv

@@ -13,7 +13,7 @@ proof: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D ZT_PWR_CONTRACT -G CORES=2 -G SQ_DEPTH=2 --top zt_hub_formal zt_pkg.sv zt_hub_apb.sv zt_hub_core.sv zt_hub.sv zt_hub_formal.sv zt_hub_replay_formal.sv
+read_slang -D ZT_PWR_CONTRACT -G CORES=2 -G SQ_DEPTH=2 --top zt_hub_formal zt_pkg.sv zt_hub_apb.sv zt_hub_core.sv zt_hub.sv zt_hub_formal.sv zt_hub_replay_track.sv zt_hub_replay_formal.sv
 prep -top zt_hub_formal
 
 [files]
@@ -22,4 +22,5 @@ rtl/zt_hub_apb.sv
 rtl/zt_hub_core.sv
 rtl/zt_hub.sv
 dv/formal/zt_hub_formal.sv
+rtl/assert/zt_hub_replay_track.sv
 dv/formal/zt_hub_replay_formal.sv

@@ -35,39 +35,20 @@ module zt_hub_replay_formal
 
   typedef logic [TAG_W-1:0] tag_t;
 
-  tag_t [SQ_DEPTH-1:0] queue_q;
-  logic [SQ_COUNT_W-1:0] ref_count_q;
-  logic ref_marker_q;
-  logic [OPEN_W-1:0] replay_open_ref_q;
-  logic delivery_open_q;
-  tag_t delivery_tag_q;
-  zt_core_state_e state_prev_q;
-
-  // events of the previous cycle, applied together with the replay they caused
-  logic event_append_q;
-  tag_t event_tag_q;
-  logic event_reset_q;
-  logic event_ack_q;
-  logic event_delivery_q;
-  tag_t event_delivery_tag_q;
-  logic event_off_q;
-  logic overflow_seen_q;
-
   logic replay;
   logic delivery;
-  logic delivery_open;
-  tag_t delivery_tag;
-  logic queueable;
-  logic ack_replay;
-  logic requeue;
-  logic collapse;
-  logic append;
-  logic overflow;
-  tag_t append_tag;
+  tag_t ref_head_q;
+  logic [SQ_COUNT_W-1:0] ref_count_q;
+  logic ref_marker_q;
   tag_t [SQ_DEPTH-1:0] queue_d;
   logic [SQ_COUNT_W-1:0] count_d;
   logic marker_d;
   logic [OPEN_W-1:0] open_d;
+  logic delivery_open;
+  tag_t delivery_tag;
+  logic leave_replay;
+  logic overflow;
+  logic overflow_seen_q;
 
   // The harness sends broadcast SFENCE.VMA fences only
   function automatic logic broadcast_fence(input zt_fence_t fence);
@@ -76,102 +57,39 @@ module zt_hub_replay_formal
 
   assign replay = hub_slice_fence.valid && hub_slice_fence.fence.replay;
   assign delivery = hub_slice_fence.valid && !hub_slice_fence.fence.replay;
-  assign delivery_open = delivery || delivery_open_q;
-  assign delivery_tag = delivery ? tag_t'(hub_slice_fence.fence.asid) : delivery_tag_q;
 
-  // Classify the core at the start of service
-  assign queueable = (pwr_hub_state == CS_REPLAY) || (pwr_hub_state == CS_ASLEEP_RET) ||
-      (((pwr_hub_state == CS_AWAKE) || (pwr_hub_state == CS_DRAINING)) && pwr_hub_reset);
-
-  // Credit an acknowledgment to an open delivery first
-  assign ack_replay = event_ack_q && !event_delivery_q && (replay_open_ref_q != '0);
-  assign requeue = event_reset_q && event_delivery_q && !event_ack_q;
-
-  always_comb begin
-    queue_d = queue_q;
-    count_d = ref_count_q;
-    marker_d = ref_marker_q;
-    open_d = replay_open_ref_q - OPEN_W'(ack_replay);
-    append = 1'b0;
-    overflow = 1'b0;
-    append_tag = '0;
-
-    // Take the replayed fence off the head
-    if (replay && marker_d) begin
-      marker_d = 1'b0;
-    end else if (replay) begin
-      for (int unsigned slot = 0; slot + 1 < SQ_DEPTH; slot++) queue_d[slot] = queue_d[slot+1];
-      count_d = count_d - 1'b1;
-    end
-
-    // Lose the unacknowledged replays of a reset to the marker
-    collapse = event_reset_q && (open_d != '0);
-    if (collapse) begin
-      count_d = '0;
-      marker_d = 1'b1;
-      open_d = '0;
-    end
-    if (replay) open_d = open_d + 1'b1;
-
-    // Append a served broadcast or a delivery lost to a reset, unless the marker, as it was
-    // before this replay, covers it
-    if (requeue) begin
-      append = 1'b1;
-      append_tag = event_delivery_tag_q;
-    end
-    if (event_append_q) begin
-      append = 1'b1;
-      append_tag = event_tag_q;
-    end
-    if (append && !ref_marker_q && !collapse) begin
-      if (count_d == SQ_COUNT_W'(SQ_DEPTH)) begin
-        overflow = 1'b1;
-        count_d = '0;
-        marker_d = 1'b1;
-      end else begin
-        queue_d[count_d] = append_tag;
-        count_d = count_d + 1'b1;
-      end
-    end
-
-    // Discard everything asleep without retention
-    if (event_off_q) begin
-      count_d = '0;
-      marker_d = 1'b0;
-      open_d = '0;
-    end
-  end
+  // Follow the queue by a tag in the ASID of each fence
+  zt_hub_replay_track #(
+      .SQ_DEPTH(SQ_DEPTH),
+      .ENTRY_W (TAG_W),
+      .OPEN_W  (OPEN_W)
+  ) u_replay_track (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .service_start      (service_start),
+      .service_entry      (tag_t'(service_fence.asid)),
+      .pwr_hub_state      (pwr_hub_state),
+      .pwr_hub_reset      (pwr_hub_reset),
+      .replay             (replay),
+      .delivery           (delivery),
+      .delivery_entry     (tag_t'(hub_slice_fence.fence.asid)),
+      .slice_hub_ack      (slice_hub_ack),
+      .head_q             (ref_head_q),
+      .count_q            (ref_count_q),
+      .marker_q           (ref_marker_q),
+      .queue_d            (queue_d),
+      .count_d            (count_d),
+      .marker_d           (marker_d),
+      .open_d             (open_d),
+      .delivery_open      (delivery_open),
+      .delivery_open_entry(delivery_tag),
+      .leave_replay       (leave_replay),
+      .overflow           (overflow)
+  );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ref_count_q <= '0;
-      ref_marker_q <= 1'b0;
-      replay_open_ref_q <= '0;
-      delivery_open_q <= 1'b0;
-      state_prev_q <= CS_ASLEEP_OFF;
-      event_append_q <= 1'b0;
-      event_reset_q <= 1'b0;
-      event_ack_q <= 1'b0;
-      event_delivery_q <= 1'b0;
-      event_off_q <= 1'b0;
-      overflow_seen_q <= 1'b0;
-    end else begin
-      queue_q <= queue_d;
-      ref_count_q <= count_d;
-      ref_marker_q <= marker_d;
-      replay_open_ref_q <= open_d;
-      delivery_open_q <= delivery_open && !slice_hub_ack && !pwr_hub_reset;
-      delivery_tag_q <= delivery_tag;
-      state_prev_q <= pwr_hub_state;
-      event_append_q <= service_start && queueable;
-      event_tag_q <= tag_t'(service_fence.asid);
-      event_reset_q <= pwr_hub_reset;
-      event_ack_q <= slice_hub_ack;
-      event_delivery_q <= delivery_open;
-      event_delivery_tag_q <= delivery_tag;
-      event_off_q <= (pwr_hub_state == CS_ASLEEP_OFF);
-      overflow_seen_q <= overflow_seen_q || overflow;
-    end
+    if (!rst_n) overflow_seen_q <= 1'b0;
+    else overflow_seen_q <= overflow_seen_q || overflow;
   end
 
   // Replay only what was served while asleep, marker first, in service order
@@ -182,14 +100,14 @@ module zt_hub_replay_formal
         assert (hub_slice_fence.fence.kind == FENCE_FLUSH_ALL);
       end else begin
         assert (hub_slice_fence.fence.kind == FENCE_SFENCE_VMA);
-        assert (tag_t'(hub_slice_fence.fence.asid) == queue_q[0]);
+        assert (tag_t'(hub_slice_fence.fence.asid) == ref_head_q);
       end
     end
   end
 
   // Lose nothing: leave replay with every served fence replayed and acknowledged
   always_comb begin
-    if (rst_n && (state_prev_q == CS_REPLAY) && (pwr_hub_state == CS_AWAKE)) begin
+    if (rst_n && leave_replay) begin
       assert (count_d == '0);
       assert (!marker_d);
       assert (open_d == '0);
@@ -234,7 +152,7 @@ module zt_hub_replay_formal
       cover (replay && (ref_count_q == SQ_COUNT_W'(SQ_DEPTH)));
       cover (overflow);
       cover (replay && ref_marker_q && overflow_seen_q);
-      cover (overflow_seen_q && (state_prev_q == CS_REPLAY) && (pwr_hub_state == CS_AWAKE));
+      cover (overflow_seen_q && leave_replay);
     end
   end
 

@@ -30,6 +30,7 @@ module zt_hub_replay_checker
 );
 
   localparam int unsigned OPEN_W = 8;
+  localparam int unsigned ENTRY_W = $bits(zt_fence_t);
 
   logic reset_seen;
 
@@ -47,141 +48,55 @@ module zt_hub_replay_checker
     return result;
   endfunction
 
-  zt_fence_t [SQ_DEPTH-1:0] queue_q;
-  zt_fence_t [SQ_DEPTH-1:0] queue_d;
-  logic [SQ_COUNT_W-1:0] count_q;
-  logic [SQ_COUNT_W-1:0] count_d;
-  logic marker_q;
-  logic marker_d;
-  logic [OPEN_W-1:0] open_q;
-  logic [OPEN_W-1:0] open_d;
-  logic delivery_open_q;
-  zt_fence_t delivery_fence_q;
-  zt_core_state_e state_prev_q;
   logic replay;
   logic delivery;
+  zt_fence_t service_plain;
+  zt_fence_t delivery_plain;
+  zt_fence_t head_q;
+  logic [SQ_COUNT_W-1:0] count_q;
+  logic marker_q;
+  logic [SQ_DEPTH-1:0][ENTRY_W-1:0] queue_d;
+  logic [SQ_COUNT_W-1:0] count_d;
+  logic marker_d;
+  logic [OPEN_W-1:0] open_d;
   logic delivery_open;
   zt_fence_t delivery_fence;
-  logic queueable;
-  logic ack_replay;
-  logic requeue;
-  logic collapse;
-  logic append;
-  zt_fence_t append_fence;
   logic leave_replay;
-
-  // events of the previous cycle, applied together with the replay they caused
-  logic event_append_q;
-  zt_fence_t event_fence_q;
-  logic event_reset_q;
-  logic event_ack_q;
-  logic event_delivery_q;
-  zt_fence_t event_delivery_fence_q;
-  logic event_off_q;
+  logic overflow;
 
   assign replay = hub_slice_fence.valid && hub_slice_fence.fence.replay;
   assign delivery = hub_slice_fence.valid && !hub_slice_fence.fence.replay;
-  assign delivery_open = delivery || delivery_open_q;
-  assign delivery_fence = delivery ? hub_slice_fence.fence : delivery_fence_q;
+  assign service_plain = plain(service_fence);
+  assign delivery_plain = plain(hub_slice_fence.fence);
 
-  // Classify the core at the start of service
-  assign queueable = (pwr_hub_state == CS_REPLAY) ||
-      (pwr_hub_state == CS_ASLEEP_RET) ||
-      (((pwr_hub_state == CS_AWAKE) || (pwr_hub_state == CS_DRAINING)) &&
-       pwr_hub_reset);
-
-  // Credit an acknowledgment to an open delivery first
-  assign ack_replay = event_ack_q && !event_delivery_q && (open_q != '0);
-  assign requeue = event_reset_q && event_delivery_q && !event_ack_q;
-
-  always_comb begin
-    queue_d = queue_q;
-    count_d = count_q;
-    marker_d = marker_q;
-    open_d = open_q - OPEN_W'(ack_replay);
-    append = 1'b0;
-    append_fence = '0;
-
-    // Take the replayed fence off the head
-    if (replay && marker_d) begin
-      marker_d = 1'b0;
-    end else if (replay && (count_d != '0)) begin
-      for (int unsigned slot = 0; slot + 1 < SQ_DEPTH; slot++) queue_d[slot] = queue_d[slot+1];
-      count_d = count_d - 1'b1;
-    end
-
-    // Lose the unacknowledged replays of a reset to the marker
-    collapse = event_reset_q && (open_d != '0);
-    if (collapse) begin
-      count_d = '0;
-      marker_d = 1'b1;
-      open_d = '0;
-    end
-    if (replay) open_d = open_d + 1'b1;
-
-    // Append a served broadcast or a delivery lost to a reset, unless the marker, as it was
-    // before this replay, covers it
-    if (requeue) begin
-      append = 1'b1;
-      append_fence = event_delivery_fence_q;
-    end
-    if (event_append_q) begin
-      append = 1'b1;
-      append_fence = event_fence_q;
-    end
-    if (append && !marker_q && !collapse) begin
-      if (count_d == SQ_COUNT_W'(SQ_DEPTH)) begin
-        count_d = '0;
-        marker_d = 1'b1;
-      end else begin
-        queue_d[count_d] = append_fence;
-        count_d = count_d + 1'b1;
-      end
-    end
-
-    // Discard everything asleep without retention
-    if (event_off_q) begin
-      count_d = '0;
-      marker_d = 1'b0;
-      open_d = '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_q <= '0;
-      count_q <= '0;
-      marker_q <= 1'b0;
-      open_q <= '0;
-      delivery_open_q <= 1'b0;
-      delivery_fence_q <= '0;
-      state_prev_q <= CS_ASLEEP_OFF;
-      event_append_q <= 1'b0;
-      event_fence_q <= '0;
-      event_reset_q <= 1'b0;
-      event_ack_q <= 1'b0;
-      event_delivery_q <= 1'b0;
-      event_delivery_fence_q <= '0;
-      event_off_q <= 1'b0;
-    end else begin
-      queue_q <= queue_d;
-      count_q <= count_d;
-      marker_q <= marker_d;
-      open_q <= open_d;
-      delivery_open_q <= delivery_open && !slice_hub_ack && !pwr_hub_reset;
-      delivery_fence_q <= delivery_fence;
-      state_prev_q <= pwr_hub_state;
-      event_append_q <= service_start && queueable;
-      event_fence_q <= service_fence;
-      event_reset_q <= pwr_hub_reset;
-      event_ack_q <= slice_hub_ack;
-      event_delivery_q <= delivery_open;
-      event_delivery_fence_q <= delivery_fence;
-      event_off_q <= (pwr_hub_state == CS_ASLEEP_OFF);
-    end
-  end
-
-  assign leave_replay = (state_prev_q == CS_REPLAY) && (pwr_hub_state == CS_AWAKE);
+  // Follow the queue with fences stripped of the replay flag
+  zt_hub_replay_track #(
+      .SQ_DEPTH(SQ_DEPTH),
+      .ENTRY_W (ENTRY_W),
+      .OPEN_W  (OPEN_W)
+  ) u_replay_track (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .service_start      (service_start),
+      .service_entry      (service_plain),
+      .pwr_hub_state      (pwr_hub_state),
+      .pwr_hub_reset      (pwr_hub_reset),
+      .replay             (replay),
+      .delivery           (delivery),
+      .delivery_entry     (delivery_plain),
+      .slice_hub_ack      (slice_hub_ack),
+      .head_q             (head_q),
+      .count_q            (count_q),
+      .marker_q           (marker_q),
+      .queue_d            (queue_d),
+      .count_d            (count_d),
+      .marker_d           (marker_d),
+      .open_d             (open_d),
+      .delivery_open      (delivery_open),
+      .delivery_open_entry(delivery_fence),
+      .leave_replay       (leave_replay),
+      .overflow           (overflow)
+  );
 
   // Replay only what was served while asleep, marker first, in service order
   a_replay_served :
@@ -196,7 +111,7 @@ module zt_hub_replay_checker
 
   a_replay_in_order :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      replay && !marker_q |-> plain(hub_slice_fence.fence) == plain(queue_q[0]))
+      replay && !marker_q |-> delivery_plain == head_q)
   else $error("%m: replayed fence out of service order");
 
   // Lose nothing: leave replay with every served fence replayed and acknowledged
@@ -222,7 +137,7 @@ module zt_hub_replay_checker
     a_entry_follows :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         slot < 32'(hub_count_q) |->
-            hub_entry_q[(32'(hub_head_q) + slot) % SQ_DEPTH] == plain(queue_d[slot]))
+            hub_entry_q[(32'(hub_head_q) + slot) % SQ_DEPTH] == zt_fence_t'(queue_d[slot]))
     else $error("%m: queue slot %0d differs from the reference", slot);
   end
 
@@ -230,7 +145,7 @@ module zt_hub_replay_checker
   a_delivery_follows :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       delivery_open == hub_ack_open_q &&
-      (!hub_ack_open_q || hub_deliver_fence_q == plain(delivery_fence)))
+      (!hub_ack_open_q || hub_deliver_fence_q == delivery_fence))
   else $error("%m: open delivery differs from the reference");
 
   a_request_plain :
