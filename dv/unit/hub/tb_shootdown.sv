@@ -1,8 +1,7 @@
 // Shootdown latency testbench: fence units and hub with the cluster's register stages
 
 module tb_shootdown #(
-    parameter int unsigned CORES = 4,
-    parameter int unsigned DRAIN_WAIT = 4
+    parameter int unsigned CORES = 4
 );
   import zt_pkg::*;
 
@@ -34,6 +33,7 @@ module tb_shootdown #(
   zt_bank_req_t [CORES-1:0] hub_perf_req;
   logic [CORES-1:0] hub_perf_overflow;
   int drain_count[CORES];
+  int unsigned drain_wait;
   int inval_count[CORES];
   int cycle;
   int errors;
@@ -80,7 +80,7 @@ module tb_shootdown #(
     // L2 model: every step is taken at once, the drain after the pipeline empties
     always_comb begin
       l2_fence_ready[core] = fence_l2_req[core].valid &&
-          (fence_l2_req[core].op != L2F_DRAIN || drain_count[core] >= DRAIN_WAIT);
+          (fence_l2_req[core].op != L2F_DRAIN || drain_count[core] >= drain_wait);
     end
 
     always @(posedge clk) begin
@@ -171,7 +171,8 @@ module tb_shootdown #(
       drain_count[core] = 0;
       inval_count[core] = 0;
     end
-    $display("tb_shootdown: CORES=%0d, L2 drain after %0d cycles", CORES, DRAIN_WAIT);
+    if (!$value$plusargs("drain_wait=%d", drain_wait)) drain_wait = 4;
+    $display("tb_shootdown: CORES=%0d, L2 drain after %0d cycles", CORES, drain_wait);
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
     while (fence_l1_open != '1) @(posedge clk);

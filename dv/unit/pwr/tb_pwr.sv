@@ -2,8 +2,7 @@
 
 module tb_pwr #(
     parameter int unsigned CORES = 4,
-    parameter int unsigned SQ_DEPTH = 16,
-    parameter int unsigned REPLAY_ACK_DELAY = 1
+    parameter int unsigned SQ_DEPTH = 16
 );
   import zt_pkg::*;
 
@@ -185,6 +184,7 @@ module tb_pwr #(
   logic may_hold[CORES];
   int exec_left[CORES];
   logic [7:0] replay_ack_pipe[CORES];
+  int unsigned replay_ack_delay;
   logic pending[CORES];
   int pending_id[CORES];
   int work_left[CORES];
@@ -325,7 +325,7 @@ module tb_pwr #(
         if (fence_now.fence.replay) begin
           execute(core, fence_now.fence);
           replayed_total++;
-          replay_ack_pipe[core][REPLAY_ACK_DELAY-1] = 1'b1;
+          replay_ack_pipe[core][replay_ack_delay-1] = 1'b1;
         end else begin
           if (exec_valid[core]) fail($sformatf("core %0d: delivery while a fence executes", core));
           exec_valid[core] = 1'b1;
@@ -858,13 +858,20 @@ module tb_pwr #(
       slice_pwr_status[core] = '0;
     end
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+
+    // Take the replay acknowledgment delay from the run, so that every delay shares one build
+    if (!$value$plusargs("replay_ack_delay=%d", replay_ack_delay)) replay_ack_delay = 1;
+    if (replay_ack_delay < 1 || replay_ack_delay > $bits(replay_ack_pipe[0])) begin
+      $fatal(1, "tb_pwr: +replay_ack_delay=%0d is outside 1 to %0d", replay_ack_delay,
+             $bits(replay_ack_pipe[0]));
+    end
     bcast_rate = 0;
     work_rate = 20;
     lookup_rate = 50;
     exec_min = 2;
     exec_max = 12;
     $display("tb_pwr: test %s, CORES=%0d, SQ_DEPTH=%0d, replay acknowledged %0d cycles after arrival",
-             test_name, CORES, SQ_DEPTH, REPLAY_ACK_DELAY);
+             test_name, CORES, SQ_DEPTH, replay_ack_delay);
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
