@@ -33,8 +33,15 @@ VERILATOR_FLAGS = [
     "--output-groups", "64",
 ]
 
-# Line and branch points of every block and the testbench's covergroups, for make coverage
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+# Line and branch points of the measured RTL and the testbench's covergroups, for make coverage
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
+
+# Unit testbenches whose tests run long enough that their builds keep -O1 with coverage points.
+# The walker's tests took 72 s of the 123 s of all unit tests at -O1, and 421 s at -O0.
+LONG_UNIT_TESTS = {"dv/unit/ptw"}
+
+# Priority of the unit testbench builds below the cluster builds, which take longest
+UNIT_NICE = 10
 
 # Compiler cache shared by every build of the checkout, the planted-fault copies included
 CCACHE_DIR = REPO / "build" / "ccache"
@@ -105,10 +112,38 @@ def build_cores(build):
     return 4
 
 
-def run_limited(command, handle, limit):
+def cluster_build(build):
+    return build.dir.startswith("dv/tb")
+
+
+class Jobserver:
+    """Compile slots that the makes of several builds share, as a GNU make fifo jobserver"""
+
+    def __init__(self, name, jobs, folder):
+        self.jobs = max(1, jobs)
+        self.path = folder / f"jobserver-{name}"
+        self.path.unlink(missing_ok=True)
+        os.mkfifo(self.path)
+        # Hold the fifo open for the whole run, so that the slots outlive every make. Each make
+        # runs one compile without a slot, so the fifo holds one slot fewer than the jobs.
+        self.handle = os.open(self.path, os.O_RDWR)
+        os.write(self.handle, b"+" * (self.jobs - 1))
+
+    def environment(self):
+        # Verilator runs make without -j when MAKEFLAGS names a jobserver, so make joins it
+        return dict(os.environ, MAKEFLAGS=f" -j{self.jobs} --jobserver-auth=fifo:{self.path}")
+
+    def close(self):
+        os.close(self.handle)
+        self.path.unlink(missing_ok=True)
+
+
+def run_limited(command, handle, limit, env=None, nice=0):
     # Kill the whole process group at the limit, so that no compiler is left running
+    if nice:
+        command = ["nice", "-n", str(nice)] + command
     process = subprocess.Popen(command, cwd=REPO, stdout=handle, stderr=subprocess.STDOUT,
-                               start_new_session=True)
+                               start_new_session=True, env=env)
     try:
         return process.wait(timeout=limit)
     except subprocess.TimeoutExpired:
@@ -240,16 +275,18 @@ def build_command(build, rtl, obj_dir, jobs):
     flags = list(VERILATOR_FLAGS)
     if build.coverage:
         # Compile cold code at -O0, because the simulator registers every coverage point in one
-        # cold function that takes the compiler half an hour at -O1 in the cluster build
+        # cold function that takes the compiler half an hour at -O1 in the cluster build. A unit
+        # testbench runs few cycles, so its fast code is compiled at -O0 too.
         index = flags.index("-CFLAGS")
         del flags[index:index + 2]
-        flags += COVERAGE_FLAGS + ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0",
-                                   "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
+        fast = "-O1" if cluster_build(build) or build.dir in LONG_UNIT_TESTS else "-O0"
+        flags += COVERAGE_FLAGS + ["-MAKEFLAGS", f"OPT_FAST={fast}", "-MAKEFLAGS",
+                                   "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
     # Compile through ccache when it is installed, because most builds share the simulator's
     # runtime and a planted fault changes only a few files of its testbench
     if shutil.which("ccache"):
         flags += ["-MAKEFLAGS", "OBJCACHE=ccache"]
-    command = ["verilator"] + flags + ["-j", str(jobs)]
+    command = ["verilator"] + flags + ["--verilate-jobs", str(jobs)]
     command += ["--top-module", build.top, "-Mdir", str(obj_dir), "-o", "sim"]
     command += [f"-G{item}" for item in build.params]
     for include in (build.dir, "dv/model", "dv/tb"):
@@ -280,17 +317,17 @@ def drop_objects(obj_dir, keep=("sim", "build.log")):
             path.unlink(missing_ok=True)
 
 
-def run_build(build, rtl, out, jobs, limit, keep_objects=False):
+def run_build(build, rtl, out, jobserver, limit, keep_objects=False, nice=0):
     obj_dir = out / "obj" / build.key
     obj_dir.mkdir(parents=True, exist_ok=True)
     log = obj_dir / "build.log"
     start = time.monotonic()
     try:
-        command = build_command(build, rtl, obj_dir, jobs)
+        command = build_command(build, rtl, obj_dir, jobserver.jobs)
         with open(log, "w") as handle:
             handle.write(" ".join(command) + "\n")
             handle.flush()
-            status = run_limited(command, handle, limit)
+            status = run_limited(command, handle, limit, jobserver.environment(), nice)
         build.ok = status == 0 and (obj_dir / "sim").is_file()
         if not build.ok:
             build.reason = f"build error, see {os.path.relpath(log, REPO)}"
@@ -421,18 +458,25 @@ def main():
         say("compiler cache: none, ccache is not installed")
 
     # Build in parallel, then run each build's tests as soon as it is ready
-    # Run up to three builds at a time and never more than --jobs, each with every core, so the
-    # large cluster builds are not starved and the compilers stay within memory
-    jobs_per_build = args.jobs
+    # Start every cluster testbench build at once, because the design is flattened into each
+    # and they take longest, and start the unit testbench builds beside them at a lower
+    # priority. Each of the two kinds shares --jobs compile slots, so the cluster builds keep
+    # most of the processor and the unit builds take what the cluster builds leave.
+    cluster = [build for build in builds.values() if cluster_build(build)]
+    unit = [build for build in builds.values() if not cluster_build(build)]
+    cluster.sort(key=lambda build: -build_cores(build))
+    slots = {"cluster": Jobserver("cluster", args.jobs, out),
+             "unit": Jobserver("unit", args.jobs, out)}
     counter = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=min(3, args.jobs)) as build_pool, \
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(cluster))) as cluster_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=min(4, args.jobs)) as unit_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as test_pool:
-        # Start the cluster testbench builds first, the most cores first, because the design is
-        # flattened into each build and they take longest
-        order = sorted(builds.values(), key=lambda build: (not build.dir.startswith("dv/tb"),
-                                                           -build_cores(build)))
-        waiting = {build_pool.submit(run_build, build, rtl, out, jobs_per_build,
-                                     args.build_timeout, args.keep_objects) for build in order}
+        waiting = {cluster_pool.submit(run_build, build, rtl, out, slots["cluster"],
+                                       args.build_timeout, args.keep_objects)
+                   for build in cluster}
+        waiting |= {unit_pool.submit(run_build, build, rtl, out, slots["unit"],
+                                     args.build_timeout, args.keep_objects, UNIT_NICE)
+                    for build in unit}
 
         # Hand out tests as workers free up, those of the cluster builds with the most cores
         # first, so that the tests of the build that finishes last do not wait behind the many
@@ -446,7 +490,7 @@ def main():
             for future in done:
                 value = future.result()
                 if isinstance(value, Build):
-                    rank = (not value.dir.startswith("dv/tb"), -build_cores(value))
+                    rank = (not cluster_build(value), -build_cores(value))
                     for test in value.tests:
                         ready.append((rank, queued, test, value))
                         queued += 1
@@ -459,6 +503,9 @@ def main():
                 _, _, test, build = ready.pop(0)
                 waiting.add(test_pool.submit(run_test, test, build, out, args.test_timeout))
                 running += 1
+
+    for jobserver in slots.values():
+        jobserver.close()
 
     # Write the results for other scripts
     with open(out / "results.tsv", "w") as handle:
