@@ -15,13 +15,15 @@ PARAMS_default :=
 PARAMS_small := CORES=1 DTLB_ENTRIES=16 WALK_CTX=2 SQ_DEPTH=4
 PARAMS_large := CORES=8 DTLB_ENTRIES=64 WALK_CTX=8 SQ_DEPTH=32
 
-# Run a command as a named check and record its result for the CI summary
+# Run a command as a named check and record its result and wall-clock time for the CI summary
 define check
 	@mkdir -p $(CHECKS)
 	@rm -f $(CHECKS)/$(1)
 	@echo "== $(1): start"
-	@if $(2); then echo pass > $(CHECKS)/$(1); echo "== $(1): pass"; \
-	else echo fail > $(CHECKS)/$(1); echo "== $(1): FAILED"; exit 1; fi
+	@start=$$(date +%s); \
+	if $(2); then result=pass; else result=FAILED; fi; \
+	echo "== $(1): $$result ($$(( $$(date +%s) - start )) s)"; \
+	if [ $$result = pass ]; then echo pass > $(CHECKS)/$(1); else echo fail > $(CHECKS)/$(1); exit 1; fi
 endef
 
 .PHONY: all ci ci-checks lint test test-largest elab mutants iss coverage coverage-report formal model synth clean
