@@ -1164,8 +1164,8 @@ slice to the AR of the next read of the same walk at that port (ptw_latency).
    * - 0
      - the R beat of the previous read reaches the walker, and the walker registers it with its ID
    * - 1
-     - the beat is decoded, or for the first read the walk is accepted, and the step compares its
-       key with every entry of the caches it needs
+     - the beat is decoded, or for the first read the walk is in its first cycle after it was
+       accepted, and the step compares its key with every entry of the caches it needs
    * - 2
      - the deepest hit is chosen and the next PTE address is formed
    * - 3
@@ -1177,11 +1177,21 @@ slice to the AR of the next read of the same walk at that port (ptw_latency).
 
 The beat is registered before the walker selects its context, because the path from the R channel
 through the context select and the PTE decode into the context registers does not fit in one cycle
-at 320 MHz. A step that ends in another lookup, such as the G-stage lookup that follows a
-first-stage hit in a nested walk, returns to the step arbiter and takes two more cycles. A walk
+at 320 MHz. A decoded beat forms its keys from the registered beat and its context and takes the
+compare ports at once. A step that ends in another lookup, such as the G-stage lookup that follows
+a first-stage hit in a nested walk, returns to the step arbiter and takes two more cycles. A walk
 that ends with a leaf from memory answers the L2 three cycles after the cycle in which its last R
 beat reaches the walker (ptw_beat_kill), and one ending with a G-stage leaf hit answers one cycle
 later than that.
+
+The step arbiter picks each step one cycle ahead and registers its lookup keys, because the path
+from the contexts through the arbiter and the context select into the compare does not fit in one
+cycle either. It picks among the walks that will wait for a step in the next cycle: the walks
+waiting now, a walk being accepted, a walk that restarts, and a nested walk whose first-stage
+lookup ends and goes on to the G stage. A walk that waits for a step after a fault that a
+walk-cache hit led to is picked one cycle later than the others. A walk that a kill has marked
+since its pick is not granted, and its step is lost. The compare applies the valid bits of its own
+cycle, so a fence that invalidates entries between the pick and the compare leaves no hit on them.
 
 Fences
 ------

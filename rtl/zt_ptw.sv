@@ -113,6 +113,7 @@ module zt_ptw
   wc_g_result_t g_result;
 
   logic [WALK_CTX-1:0] step_request;
+  logic [WALK_CTX-1:0] step_restart;
   logic step_grant_valid;
   logic [CTX_W-1:0] step_grant_index;
   logic step_valid;
@@ -355,10 +356,15 @@ module zt_ptw
       .gleaf_fill      (gleaf_fill)
   );
 
-  // Pick the next step; a decoded beat goes first
+  // Find the walks waiting for a step, and those that restart at this edge and wait from the
+  // next cycle; a decoded beat goes first
   always_comb begin
     for (int i = 0; i < WALK_CTX; i++) begin
       step_request[i] = (ctx_q[i].state == CTX_STEP) && !ctx_q[i].restart && !ctx_q[i].drop;
+      step_restart[i] = ctx_q[i].restart && ((ctx_q[i].state == CTX_STEP) ||
+          (ctx_q[i].state == CTX_ARQ) ||
+          ((ctx_q[i].state == CTX_LOOK) && step_valid && (step_index == CTX_W'(i))) ||
+          ((ctx_q[i].state == CTX_PMP) && answer_valid && (answer_index == CTX_W'(i))));
     end
   end
 
@@ -378,6 +384,11 @@ module zt_ptw
       .ctx_q          (ctx_q),
       .grant_valid    (step_grant_valid),
       .grant_index    (step_grant_index),
+      .beat_next      (mem_ptw_rvalid),
+      .step_restart   (step_restart),
+      .alloc_valid    (req_accept),
+      .alloc_index    (alloc_index),
+      .alloc_walk     (alloc_walk),
       .vs_lookup_valid(vs_lookup_valid),
       .vs_compare_key (vs_compare_key),
       .g_lookup_valid (g_lookup_valid),

@@ -31,7 +31,13 @@ module zt_ptw_kill_formal
     input logic             vs_fill_valid,
     input logic             gnode_fill_valid,
     input logic             gleaf_fill_valid,
-    input logic             fill_cancel
+    input logic             fill_cancel,
+    input logic             step_grant_valid,
+    input logic [CTX_W-1:0] step_grant_index,
+    input logic             vs_lookup_valid,
+    input wc_vs_key_t       vs_compare_key,
+    input logic             g_lookup_valid,
+    input wc_g_key_t        g_compare_key
 );
 
   localparam int unsigned MSHRS = 2 ** MSHR_W;
@@ -81,6 +87,14 @@ module zt_ptw_kill_formal
         if (live && walk_killed_q[ctx_q[i].mshr]) assert (ctx_q[i].killed);
         if (live && (kills_q[i] != '0)) assert (ctx_q[i].killed);
         if (live) assert (zt_ptw_formal.walk_open_q[ctx_q[i].mshr]);
+
+        // A live walk is nested exactly when its context pages both stages. The key compare
+        // below needs this to rule out a nested walk whose retry starts in the G stage.
+        if (live) begin
+          assert (ctx_q[i].nested == (ctx_q[i].virt && (ctx_q[i].ctx.vsatp.mode != MODE_BARE) &&
+                                      (ctx_q[i].ctx.hgatp.mode != MODE_BARE)));
+        end
+
         for (int j = i + 1; j < WALK_CTX; j++) begin
           if (live && (ctx_q[j].state != CTX_IDLE)) assert (ctx_q[i].mshr != ctx_q[j].mshr);
         end
@@ -116,6 +130,16 @@ module zt_ptw_kill_formal
     if (rst_n) begin
       if (step_valid) assert (ctx_q[step_index].state == CTX_LOOK);
       if (answer_valid) assert (ctx_q[answer_index].state == CTX_PMP);
+    end
+  end
+
+  // Compare the keys of a granted step's walk as it is now, though they were registered in the
+  // cycle before, so that no kill or restart in between leaves a stale key
+  always_comb begin
+    if (rst_n && step_grant_valid) begin
+      assert (ctx_q[step_grant_index].state == CTX_STEP);
+      if (vs_lookup_valid) assert (vs_compare_key == vs_key(ctx_q[step_grant_index]));
+      if (g_lookup_valid) assert (g_compare_key == g_key(ctx_q[step_grant_index]));
     end
   end
 
@@ -172,5 +196,11 @@ bind zt_ptw zt_ptw_kill_formal #(
     .vs_fill_valid    (vs_fill_valid),
     .gnode_fill_valid (gnode_fill_valid),
     .gleaf_fill_valid (gleaf_fill_valid),
-    .fill_cancel      (fill_cancel)
+    .fill_cancel      (fill_cancel),
+    .step_grant_valid (step_grant_valid),
+    .step_grant_index (step_grant_index),
+    .vs_lookup_valid  (vs_lookup_valid),
+    .vs_compare_key   (vs_compare_key),
+    .g_lookup_valid   (g_lookup_valid),
+    .g_compare_key    (g_compare_key)
 );

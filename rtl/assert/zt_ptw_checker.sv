@@ -49,7 +49,13 @@ module zt_ptw_checker
     input logic                step_valid,
     input logic [CTX_W-1:0]    step_index,
     input logic                answer_valid,
-    input logic [CTX_W-1:0]    answer_index
+    input logic [CTX_W-1:0]    answer_index,
+    input logic                step_grant_valid,
+    input logic [CTX_W-1:0]    step_grant_index,
+    input logic                vs_lookup_valid,
+    input wc_vs_key_t          vs_compare_key,
+    input logic                g_lookup_valid,
+    input wc_g_key_t           g_compare_key
 );
 
   localparam int unsigned IDS = 2 ** AXI_ID_W;
@@ -284,6 +290,18 @@ module zt_ptw_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       answer_valid |-> ctx_q[answer_index].state == CTX_PMP);
 
+  // A granted step compares the keys of its walk as it is now, though they were registered
+  // in the cycle before
+  a_step_vs_key :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      step_grant_valid && vs_lookup_valid |-> vs_compare_key == vs_key(ctx_q[step_grant_index]))
+  else $error("walk context %0d looked up the first-stage cache with a stale key", step_grant_index);
+
+  a_step_g_key :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      step_grant_valid && g_lookup_valid |-> g_compare_key == g_key(ctx_q[step_grant_index]))
+  else $error("walk context %0d looked up the G-stage caches with a stale key", step_grant_index);
+
   // N is kept only in a 64 KiB G leaf, never in a non-leaf cache
   a_no_napot_pointer_fill :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -387,5 +405,11 @@ bind zt_ptw zt_ptw_checker #(
     .step_valid             (step_valid),
     .step_index             (step_index),
     .answer_valid           (answer_valid),
-    .answer_index           (answer_index)
+    .answer_index           (answer_index),
+    .step_grant_valid       (step_grant_valid),
+    .step_grant_index       (step_grant_index),
+    .vs_lookup_valid        (vs_lookup_valid),
+    .vs_compare_key         (vs_compare_key),
+    .g_lookup_valid         (g_lookup_valid),
+    .g_compare_key          (g_compare_key)
 );
