@@ -1190,9 +1190,9 @@ cycle either. It picks among the walks that will wait for a step in the next cyc
 waiting now, a walk being accepted, a walk that restarts, and a nested walk whose first-stage
 lookup ends and goes on to the G stage. A walk that waits for a step after a fault that a
 walk-cache hit led to is picked one cycle later than the others. A walk that a kill has marked
-since its pick is not granted, and no other waiting walk takes its cycle.
-The compare applies the valid bits of its own cycle, so a fence that invalidates entries between
-the pick and the compare leaves no hit on them.
+since its pick is not granted, and no other waiting walk takes its cycle. The compare applies the
+valid bits of its own cycle, so a fence that invalidates entries between the pick and the compare
+leaves no hit on them.
 
 Fences
 ------
