@@ -348,7 +348,9 @@ module tb_ref_model;
     result = model.translate(ctx, virt, priv, access, va);
     got = model.describe(result);
     checks++;
-    if (dump_file != 0) dump_check(words, virt, priv, access, va, result);
+    // the instruction-set simulator sees only the final tables
+    if (dump_file != 0 && model.first_stage_version < 0 && model.gstage_version < 0)
+      dump_check(words, virt, priv, access, va, result);
     match = 1'b0;
     if (words[5] == "-" && words.size() == 6) begin
       want = "";
@@ -443,6 +445,17 @@ module tb_ref_model;
         else for (int i = 1; i < words.size(); i++) set_ctx(words[i]);
       end
       "check": run_check(words);
+      "version": named_value[name] = 64'(mem.writes);
+      "checkat": begin
+        string check_words[$];
+        check_words = words[3:$];
+        check_words.push_front("check");
+        model.first_stage_version = (words[1] == "now") ? -1 : longint'(parse_value(words[1]));
+        model.gstage_version = (words[2] == "now") ? -1 : longint'(parse_value(words[2]));
+        run_check(check_words);
+        model.first_stage_version = -1;
+        model.gstage_version = -1;
+      end
       default: fail($sformatf("unknown command %s", words[0]));
     endcase
   endfunction

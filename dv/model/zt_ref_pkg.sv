@@ -100,8 +100,26 @@ package zt_ref_pkg;
     endcase
   endfunction
 
+  // Value a word held before one write to it, and whether it had been written before
+  typedef struct packed {
+    longint unsigned write;
+    bit existed;
+    bit [63:0] data;
+  } zt_word_change_t;
+
+  // One PTE read of a walk
+  typedef struct packed {
+    bit gstage;
+    logic [1:0] level;
+    logic [PA_W-1:0] pa;
+    logic [63:0] pte;
+  } zt_pte_read_t;
+
   class zt_mem_image;
     bit [63:0] words[bit [PA_W-4:0]];
+    zt_word_change_t changes[bit [PA_W-4:0]][$];
+    longint unsigned writes;
+    bit trace;
     bit table_page[bit [PPN_W-1:0]];
     bit gstage_root[bit [PPN_W-1:0]];
     logic [PPN_W-1:0] next_free;
@@ -117,13 +135,39 @@ package zt_ref_pkg;
       return {8'h5A, 12'h7A6, ppn};
     endfunction
 
-    function logic [63:0] read64(logic [PA_W-1:0] pa);
-      if (words.exists(pa[PA_W-1:3])) return words[pa[PA_W-1:3]];
+    function logic [63:0] unwritten64(logic [PA_W-1:0] pa);
       if (table_page.exists(pa[PA_W-1:12])) return 64'd0;
       return page_tag(pa[PA_W-1:12]);
     endfunction
 
+    function logic [63:0] read64(logic [PA_W-1:0] pa);
+      if (words.exists(pa[PA_W-1:3])) return words[pa[PA_W-1:3]];
+      return unwritten64(pa);
+    endfunction
+
+    // Read a word as it was once the given number of writes had been made
+    function logic [63:0] read64_at(logic [PA_W-1:0] pa, longint unsigned at);
+      if (at < writes && changes.exists(pa[PA_W-1:3])) begin
+        foreach (changes[pa[PA_W-1:3]][i]) begin
+          if (changes[pa[PA_W-1:3]][i].write <= at) continue;
+          if (changes[pa[PA_W-1:3]][i].existed) return changes[pa[PA_W-1:3]][i].data;
+          return unwritten64(pa);
+        end
+      end
+      return read64(pa);
+    endfunction
+
+    // Keep the old value of every write, so that earlier versions of the tables can be read
     function void write64(logic [PA_W-1:0] pa, logic [63:0] data);
+      zt_word_change_t change;
+      writes++;
+      change.write = writes;
+      change.existed = words.exists(pa[PA_W-1:3]);
+      change.data = change.existed ? words[pa[PA_W-1:3]] : 64'd0;
+      changes[pa[PA_W-1:3]].push_back(change);
+      if (trace)
+        $display("[%0t] write %0d pa=%h %h -> %h", $time, writes, {pa[PA_W-1:3], 3'd0},
+                 read64(pa), data);
       words[pa[PA_W-1:3]] = data;
     endfunction
 
@@ -292,9 +336,19 @@ package zt_ref_pkg;
     // translates the final guest-physical address.
     bit final_g_first;
 
+    // Versions of the tables the walk reads, as write counts of the image, or -1 for the
+    // current tables: one for the first stage and one for the G stage
+    longint signed first_stage_version;
+    longint signed gstage_version;
+
+    // PTE reads of the last translation
+    zt_pte_read_t walk_reads[$];
+
     function new(zt_mem_image mem);
       this.mem = mem;
       final_g_first = 1'b0;
+      first_stage_version = -1;
+      gstage_version = -1;
     endfunction
 
     // PTE checks common to both stages, in the order the faults are reported. N is valid
@@ -318,13 +372,17 @@ package zt_ref_pkg;
       return RSN_NONE;
     endfunction
 
-    // Read one PTE at a host address
-    function zt_reason_e read_pte(logic [PA_W-1:0] pa, output logic [63:0] pte);
+    // Read one PTE at a host address from the version of its stage
+    function zt_reason_e read_pte(logic [PA_W-1:0] pa, bit gstage, int unsigned level,
+                                  output logic [63:0] pte);
+      longint signed at;
       pte = '0;
       if (!mem.pmp_allow(pa)) return RSN_PMP;
       if (mem.bus_resp(pa) == AXI_RESP_SLVERR || mem.bus_resp(pa) == AXI_RESP_DECERR)
         return RSN_BUS_ERROR;
-      pte = mem.read64(pa);
+      at = gstage ? gstage_version : first_stage_version;
+      pte = (at < 0) ? mem.read64(pa) : mem.read64_at(pa, longint'(at));
+      walk_reads.push_back('{gstage: gstage, level: level[1:0], pa: pa, pte: pte});
       return RSN_NONE;
     endfunction
 
@@ -343,7 +401,7 @@ package zt_ref_pkg;
         walk.pte_pa = {table_ppn, 12'd0} + PA_W'({table_index(gpa, i, levels, 1'b1), 3'd0});
         walk.level = i[1:0];
         walk.reads++;
-        reason = read_pte(walk.pte_pa, walk.pte);
+        reason = read_pte(walk.pte_pa, 1'b1, i, walk.pte);
         if (reason != RSN_NONE) begin
           walk.exc = EXC_ACCESS;
           walk.reason = reason;
@@ -420,6 +478,7 @@ package zt_ref_pkg;
       logic [PPN_W-1:0] size_mask;
 
       result = '0;
+      walk_reads.delete();
       result.fault.exc = EXC_NONE;
       result.fault.reason = RSN_NONE;
       walk_fault = '0;
@@ -491,7 +550,7 @@ package zt_ref_pkg;
                        pte_gpa[11:0]};
           end
           result.reads++;
-          reason = read_pte(host_pa, s1.pte);
+          reason = read_pte(host_pa, 1'b0, i, s1.pte);
           if (reason != RSN_NONE) begin
             walk_fault.exc = EXC_ACCESS;
             walk_fault.reason = reason;
@@ -610,6 +669,29 @@ package zt_ref_pkg;
         if (result.fault.exc != EXC_NONE) result.fault.gpa = result.gpa;
       end
       return result;
+    endfunction
+
+    // Translate with each stage's tables as they were after the given number of writes to the
+    // image (-1 for the current tables), as a walk may find them while edits are not yet fenced
+    function zt_ref_result_t translate_at(zt_ctx_t ctx, logic virt, zt_priv_e priv,
+                                          zt_access_e access, logic [63:0] va,
+                                          longint signed first_stage_at, longint signed gstage_at);
+      zt_ref_result_t result;
+      first_stage_version = first_stage_at;
+      gstage_version = gstage_at;
+      result = translate(ctx, virt, priv, access, va);
+      first_stage_version = -1;
+      gstage_version = -1;
+      return result;
+    endfunction
+
+    function string walk_text();
+      string text;
+      text = "";
+      foreach (walk_reads[i])
+        text = {text, $sformatf(" %s%0d %h=%h", walk_reads[i].gstage ? "G" : "S",
+                                walk_reads[i].level, walk_reads[i].pa, walk_reads[i].pte)};
+      return text;
     endfunction
 
     function bit gpa_ok(logic [63:0] gpa, logic [3:0] g_mode);
