@@ -15,6 +15,7 @@ package zt_tb_pkg;
   // Run state shared by every class
   longint unsigned zt_cycle;
   int unsigned zt_errors;
+  bit zt_trace;
   int unsigned zt_max_errors = 20;
 
   function automatic void zt_error(string message);
@@ -77,6 +78,7 @@ package zt_tb_pkg;
       void'($value$plusargs("mem_jitter=%d", mem_jitter));
       void'($value$plusargs("ar_ready_pct=%d", ar_ready_pct));
       void'($value$plusargs("watchdog=%d", watchdog));
+      zt_trace = $test$plusargs("trace");
     endfunction
   endclass
 
@@ -388,6 +390,9 @@ package zt_tb_pkg;
     longint unsigned seq;
     longint signed removed_at;
 
+    // Tables before the edit, as the image's write count, or -1 when not recorded
+    longint signed version = -1;
+
     // A G-stage edit, which only an HFENCE.GVMA removes, and with an address only inside
     // the old G-stage leaf
     bit gstage;
@@ -404,6 +409,14 @@ package zt_tb_pkg;
     logic [PA_W-1:0] pa;
     logic [1:0] pbmt;
   } zt_outcome_t;
+
+  // How the scoreboard accepted an answer
+  typedef enum int unsigned {
+    ACCEPT_NONE,
+    ACCEPT_NOW,
+    ACCEPT_OLD,
+    ACCEPT_MIXED
+  } zt_accept_e;
 
   // Lookup, miss and fence checks against the reference model
   class zt_scoreboard;
@@ -425,6 +438,7 @@ package zt_tb_pkg;
     longint unsigned retries;
     longint unsigned miss_rsps;
     longint unsigned stale_accepted;
+    longint unsigned mixed_accepted;
     longint unsigned fences_done;
 
     // miss answer bound of the test, off while bound_base is 0
@@ -505,28 +519,103 @@ package zt_tb_pkg;
       return $sformatf("pa=%h pbmt=%0d", outcome.pa, outcome.pbmt);
     endfunction
 
-    // Accept the model's answer now, or an old one no covering fence has removed yet
-    function void check(zt_lookup lookup, zt_outcome_t seen, bit miss_rsp, string what);
+    // A miss response is checked in the cycle after the design gave it
+    function bit removed_for(zt_stale item, zt_lookup lookup, bit miss_rsp);
+      return item.removed_at >= 0 &&
+          longint'(miss_rsp ? zt_cycle - 1 : lookup.cycle) > item.removed_at;
+    endfunction
+
+    // Edit whose old tables a walk for this access may still read
+    function bit edit_applies(zt_stale item, zt_lookup lookup);
+      if (item.version < 0 || item.virt != lookup.req.virt) return 1'b0;
+      if (item.virt && item.vmid != zt_ctx_vmid(lookup.ctx, 1'b1)) return 1'b0;
+      if (((item.va ^ lookup.req.va) & ~(item.span - 1)) != 0) return 1'b0;
+      return item.asid == zt_ctx_asid(lookup.ctx, lookup.req.virt) ||
+          (item.result.entry_valid && item.result.entry.tag.glob);
+    endfunction
+
+    // Accept a walk that read each stage's tables as they are now or as they were before an
+    // edit that no covering fence has removed, in any combination of the two stages.
+    // HFENCE.VVMA and HFENCE.GVMA order the PTE stores of the two stages separately, so a walk
+    // can meet an old first-stage leaf with a new G-stage leaf, or the reverse.
+    function bit mixed(zt_lookup lookup, zt_outcome_t seen, bit miss_rsp);
+      longint signed first_stage[$];
+      longint signed gstage[$];
       zt_ref_result_t result;
-      zt_outcome_t expected;
-      zt_outcome_t old;
-      result = world.model.translate(lookup.ctx, lookup.req.virt, lookup.req.priv,
-                                     lookup.req.access, lookup.req.va);
-      expected = from_model(result);
-      if (same(seen, expected, miss_rsp)) return;
+      first_stage.push_back(-1);
+      gstage.push_back(-1);
       foreach (stale[lookup.core][i]) begin
         zt_stale item = stale[lookup.core][i];
-        if (item.removed_at >= 0 &&
-            longint'(miss_rsp ? zt_cycle - 1 : lookup.cycle) > item.removed_at)
-          continue;
+        if (removed_for(item, lookup, miss_rsp) || !edit_applies(item, lookup)) continue;
+        if (item.gstage) gstage.push_back(item.version);
+        else first_stage.push_back(item.version);
+      end
+      first_stage = first_stage.unique();
+      gstage = gstage.unique();
+      foreach (first_stage[i])
+        foreach (gstage[j]) begin
+          if (first_stage[i] < 0 && gstage[j] < 0) continue;
+          result = world.model.translate_at(lookup.ctx, lookup.req.virt, lookup.req.priv,
+                                            lookup.req.access, lookup.req.va, first_stage[i],
+                                            gstage[j]);
+          if (!same(seen, from_model(result), miss_rsp)) continue;
+          if (zt_trace)
+            zt_info($sformatf("mixed answer accepted for %s: first stage at write %0d, G stage at write %0d (-1 now), read%s",
+                              lookup.text(), first_stage[i], gstage[j],
+                              world.model.walk_text()));
+          return 1'b1;
+        end
+      return 1'b0;
+    endfunction
+
+    // Accept the model's answer now, an old one no covering fence has removed yet, or a walk
+    // that read old tables of either stage
+    function zt_accept_e judge(zt_lookup lookup, zt_outcome_t seen, bit miss_rsp);
+      zt_outcome_t old;
+      if (same(seen, from_model(world.model.translate(lookup.ctx, lookup.req.virt,
+                                                       lookup.req.priv, lookup.req.access,
+                                                       lookup.req.va)), miss_rsp))
+        return ACCEPT_NOW;
+      foreach (stale[lookup.core][i]) begin
+        zt_stale item = stale[lookup.core][i];
+        if (removed_for(item, lookup, miss_rsp)) continue;
+
+        // An old fault was found for the context of the edit, which need not be the lookup's
+        // (SUM, MXR, privilege, access), so an edit with a version is judged as a mix below
+        if (!item.result.entry_valid && item.version >= 0) continue;
         if (!from_stale(item, lookup, old)) continue;
-        if (same(seen, old, miss_rsp)) begin
+        if (same(seen, old, miss_rsp)) return ACCEPT_OLD;
+      end
+      if (mixed(lookup, seen, miss_rsp)) return ACCEPT_MIXED;
+      return ACCEPT_NONE;
+    endfunction
+
+    function void check(zt_lookup lookup, zt_outcome_t seen, bit miss_rsp, string what);
+      zt_ref_result_t result;
+      zt_outcome_t old;
+      unique case (judge(lookup, seen, miss_rsp))
+        ACCEPT_NOW: return;
+        ACCEPT_OLD: begin
           stale_accepted++;
           return;
         end
-      end
+        ACCEPT_MIXED: begin
+          mixed_accepted++;
+          return;
+        end
+        default: ;
+      endcase
+      result = world.model.translate(lookup.ctx, lookup.req.virt, lookup.req.priv,
+                                     lookup.req.access, lookup.req.va);
       zt_error($sformatf("%s mismatch for %s: seen %s, model %s", what, lookup.text(),
                          outcome_text(seen), world.model.describe(result)));
+      zt_info($sformatf("model read%s", world.model.walk_text()));
+      foreach (stale[lookup.core][i]) begin
+        zt_stale item = stale[lookup.core][i];
+        if (!from_stale(item, lookup, old)) continue;
+        zt_info($sformatf("old answer of edit seq %0d%s removed at %0d: %s", item.seq,
+                          item.gstage ? " (G stage)" : "", item.removed_at, outcome_text(old)));
+      end
     endfunction
 
     // Check one lookup response
@@ -569,6 +658,7 @@ package zt_tb_pkg;
               tag_fences[lookup.core][l1][rsp.tag] = fences_in_flight[lookup.core];
             end
             tag_waiters[lookup.core][l1][rsp.tag].push_back(lookup);
+            if (zt_trace) zt_info($sformatf("miss tag %0d for %s", rsp.tag, lookup.text()));
           end
         end
       endcase
@@ -578,6 +668,10 @@ package zt_tb_pkg;
     function void miss_rsp(int unsigned core, int unsigned l1, zt_miss_rsp_t rsp);
       zt_outcome_t seen;
       miss_rsps++;
+      if (zt_trace)
+        zt_info($sformatf("core %0d %s miss response tag %0d ppn=%h fault %s %s", core,
+                          l1 ? "ITLB" : "DTLB", rsp.tag, rsp.ppn, rsp.fault.exc.name(),
+                          rsp.fault.reason.name()));
       if (!tag_open[core][l1][rsp.tag]) begin
         zt_error($sformatf("core %0d %s miss response for tag %0d, which no lookup is waiting on",
                            core, l1 ? "ITLB" : "DTLB", rsp.tag));
@@ -677,6 +771,10 @@ package zt_tb_pkg;
       zt_ref_result_t result;
       zt_stale item;
       result = world.model.translate(ctx, virt, PRIV_S, ACC_LOAD, va);
+      if (zt_trace)
+        zt_info($sformatf("edit seq %0d at write %0d: va=%h span=%h virt=%0d gstage=%0d old %s",
+                          item_seq, world.mem.writes, va, span, virt, gstage,
+                          world.model.describe(result)));
       for (int c = 0; c < cores; c++) begin
         item = new();
         item.result = result;
@@ -688,6 +786,7 @@ package zt_tb_pkg;
         item.span = span;
         item.seq = item_seq;
         item.removed_at = -1;
+        item.version = longint'(world.mem.writes);
         item.gstage = gstage;
         item.gpa_base = gpa_base;
         item.gpa_span = gpa_span;
@@ -763,8 +862,9 @@ package zt_tb_pkg;
     endfunction
 
     function string summary();
-      return $sformatf("hits=%0d faults=%0d misses=%0d retries=%0d miss_rsps=%0d stale_ok=%0d fences=%0d",
-                       hits, faults, misses, retries, miss_rsps, stale_accepted, fences_done);
+      return $sformatf("hits=%0d faults=%0d misses=%0d retries=%0d miss_rsps=%0d stale_ok=%0d mixed_ok=%0d fences=%0d",
+                       hits, faults, misses, retries, miss_rsps, stale_accepted, mixed_accepted,
+                       fences_done);
     endfunction
   endclass
 
@@ -962,6 +1062,9 @@ package zt_tb_pkg;
         beat.last = 1'b1;
         if (beat.resp[1]) errors_returned++;
         outstanding[id] = 1'b0;
+        if (zt_trace)
+          zt_info($sformatf("core %0d read id %0d pa=%h data=%h resp=%0d", core, id, addr[id],
+                            beat.data, beat.resp));
       end
       vif.mem_ptw_rvalid[core] = rvalid;
       vif.mem_ptw_r[core] = beat;
@@ -1040,6 +1143,8 @@ package zt_tb_pkg;
           done_count++;
           last_latency = zt_cycle - started;
           if (last_latency > max_latency) max_latency = last_latency;
+          if (zt_trace) zt_info($sformatf("core %0d fence done seq %0d %s", core, active_seq,
+                                          fence_text(active)));
           sb.fence_done(active, active_seq, active.broadcast, core);
           sb.fence_ended(active, core);
         end
@@ -1047,6 +1152,8 @@ package zt_tb_pkg;
       if (driving && vif.core_fence_req[core].valid && vif.fence_core_ready[core]) begin
         active = queue.pop_front();
         active_seq = sb.next_seq();
+        if (zt_trace) zt_info($sformatf("core %0d fence taken seq %0d %s", core, active_seq,
+                                        fence_text(active)));
         sb.fence_started(active, core);
         busy = 1'b1;
         driving = 1'b0;
@@ -1428,6 +1535,9 @@ package zt_tb_pkg;
     function void sample();
       bit in_reset;
       zt_cycle++;
+
+      // trace the image's writes once the test has built its tables
+      if (zt_cycle == 1) world.mem.trace = zt_trace;
       if (!vif.rst_n) begin
         sb.cluster_reset();
       end
