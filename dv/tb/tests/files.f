@@ -25,4 +25,5 @@ dv/tb/tests/zt_dir_race.sv
 dv/tb/tests/zt_dir_cover.sv
 dv/tb/tests/zt_napot_base.sv
 dv/tb/tests/zt_dir_napot.sv
+dv/tb/tests/zt_dir_mixed.sv
 dv/tb/tb_cluster.sv
