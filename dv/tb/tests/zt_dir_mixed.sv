@@ -154,12 +154,19 @@ package zt_dir_mixed;
       expect_judge(fault_outcome(EXC_GUEST_PAGE, RSN_INVALID), ACCEPT_NONE, "G-stage fault");
       expect_judge(fault_outcome(EXC_PAGE, RSN_PERMISSION), ACCEPT_NONE, "VS permission fault");
 
-      // only the current tables once both fences are done
+      // no old VS leaf once HFENCE.VVMA is done, judged before the scoreboard drops its records
       fence_wait(0, make_fence(FENCE_HFENCE_VVMA, 1'b0, 1'b1, VA, 1'b1, guest.vsatp.asid, 1'b1,
                                guest.hgatp.vmid));
+      wait_cycles(1);
+      expect_judge(page_outcome(NEW_PPN), ACCEPT_NOW, "new VS leaf, VS fenced");
+      expect_judge(page_outcome(HOST_PPN), ACCEPT_NONE, "old leaves, VS fenced");
+      expect_judge(page_outcome(MOVED_PPN), ACCEPT_NONE,
+                   "old VS leaf, new G-stage leaf, VS fenced");
+
+      // only the current tables once HFENCE.GVMA is done too
       fence_wait(0, make_fence(FENCE_HFENCE_GVMA, 1'b0, 1'b1, GPA, 1'b0, '0, 1'b1,
                                guest.hgatp.vmid));
-      wait_cycles(2);
+      wait_cycles(1);
       expect_judge(page_outcome(NEW_PPN), ACCEPT_NOW, "new VS leaf, fenced");
       expect_judge(page_outcome(HOST_PPN), ACCEPT_NONE, "old leaves, fenced");
       expect_judge(page_outcome(MOVED_PPN), ACCEPT_NONE, "old VS leaf, new G-stage leaf, fenced");
