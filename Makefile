@@ -24,7 +24,7 @@ define check
 	else echo fail > $(CHECKS)/$(1); echo "== $(1): FAILED"; exit 1; fi
 endef
 
-.PHONY: all ci ci-checks lint test test-largest elab mutants iss coverage coverage-report formal model synth clean
+.PHONY: all ci ci-checks lint test test-largest elab mutants mutants-model iss coverage coverage-report formal model synth clean
 
 all: ci
 
@@ -71,6 +71,10 @@ elab: $(foreach set,$(PARAM_SETS),elab-$(set))
 # Apply each planted fault of dv/mutants/mutants.tsv to a copy and run its test
 mutants:
 	$(call check,mutants,python3 scripts/mutants.py run --jobs $(JOBS))
+
+# Apply each planted fault of dv/mutants/model_mutants.tsv to a copy of dv/ and run its test
+mutants-model:
+	$(call check,mutants-model,python3 scripts/mutants.py --table dv/mutants/model_mutants.tsv run --jobs $(JOBS))
 
 # Cross-check the reference model with the instruction-set simulator
 ISS_JOBS ?= 2

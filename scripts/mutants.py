@@ -159,6 +159,11 @@ def unit_files():
 
 
 # Table reading and writing
+def set_table(path):
+    global TABLE
+    TABLE = path
+
+
 def read_table():
     header, rows = [], []
     if not TABLE.exists():
@@ -354,11 +359,11 @@ def apply(row, rtl_copy):
     return index + 1, "", ""
 
 
-def run_one(test, rtl, out, limit, jobs):
-    command = [sys.executable, str(REPO / "scripts" / "run_tests.py"), "--exact", "--tests", test,
+def run_one(test, rtl, out, limit, jobs, root=REPO):
+    command = [sys.executable, str(root / "scripts" / "run_tests.py"), "--exact", "--tests", test,
                "--rtl", str(rtl), "--out", str(out), "--jobs", str(jobs),
                "--test-timeout", str(limit)]
-    subprocess.run(command, cwd=REPO, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    subprocess.run(command, cwd=root, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
     results = out / "results.tsv"
     if not results.exists():
         return "error", "the runner left no results"
@@ -400,14 +405,23 @@ def run_row(row, limit, jobs):
         shutil.rmtree(work)
     rtl_copy = work / "rtl"
     shutil.copytree(REPO / "rtl", rtl_copy)
+
+    # Plant a fault of the testbench or reference model in a copy of dv/ and the runner, which
+    # then builds from the copy
+    root = REPO
+    if not row["file"].startswith("rtl/"):
+        root = work
+        for folder in ("dv", "scripts"):
+            shutil.copytree(REPO / folder, work / folder)
     planted, outcome, problem = apply(row, rtl_copy)
     if planted is None:
         shutil.rmtree(work, ignore_errors=True)
         return row, outcome, problem, None
-    result, reason = run_one(row["test"], rtl_copy, work / "out", limit, jobs)
+    result, reason = run_one(row["test"], rtl_copy, work / "out", limit, jobs, root)
     # Keep the run and build logs and drop the copy and the simulator, because each row's build
     # is large and a build error names its build log
-    shutil.rmtree(rtl_copy, ignore_errors=True)
+    for folder in ("rtl", "dv", "scripts"):
+        shutil.rmtree(work / folder, ignore_errors=True)
     for build in (work / "out" / "obj").glob("*"):
         drop_objects(build, keep=("build.log",))
     outcome = {"fail": "killed", "pass": "survived", "build": "nobuild",
@@ -566,7 +580,10 @@ def main():
     copy_parser = commands.add_parser("copy", help="write a copy of rtl/ with one fault applied")
     copy_parser.add_argument("id")
     copy_parser.add_argument("folder", help="the copy goes to FOLDER/rtl")
+    parser.add_argument("--table", default=str(TABLE),
+                        help="table of rows, dv/mutants/model_mutants.tsv for the model's faults")
     args = parser.parse_args()
+    set_table(Path(args.table).resolve())
     if args.command == "copy":
         return copy(args)
     if args.command == "draw":
