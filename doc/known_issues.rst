@@ -121,14 +121,19 @@ Weaknesses
        replays, as the handshakes show it. The completed wake is the accepted RUN, not the
        slice's wake-done report. The G-stage leaf hit excludes pages the core was answered
        since its last fence, but not pages the prefetcher put in the L2.
-   * - Edits of both stages of one guest address between fences
-     - The scoreboard accepts, for an edited address, the whole old translation or the whole new
-       one until a covering fence is done. A walk that reads an old first-stage leaf and a new
-       G-stage leaf gives a mix that the privileged architecture allows and the scoreboard
-       fails. ``random`` on seed 4 (default build, not a listed seed) fails this way at cycle
-       10745 with a guest-page A-clear fault where the current first-stage leaf denies the load.
-       That this is the mix was found by reasoning and not confirmed with a trace. The listed
-       random seeds pass.
+   * - Old tables judged by the scoreboard
+     - Until a covering fence is done, the scoreboard accepts an answer that the model computes
+       from any pairing of each stage's current tables with its tables before an unfenced edit
+       (dv/README.rst). The model takes one version of each stage for a whole walk, so a walk
+       that reads an old pointer from a walk cache and a new leaf of the same stage is accepted
+       only where one version gives the same answer. The random edits change leaves only, so
+       this case is not exercised. Edits recorded by the directed tests' own helper
+       (``snapshot_va`` in dv/tb/tests/zt_walk_base.sv) carry no version, so for them an old
+       fault is compared as recorded and no mix is offered. In the runs of ``random_4`` and the
+       listed random seeds, every answer accepted through the pairings was an old first-stage
+       table with the current G stage. A mix of an old VS leaf with a new G leaf is produced on
+       purpose only by ``dir_mixed_stages``, and a mix that ends in a fault only by the model's
+       own test (``ref_model``).
    * - L2 hit sizes inferred at the ports
      - ``cg_l2_page`` counts a miss answered within 20 cycles for a page the core was answered
        before as an L2 hit of the array that holds its size. The ports do not show which of
