@@ -37,7 +37,8 @@ module zt_dtlb_mq
 
   localparam int unsigned COUNT_W = $clog2(PORTS + 1);
   localparam int unsigned EVENT_W = 4;
-  localparam int unsigned PLANS = 2 ** PORTS;
+  localparam int unsigned PLANS = 2 ** (PORTS - 1);
+  localparam int unsigned MISS_SETS = 2 ** PORTS;
 
   typedef struct packed {
     zt_vpn_t vpn;
@@ -50,9 +51,8 @@ module zt_dtlb_mq
   logic [DEPTH-1:0] valid_q;
   logic [DEPTH-1:0] sent_q;
   logic [DEPTH-1:0] answered_q;
-  logic [DEPTH-1:0] closed_q;
+  logic [DEPTH-1:0] open_q;
   logic [DEPTH-1:0] nofill_q;
-  logic [DEPTH-1:0] ctx_current_q;
   logic [DEPTH-1:0] cooldown_q;
   mq_key_t [DEPTH-1:0] key_q;
   mq_key_t [DEPTH-1:0] entry_key;
@@ -61,33 +61,56 @@ module zt_dtlb_mq
   zt_ctx_t [DEPTH-1:0] ctx_q;
   zt_mq_answer_t [DEPTH-1:0] answer_q;
 
+  // The first free entries in entry order, one for each port that may allocate
+  typedef logic [PORTS-1:0][DEPTH-1:0] free_slots_t;
+
+  // Find the first free entries of a busy mask, each from the count of free entries below it
+  function automatic free_slots_t first_free(input logic [DEPTH-1:0] busy);
+    free_slots_t slots;
+    slots = '0;
+    for (int unsigned e = 0; e < DEPTH; e++) begin
+      int unsigned below;
+      below = $countones(~busy & ((DEPTH'(1) << e) - DEPTH'(1)));
+      for (int unsigned k = 0; k < PORTS; k++) begin
+        if (!busy[e] && (below == k)) slots[k][e] = 1'b1;
+      end
+    end
+    return slots;
+  endfunction
+
+  // What one port does when it misses, for one set of misses on the earlier ports
+  typedef struct packed {
+    logic alloc;
+    logic retry;
+    zt_mq_tag_t tag;
+    logic [DEPTH-1:0] slot;
+  } port_plan_t;
+
   zt_ctx_t ctx_prev_q;
   logic ctx_stable;
   mq_key_t [PORTS-1:0] port_key;
   logic [DEPTH-1:0] rsp_waiters;
+  logic [DEPTH-1:0] stored_fenced;
+  logic [PORTS-1:0] staged_fenced;
   logic [DEPTH-1:0] fence_covered;
   logic [DEPTH-1:0] open_entries;
   logic [DEPTH-1:0] busy_entries;
-  logic [PORTS-1:0][DEPTH-1:0] free_slot;
-  logic [COUNT_W-1:0] free_count;
+  free_slots_t free_slot_q;
+  zt_mq_tag_t [PORTS-1:0] free_tag;
+  logic [PORTS-1:0] free_found;
+  free_slots_t [PORTS:0] free_next;
   logic [PORTS-1:0][DEPTH-1:0] alloc_slot;
   logic [PORTS-1:0] alloc;
   logic [COUNT_W-1:0] alloc_count;
   logic [DEPTH-1:0] alloc_any;
   logic [PORTS-1:0][DEPTH-1:0] hit_entries;
+  logic [PORTS-1:0] hit_any;
+  zt_mq_tag_t [PORTS-1:0] hit_tag;
   logic [PORTS-1:0][PORTS-1:0] same_key;
-
-  typedef struct packed {
-    logic [PORTS-1:0] alloc;
-    logic [PORTS-1:0][DEPTH-1:0] slot;
-    logic [COUNT_W-1:0] count;
-    logic [DEPTH-1:0] any;
-    zt_mq_tag_t [PORTS-1:0] tag;
-    logic [PORTS-1:0] retry;
-  } alloc_plan_t;
-
-  alloc_plan_t [PLANS-1:0] plan;
-  alloc_plan_t chosen;
+  port_plan_t [PORTS-1:0][PLANS-1:0] plan;
+  logic [MISS_SETS-1:0][COUNT_W-1:0] count_plan;
+  logic [MISS_SETS-1:0][DEPTH-1:0] any_plan;
+  free_slots_t [MISS_SETS-1:0] free_plan;
 
   zt_l2_req_t req_q;
   logic [MQ_TAG_W-1:0] req_ptr_q;
@@ -116,47 +139,49 @@ module zt_dtlb_mq
   // Close entries answered now or covered by a starting fence
   assign rsp_waiters = l2_rsp.valid ? l2_rsp.waiters[DEPTH-1:0] : '0;
 
+  // Compare the stored and the staged keys with the fence apart and let the staged slot pick the
+  // result, which keeps the staging flops off the fence compare. A staged entry was free in the
+  // cycle before and holds that cycle's context.
   always_comb begin
     for (int unsigned e = 0; e < DEPTH; e++) begin
-      fence_covered[e] = fence_start && valid_q[e] && zt_fence_hits_walk(
+      stored_fenced[e] = zt_fence_hits_walk(
         fence,
-        entry_key[e].virt,
+        key_q[e].virt,
         zt_ctx_vmid(
-          ctx_q[e], entry_key[e].virt
+          ctx_q[e], key_q[e].virt
         ),
         zt_ctx_asid(
-          ctx_q[e], entry_key[e].virt),
-        entry_key[e].vpn,
+          ctx_q[e], key_q[e].virt),
+        key_q[e].vpn,
         zt_ctx_root_size(
-          ctx_q[e], entry_key[e].virt)
+          ctx_q[e], key_q[e].virt)
       );
     end
-  end
-
-  assign open_entries = valid_q & ~answered_q & ~closed_q & ~rsp_waiters & ~fence_covered &
-      ctx_current_q & {DEPTH{ctx_stable}};
-
-  // Reserve up to one free tag per port from the state alone
-  assign busy_entries = valid_q | cooldown_q;
-
-  always_comb begin
-    logic [DEPTH-1:0] taken;
-    taken = busy_entries;
-    free_count = '0;
-    for (int unsigned k = 0; k < PORTS; k++) begin
-      logic found;
-      found = 1'b0;
-      free_slot[k] = '0;
-      for (int unsigned e = 0; e < DEPTH; e++) begin
-        if (!found && !taken[e]) begin
-          free_slot[k][e] = 1'b1;
-          found = 1'b1;
-        end
+    for (int unsigned s = 0; s < PORTS; s++) begin
+      staged_fenced[s] = zt_fence_hits_walk(
+        fence,
+        staged_key_q[s].virt,
+        zt_ctx_vmid(
+          ctx_prev_q, staged_key_q[s].virt
+        ),
+        zt_ctx_asid(
+          ctx_prev_q, staged_key_q[s].virt),
+        staged_key_q[s].vpn,
+        zt_ctx_root_size(
+          ctx_prev_q, staged_key_q[s].virt)
+      );
+    end
+    for (int unsigned e = 0; e < DEPTH; e++) begin
+      logic hits;
+      hits = stored_fenced[e];
+      for (int unsigned s = 0; s < PORTS; s++) begin
+        if (staged_slot_q[s][e]) hits = staged_fenced[s];
       end
-      taken |= free_slot[k];
-      free_count += COUNT_W'(found);
+      fence_covered[e] = fence_start && valid_q[e] && hits;
     end
   end
+
+  assign open_entries = open_q & ~rsp_waiters & ~fence_covered & {DEPTH{ctx_stable}};
 
   // Compare each port's key with the stored and staged keys apart, and with the earlier ports
   always_comb begin
@@ -178,56 +203,124 @@ module zt_dtlb_mq
     end
   end
 
-  // Merge into an open entry, join an earlier port's new entry, or allocate
-  // A plan is built for every set of missing ports and the real misses select one at the end.
-  // The miss decision arrives late, after the array's compare and permission check, and must
-  // not pass through the port-to-port allocation chain.
+  // Reduce each port's merge to a flag and a tag. At most one open entry holds a key.
   always_comb begin
-    for (int unsigned c = 0; c < PLANS; c++) begin
-      logic [PORTS-1:0] missing;
-      logic [PORTS-1:0] alloc_v;
-      logic [PORTS-1:0][DEPTH-1:0] slot_v;
-      logic [COUNT_W-1:0] count_v;
-      missing = PORTS'(c);
-      alloc_v = '0;
-      slot_v = '0;
-      count_v = '0;
-      plan[c] = '0;
-      for (int unsigned p = 0; p < PORTS; p++) begin
-        logic [DEPTH-1:0] join_entries;
-        join_entries = '0;
-        for (int unsigned q = 0; q < PORTS; q++) begin
-          if (alloc_v[q] && same_key[p][q]) join_entries = slot_v[q];
-        end
-        for (int unsigned k = 0; k < PORTS; k++) begin
-          if (count_v == COUNT_W'(k)) slot_v[p] = free_slot[k];
-        end
-        alloc_v[p] = missing[p] && !(|hit_entries[p]) && !(|join_entries) &&
-            (count_v < free_count);
-        plan[c].retry[p] = missing[p] && !(|hit_entries[p]) && !(|join_entries) && !alloc_v[p];
-        for (int unsigned e = 0; e < DEPTH; e++) begin
-          if (hit_entries[p][e] || join_entries[e] || (alloc_v[p] && slot_v[p][e])) begin
-            plan[c].tag[p] = zt_mq_tag_t'(e);
-          end
-        end
-        if (alloc_v[p]) plan[c].any |= slot_v[p];
-        count_v += COUNT_W'(alloc_v[p]);
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      hit_any[p] = |hit_entries[p];
+      hit_tag[p] = '0;
+      for (int unsigned e = 0; e < DEPTH; e++) begin
+        if (hit_entries[p][e]) hit_tag[p] |= zt_mq_tag_t'(e);
       end
-      plan[c].alloc = alloc_v;
-      plan[c].slot  = slot_v;
-      plan[c].count = count_v;
     end
   end
 
-  // Select the plan of this cycle's misses
+  // Encode the free list. The flops hold the slots alone, to keep the late miss select narrow.
   always_comb begin
-    chosen      = plan[miss_valid];
-    alloc       = chosen.alloc;
-    alloc_slot  = chosen.slot;
-    alloc_count = chosen.count;
-    alloc_any   = chosen.any;
-    miss_tag    = chosen.tag;
-    miss_retry  = chosen.retry;
+    for (int unsigned k = 0; k < PORTS; k++) begin
+      free_found[k] = |free_slot_q[k];
+      free_tag[k] = '0;
+      for (int unsigned e = 0; e < DEPTH; e++) begin
+        if (free_slot_q[k][e]) free_tag[k] |= zt_mq_tag_t'(e);
+      end
+    end
+  end
+
+  // Plan each port's miss for every set of misses on the earlier ports: merge into an open
+  // entry, join an earlier port's new entry, take the next free tag, or retry. The array's
+  // hit results come last in the cycle and only select among the plans.
+  always_comb begin
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      for (int unsigned c = 0; c < PLANS; c++) begin
+        logic [PORTS-1:0] opens;
+        logic [PORTS-1:0][PORTS-1:0] rank;
+        logic [PORTS-1:0] rank_next;
+        logic joined;
+        opens = '0;
+        rank = '0;
+        rank_next = PORTS'(1);
+
+        // Rank the new entries of the earlier ports and this one in port order
+        for (int unsigned q = 0; q <= p; q++) begin
+          logic wants;
+          wants = ((q == p) || c[q]) && !hit_any[q];
+          joined = 1'b0;
+          rank[q] = rank_next;
+          for (int unsigned r = 0; r < q; r++) begin
+            if (!joined && opens[r] && same_key[q][r]) begin
+              rank[q] = rank[r];
+              joined = 1'b1;
+            end
+          end
+          opens[q] = wants && !joined;
+          if (opens[q]) rank_next = rank_next << 1;
+        end
+
+        // Read the tag and slot of the rank from the free list
+        plan[p][c] = '0;
+        for (int unsigned k = 0; k < PORTS; k++) begin
+          if (rank[p][k]) begin
+            plan[p][c].tag = free_tag[k];
+            plan[p][c].slot = free_slot_q[k];
+            plan[p][c].alloc = opens[p] && free_found[k];
+            plan[p][c].retry = !hit_any[p] && !free_found[k];
+          end
+        end
+        if (hit_any[p]) plan[p][c].tag = hit_tag[p];
+      end
+    end
+  end
+
+  // Select each port's plan by the misses of the earlier ports
+  always_comb begin
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      port_plan_t chosen;
+      chosen = plan[p][PLANS'(miss_valid) & PLANS'((1 << p) - 1)];
+      miss_tag[p] = chosen.tag;
+      miss_retry[p] = miss_valid[p] && chosen.retry;
+      alloc[p] = miss_valid[p] && chosen.alloc;
+      alloc_slot[p] = chosen.slot;
+    end
+  end
+
+  // Count the new entries of every set of misses. Allocations take the free list in order, so
+  // the count alone gives the entries taken and the next free list, and the real misses only
+  // select among the sets.
+  always_comb begin
+    for (int unsigned c = 0; c < MISS_SETS; c++) begin
+      count_plan[c] = '0;
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        if (c[p]) count_plan[c] += COUNT_W'(plan[p][c & ((1 << p) - 1)].alloc);
+      end
+      any_plan[c] = '0;
+      for (int unsigned k = 0; k < PORTS; k++) begin
+        if (COUNT_W'(k) < count_plan[c]) any_plan[c] |= free_slot_q[k];
+      end
+      free_plan[c] = free_next[count_plan[c]];
+    end
+  end
+
+  assign alloc_count = count_plan[miss_valid];
+  assign alloc_any = any_plan[miss_valid];
+
+  // List the next cycle's free entries for each count of allocations now. Entries held now and
+  // those allocated now are busy then, and an entry drained now cools down. A drained entry is
+  // answered and so held, which keeps the drain search off this path.
+  assign busy_entries = valid_q | cooldown_q;
+
+  always_comb begin
+    for (int unsigned t = 0; t <= PORTS; t++) begin
+      logic [DEPTH-1:0] taken;
+      taken = valid_q;
+      for (int unsigned k = 0; k < PORTS; k++) begin
+        if (k < t) taken |= free_slot_q[k];
+      end
+      free_next[t] = first_free(taken);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) free_slot_q <= first_free('0);
+    else free_slot_q <= free_plan[miss_valid];
   end
 
   // Pick the next entry to send, round-robin
@@ -328,14 +421,12 @@ module zt_dtlb_mq
       valid_q <= '0;
       sent_q <= '0;
       answered_q <= '0;
-      closed_q <= '0;
+      open_q <= '0;
       nofill_q <= '0;
-      ctx_current_q <= '0;
       cooldown_q <= '0;
     end else begin
       cooldown_q <= '0;
-      ctx_current_q <= ctx_current_q & {DEPTH{ctx_stable}};
-      closed_q <= closed_q | fence_covered;
+      open_q <= open_entries;
       nofill_q <= nofill_q | fence_covered;
       answered_q <= answered_q | (rsp_waiters & valid_q);
       if (req_load && send_found) sent_q[send_tag] <= 1'b1;
@@ -349,9 +440,8 @@ module zt_dtlb_mq
           valid_q[e] <= 1'b1;
           sent_q[e] <= 1'b0;
           answered_q[e] <= 1'b0;
-          closed_q[e] <= 1'b0;
+          open_q[e] <= 1'b1;
           nofill_q[e] <= 1'b0;
-          ctx_current_q[e] <= 1'b1;
         end
       end
     end

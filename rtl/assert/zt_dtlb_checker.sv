@@ -26,6 +26,7 @@ module zt_dtlb_checker
     input logic [PORTS-1:0] miss_retry,
     input zt_mq_tag_t [PORTS-1:0] miss_tag,
     input logic [PORTS-1:0] alloc,
+    input logic [PORTS-1:0][DEPTH-1:0] alloc_slot,
     input logic [DEPTH-1:0] alloc_any,
     input logic [DEPTH-1:0] mq_valid_q,
     input logic [DEPTH-1:0] mq_sent_q,
@@ -38,6 +39,12 @@ module zt_dtlb_checker
     input logic [DEPTH-1:0] mq_nofill_q,
     input zt_ctx_t [DEPTH-1:0] mq_ctx_q,
     input logic [DEPTH-1:0][KEY_W-1:0] mq_key,
+    input logic [PORTS-1:0][KEY_W-1:0] port_key,
+    input logic [PORTS-1:0][DEPTH-1:0] hit_entries,
+    input logic [DEPTH-1:0] mq_open_q,
+    input logic [PORTS-1:0][DEPTH-1:0] free_slot_q,
+    input logic [PORTS-1:0][DEPTH-1:0] staged_slot_q,
+    input zt_ctx_t ctx_prev_q,
     input logic req_load,
     input logic send_found,
     input zt_mq_tag_t send_tag,
@@ -95,6 +102,87 @@ module zt_dtlb_checker
     assert property (@(posedge clk) disable iff (!rst_n || !armed)
         miss_retry[p] |-> ((mq_valid_q | mq_cooldown_q | alloc_any) == '1))
     else $error("port %0d retried with a free tag", p);
+
+    // Find a key in at most one open entry
+    a_merge_unique :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) $onehot0(hit_entries[p]))
+    else $error("port %0d key held by open entries %b", p, hit_entries[p]);
+
+    // Share one tag between misses with one key, and never between two keys
+    for (genvar q = 0; q < p; q++) begin : g_earlier
+      a_same_key_tag :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed)
+          (miss_valid[p] && miss_valid[q] && !miss_retry[p] && !miss_retry[q]) |->
+          ((miss_tag[p] == miss_tag[q]) == (port_key[p] == port_key[q])))
+      else $error("ports %0d and %0d got tags %0d and %0d", q, p, miss_tag[q], miss_tag[p]);
+    end
+  end
+
+  // Take exactly the slots of the allocating ports
+  logic [DEPTH-1:0] alloc_expect;
+
+  always_comb begin
+    alloc_expect = '0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      if (alloc[p]) alloc_expect |= alloc_slot[p];
+    end
+  end
+
+  a_alloc_slots :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      (alloc_any == alloc_expect) && ($countones(alloc_any) == $countones(alloc)))
+  else $error("allocated entries %b, ports %b", alloc_any, alloc);
+
+  // Keep the registered free list equal to the first free entries of the held state
+  logic [PORTS-1:0][DEPTH-1:0] free_expect;
+  logic [PORTS-1:0] found_expect;
+
+  always_comb begin
+    logic [DEPTH-1:0] taken;
+    taken = mq_valid_q | mq_cooldown_q;
+    free_expect = '0;
+    found_expect = '0;
+    for (int unsigned k = 0; k < PORTS; k++) begin
+      for (int unsigned e = 0; e < DEPTH; e++) begin
+        if (!found_expect[k] && !taken[e]) begin
+          free_expect[k][e] = 1'b1;
+          found_expect[k] = 1'b1;
+        end
+      end
+      taken |= free_expect[k];
+    end
+  end
+
+  a_free_list :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      free_slot_q == free_expect)
+  else $error("free list %h does not match the held entries, expected %h", free_slot_q,
+              free_expect);
+
+  // Answered and open entries are held, open ones are not answered, and staged entries hold
+  // the last cycle's context
+  a_answered_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      (mq_answered_q & ~mq_valid_q) == '0)
+  else $error("answered entries %b not held", mq_answered_q);
+
+  a_open_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      (mq_open_q & ~(mq_valid_q & ~mq_answered_q)) == '0)
+  else $error("open entries %b not held or answered", mq_open_q);
+
+  logic [DEPTH-1:0] staged_any;
+
+  always_comb begin
+    staged_any = '0;
+    for (int unsigned s = 0; s < PORTS; s++) staged_any |= staged_slot_q[s];
+  end
+
+  for (genvar e = 0; e < DEPTH; e++) begin : g_staged
+    a_staged_ctx :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        staged_any[e] |-> (mq_ctx_q[e] == ctx_prev_q))
+    else $error("staged entry %0d does not hold the last cycle's context", e);
   end
 
   // Check entry overlap and retention in the array
@@ -218,6 +306,7 @@ bind zt_dtlb zt_dtlb_checker #(
     .miss_retry   (miss_retry),
     .miss_tag     (miss_tag),
     .alloc        (u_mq.alloc),
+    .alloc_slot   (u_mq.alloc_slot),
     .alloc_any    (u_mq.alloc_any),
     .mq_valid_q   (u_mq.valid_q),
     .mq_sent_q    (u_mq.sent_q),
@@ -230,6 +319,12 @@ bind zt_dtlb zt_dtlb_checker #(
     .mq_nofill_q  (u_mq.nofill_q),
     .mq_ctx_q     (u_mq.ctx_q),
     .mq_key       (u_mq.entry_key),
+    .port_key     (u_mq.port_key),
+    .hit_entries  (u_mq.hit_entries),
+    .mq_open_q    (u_mq.open_q),
+    .free_slot_q  (u_mq.free_slot_q),
+    .staged_slot_q(u_mq.staged_slot_q),
+    .ctx_prev_q   (u_mq.ctx_prev_q),
     .req_load     (u_mq.req_load),
     .send_found   (u_mq.send_found),
     .send_tag     (u_mq.send_tag),
