@@ -3,6 +3,7 @@
 // shared definitions
 rtl/zt_pkg.sv
 rtl/zt_ptw_pkg.sv
+rtl/zt_l1_tree_pkg.sv
 
 // wrappers
 rtl/lib/zt_sync.sv

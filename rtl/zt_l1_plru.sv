@@ -1,6 +1,8 @@
 // L1 tree pseudo-LRU
 
-module zt_l1_plru #(
+module zt_l1_plru
+  import zt_l1_tree_pkg::*;
+#(
     parameter  int unsigned ENTRIES = 48,
     parameter  int unsigned TOUCHES = 4,
     localparam int unsigned INDEX_W = $clog2(ENTRIES)
@@ -16,21 +18,9 @@ module zt_l1_plru #(
   localparam int unsigned LEAVES = 1 << LEVELS;
   localparam int unsigned NODES = LEAVES - 1;
 
-  // Leaves under one half of a node, clipped to the real entries
-  function automatic logic [ENTRIES-1:0] half_leaves(input int unsigned node, input bit right);
-    int unsigned level;
-    int unsigned span;
-    int unsigned first;
-    logic [ENTRIES-1:0] leaves;
-    level  = $clog2(node + 2) - 1;
-    span   = LEAVES >> level;
-    first  = (node - ((1 << level) - 1)) * span + (right ? span / 2 : 0);
-    leaves = '0;
-    for (int unsigned i = 0; i < ENTRIES; i++) begin
-      if (i >= first && i < first + span / 2) leaves[i] = 1'b1;
-    end
-    return leaves;
-  endfunction
+  if (ENTRIES > TREE_ENTRIES_MAX) begin : g_bad_entries
+    $error("zt_l1_plru: ENTRIES is more than the tree helpers take");
+  end
 
   logic [NODES-1:0] tree_q;
   logic [NODES-1:0] tree_d;
@@ -39,8 +29,8 @@ module zt_l1_plru #(
   logic [NODES-1:0] right_used;
 
   for (genvar n = 0; n < NODES; n++) begin : g_node
-    assign left_leaves[n]  = half_leaves(n, 1'b0);
-    assign right_leaves[n] = half_leaves(n, 1'b1);
+    assign left_leaves[n]  = ENTRIES'(zt_tree_half(ENTRIES, n, 1'b0));
+    assign right_leaves[n] = ENTRIES'(zt_tree_half(ENTRIES, n, 1'b1));
     assign right_used[n]   = |right_leaves[n];
   end
 
