@@ -90,8 +90,8 @@ module zt_dtlb_mq
   logic ctx_stable;
   mq_key_t [PORTS-1:0] port_key;
   logic [DEPTH-1:0] rsp_waiters;
-  logic [DEPTH-1:0] stored_fenced;
-  logic [PORTS-1:0] staged_fenced;
+  zt_vpn_equal_t [DEPTH-1:0] stored_equal;
+  zt_vpn_equal_t [PORTS-1:0] staged_equal;
   logic [DEPTH-1:0] fence_covered;
   logic [DEPTH-1:0] open_entries;
   logic [DEPTH-1:0] busy_entries;
@@ -139,45 +139,35 @@ module zt_dtlb_mq
   // Close entries answered now or covered by a starting fence
   assign rsp_waiters = l2_rsp.valid ? l2_rsp.waiters[DEPTH-1:0] : '0;
 
-  // Compare the stored and the staged keys with the fence apart and let the staged slot pick the
-  // result, which keeps the staging flops off the fence compare. A staged entry was free in the
-  // cycle before and holds that cycle's context.
+  // Compare the stored and the staged VPNs with the fence apart and let the staged slot pick the
+  // result, which keeps the staging flops off the wide compare. The context side is formed for
+  // both values of the entry's virt bit, which the staged slot also picks late.
   always_comb begin
     for (int unsigned e = 0; e < DEPTH; e++) begin
-      stored_fenced[e] = zt_fence_hits_walk(
-        fence,
-        key_q[e].virt,
-        zt_ctx_vmid(
-          ctx_q[e], key_q[e].virt
-        ),
-        zt_ctx_asid(
-          ctx_q[e], key_q[e].virt),
-        key_q[e].vpn,
-        zt_ctx_root_size(
-          ctx_q[e], key_q[e].virt)
-      );
+      stored_equal[e] = zt_vpn_levels_equal(key_q[e].vpn, zt_va_vpn(fence.addr));
     end
     for (int unsigned s = 0; s < PORTS; s++) begin
-      staged_fenced[s] = zt_fence_hits_walk(
-        fence,
-        staged_key_q[s].virt,
-        zt_ctx_vmid(
-          ctx_prev_q, staged_key_q[s].virt
-        ),
-        zt_ctx_asid(
-          ctx_prev_q, staged_key_q[s].virt),
-        staged_key_q[s].vpn,
-        zt_ctx_root_size(
-          ctx_prev_q, staged_key_q[s].virt)
-      );
+      staged_equal[s] = zt_vpn_levels_equal(staged_key_q[s].vpn, zt_va_vpn(fence.addr));
     end
     for (int unsigned e = 0; e < DEPTH; e++) begin
-      logic hits;
-      hits = stored_fenced[e];
+      zt_vpn_equal_t equal;
+      logic virt;
+      logic [1:0] hits;
+      equal = stored_equal[e];
+      virt  = key_q[e].virt;
       for (int unsigned s = 0; s < PORTS; s++) begin
-        if (staged_slot_q[s][e]) hits = staged_fenced[s];
+        if (staged_slot_q[s][e]) begin
+          equal = staged_equal[s];
+          virt  = staged_key_q[s].virt;
+        end
       end
-      fence_covered[e] = fence_start && valid_q[e] && hits;
+      for (int unsigned v = 0; v < 2; v++) begin
+        hits[v] = zt_fence_hits_ctx(
+            fence, v[0], zt_ctx_vmid(ctx_q[e], v[0]), zt_ctx_asid(ctx_q[e], v[0])
+        ) && (!zt_fence_va_filter(fence) ||
+              zt_levels_same_page(equal, zt_ctx_root_size(ctx_q[e], v[0])));
+      end
+      fence_covered[e] = fence_start && valid_q[e] && hits[virt];
     end
   end
 
