@@ -95,13 +95,15 @@ module zt_dtlb_mq
   logic [DEPTH-1:0] fence_covered;
   logic [DEPTH-1:0] open_entries;
   logic [DEPTH-1:0] busy_entries;
-  free_slots_t free_slot_q;
+  free_slots_t free_slot;
   zt_mq_tag_t [PORTS-1:0] free_tag;
   logic [PORTS-1:0] free_found;
   free_slots_t [PORTS:0] free_next;
+  free_slots_t [PORTS:0] free_next_q;
   logic [PORTS-1:0][DEPTH-1:0] alloc_slot;
   logic [PORTS-1:0] alloc;
   logic [COUNT_W-1:0] alloc_count;
+  logic [COUNT_W-1:0] alloc_count_q;
   logic [DEPTH-1:0] alloc_any;
   logic [PORTS-1:0][DEPTH-1:0] hit_entries;
   logic [PORTS-1:0] hit_any;
@@ -110,7 +112,6 @@ module zt_dtlb_mq
   port_plan_t [PORTS-1:0][PLANS-1:0] plan;
   logic [MISS_SETS-1:0][COUNT_W-1:0] count_plan;
   logic [MISS_SETS-1:0][DEPTH-1:0] any_plan;
-  free_slots_t [MISS_SETS-1:0] free_plan;
 
   zt_l2_req_t req_q;
   logic [MQ_TAG_W-1:0] req_ptr_q;
@@ -207,10 +208,10 @@ module zt_dtlb_mq
   // Encode the free list. The flops hold the slots alone, to keep the late miss select narrow.
   always_comb begin
     for (int unsigned k = 0; k < PORTS; k++) begin
-      free_found[k] = |free_slot_q[k];
+      free_found[k] = |free_slot[k];
       free_tag[k] = '0;
       for (int unsigned e = 0; e < DEPTH; e++) begin
-        if (free_slot_q[k][e]) free_tag[k] |= zt_mq_tag_t'(e);
+        if (free_slot[k][e]) free_tag[k] |= zt_mq_tag_t'(e);
       end
     end
   end
@@ -250,7 +251,7 @@ module zt_dtlb_mq
         for (int unsigned k = 0; k < PORTS; k++) begin
           if (rank[p][k]) begin
             plan[p][c].tag = free_tag[k];
-            plan[p][c].slot = free_slot_q[k];
+            plan[p][c].slot = free_slot[k];
             plan[p][c].alloc = opens[p] && free_found[k];
             plan[p][c].retry = !hit_any[p] && !free_found[k];
           end
@@ -273,8 +274,7 @@ module zt_dtlb_mq
   end
 
   // Count the new entries of every set of misses. Allocations take the free list in order, so
-  // the count alone gives the entries taken and the next free list, and the real misses only
-  // select among the sets.
+  // the count alone gives the entries taken, and the real misses only select among the sets.
   always_comb begin
     for (int unsigned c = 0; c < MISS_SETS; c++) begin
       count_plan[c] = '0;
@@ -283,18 +283,18 @@ module zt_dtlb_mq
       end
       any_plan[c] = '0;
       for (int unsigned k = 0; k < PORTS; k++) begin
-        if (COUNT_W'(k) < count_plan[c]) any_plan[c] |= free_slot_q[k];
+        if (COUNT_W'(k) < count_plan[c]) any_plan[c] |= free_slot[k];
       end
-      free_plan[c] = free_next[count_plan[c]];
     end
   end
 
   assign alloc_count = count_plan[miss_valid];
   assign alloc_any = any_plan[miss_valid];
 
-  // List the next cycle's free entries for each count of allocations now. Entries held now and
-  // those allocated now are busy then, and an entry drained now cools down. A drained entry is
-  // answered and so held, which keeps the drain search off this path.
+  // List the next cycle's free entries for each count of allocations now, and let the
+  // registered count pick the list in that cycle. This keeps the late misses off the wide list.
+  // Entries held now and those allocated now are busy then, and an entry drained now cools
+  // down. A drained entry is answered and so held, which keeps the drain search off this path.
   assign busy_entries = valid_q | cooldown_q;
 
   always_comb begin
@@ -302,16 +302,23 @@ module zt_dtlb_mq
       logic [DEPTH-1:0] taken;
       taken = valid_q;
       for (int unsigned k = 0; k < PORTS; k++) begin
-        if (k < t) taken |= free_slot_q[k];
+        if (k < t) taken |= free_slot[k];
       end
       free_next[t] = first_free(taken);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) free_slot_q <= first_free('0);
-    else free_slot_q <= free_plan[miss_valid];
+    if (!rst_n) begin
+      free_next_q   <= {(PORTS + 1) {first_free('0)}};
+      alloc_count_q <= '0;
+    end else begin
+      free_next_q   <= free_next;
+      alloc_count_q <= alloc_count;
+    end
   end
+
+  assign free_slot = free_next_q[alloc_count_q];
 
   // Pick the next entry to send, round-robin
   assign send_pending = valid_q & ~sent_q;
@@ -478,16 +485,8 @@ module zt_dtlb_mq
     end
   end
 
-  // Spread simultaneous allocations over one event pulse each. The allocation count is
-  // registered first, because it is decided at the end of the lookup path and the count's
-  // adder does not fit behind it. The pulses come one cycle later.
-  logic [COUNT_W-1:0] alloc_count_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) alloc_count_q <= '0;
-    else alloc_count_q <= alloc_count;
-  end
-
+  // Spread simultaneous allocations over one event pulse each, from the registered count,
+  // because the count is decided at the end of the lookup path. The pulses come one cycle later.
   always_comb begin
     for (int unsigned k = 0; k <= PORTS; k++) begin
       event_next[k] = event_count_q + EVENT_W'(k) - EVENT_W'((event_count_q != '0) || (k != 0));

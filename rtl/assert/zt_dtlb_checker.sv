@@ -42,7 +42,7 @@ module zt_dtlb_checker
     input logic [PORTS-1:0][KEY_W-1:0] port_key,
     input logic [PORTS-1:0][DEPTH-1:0] hit_entries,
     input logic [DEPTH-1:0] mq_open_q,
-    input logic [PORTS-1:0][DEPTH-1:0] free_slot_q,
+    input logic [PORTS-1:0][DEPTH-1:0] free_slot,
     input logic [PORTS-1:0][DEPTH-1:0] staged_slot_q,
     input zt_ctx_t ctx_prev_q,
     input logic req_load,
@@ -155,8 +155,8 @@ module zt_dtlb_checker
 
   a_free_list :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      free_slot_q == free_expect)
-  else $error("free list %h does not match the held entries, expected %h", free_slot_q,
+      free_slot == free_expect)
+  else $error("free list %h does not match the held entries, expected %h", free_slot,
               free_expect);
 
   // Answered and open entries are held, open ones are not answered, and staged entries hold
@@ -322,7 +322,7 @@ bind zt_dtlb zt_dtlb_checker #(
     .port_key     (u_mq.port_key),
     .hit_entries  (u_mq.hit_entries),
     .mq_open_q    (u_mq.open_q),
-    .free_slot_q  (u_mq.free_slot_q),
+    .free_slot    (u_mq.free_slot),
     .staged_slot_q(u_mq.staged_slot_q),
     .ctx_prev_q   (u_mq.ctx_prev_q),
     .req_load     (u_mq.req_load),
