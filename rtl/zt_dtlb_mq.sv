@@ -205,7 +205,7 @@ module zt_dtlb_mq
     end
   end
 
-  // Encode the free list. The flops hold the slots alone, to keep the late miss select narrow.
+  // Encode the free list
   always_comb begin
     for (int unsigned k = 0; k < PORTS; k++) begin
       free_found[k] = |free_slot[k];
