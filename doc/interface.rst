@@ -594,7 +594,16 @@ under a new 64 KiB page, or a stale 2 MiB entry over a new 4 KiB page, and the f
 A translation arriving at an L1 takes part in the lookups of its cycle when it is stored. In that
 cycle the entries that it overlaps are left out of the hits, whatever their size, even when the L1
 drops the translation because a fence covers its miss. A lookup in the arriving page takes the new
-translation, and a lookup that lies only in an overlapped entry misses.
+translation, and a lookup that lies only in an overlapped entry misses. An L2 answer marked
+no-fill, such as the answer of a killed walk, is not stored and leaves no entry out of the hits.
+
+A fill takes the lowest-numbered invalid entry, or else the victim of a binary tree pseudo-LRU.
+The tree has the entries as its leaves in index order, padded to the next power of two, and a
+walk from the root never enters a half that holds only padding, so a DTLB of 48 entries never
+chooses a leaf above 47. Every hit and every fill points each node on its path away from the
+entry, the three DTLB ports in port order and the fill last. The tree takes each hit one cycle
+after its lookup, and the slot of the next fill is chosen one cycle ahead, so a hit in the cycle
+before a fill, or in the fill's own cycle, does not protect its entry from that fill.
 
 64 KiB pages
 ~~~~~~~~~~~~

@@ -82,32 +82,33 @@ module zt_l1_repl
 
   // Choose the next fill's slot a cycle ahead, so that the write decode starts from a flop: the
   // first free entry, else the victim. This cycle's fill is known late and only selects
-  // between the outcomes with and without it.
+  // between the outcomes with and without it. Each entry sees an OR of the free bits below it
+  // rather than a running flag, so that the 64-entry search is a tree and not a chain.
   always_comb begin
     logic [ENTRIES-1:0] free_hit;
     logic [ENTRIES-1:0] free_fill;
     logic [ENTRIES-1:0] slot_hit;
     logic [ENTRIES-1:0] slot_fill;
+    logic [ENTRIES-1:0] below;
     logic found_hit;
     logic found_fill;
-    free_hit   = ~valid;
-    free_fill  = ~valid & ~slot_q;
-    slot_hit   = '0;
-    slot_fill  = '0;
-    found_hit  = 1'b0;
-    found_fill = 1'b0;
+    free_hit  = ~valid;
+    free_fill = ~valid & ~slot_q;
+    slot_hit  = '0;
+    slot_fill = '0;
     for (int unsigned e = 0; e < ENTRIES; e++) begin
+      below      = (ENTRIES'(1) << e) - ENTRIES'(1);
+      found_hit  = |(free_hit & below);
+      found_fill = |(free_fill & below);
       if (!found_hit && free_hit[e]) begin
         slot_hit[e] = 1'b1;
-        found_hit   = 1'b1;
       end
       if (!found_fill && free_fill[e]) begin
         slot_fill[e] = 1'b1;
-        found_fill   = 1'b1;
       end
     end
-    if (!found_hit) slot_hit[victim_hit] = 1'b1;
-    if (!found_fill) slot_fill[victim_fill] = 1'b1;
+    if (!(|free_hit)) slot_hit[victim_hit] = 1'b1;
+    if (!(|free_fill)) slot_fill[victim_fill] = 1'b1;
     slot_d = (fill && !ret_hold) ? slot_fill : slot_hit;
   end
 
