@@ -14,10 +14,12 @@ export VERILOG_FILES = $(addprefix $(ZT_ROOT)/,$(shell sed -e 's#//.*##' $(ZT_RO
 export SYNTH_NETLIST_FILES = $(ZT_ROOT)/build/synth-$(ZT_PNR_SET)/zt_cluster.v
 export SDC_FILE = $(ZT_ROOT)/syn/zt_cluster.sdc
 
-# Units kept as modules through synthesis and layout, so that each can be proved alone
+# Units kept as modules through synthesis and layout, so that each can be proved alone. The
+# walker's parts are kept too, because the walker as one module gave the checker no answer.
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_KEEP_MODULES = zt_slice zt_dtlb zt_itlb zt_l2tlb zt_ptw zt_fence zt_pref \
-                            zt_hub zt_axi_guard zt_perf zt_pwr zt_slice_rst
+                            zt_hub zt_axi_guard zt_perf zt_pwr zt_slice_rst \
+                            zt_ptw_step zt_ptw_beat zt_ptw_pte_decode zt_wcache zt_ptw_issue
 export OPENROAD_HIERARCHICAL = 1
 
 # Macros of the L2 TLB arrays
@@ -37,8 +39,9 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 
-# Time data pins only until the reset nets are buffered at placement
-export PRE_FLOORPLAN_TCL = $(ZT_ROOT)/syn/data_pins_only.tcl
+# Time data pins only until the reset nets are buffered at placement, and keep the drivers of
+# unit outputs that no unit reads, so that each unit keeps the function of its text
+export PRE_FLOORPLAN_TCL = $(ZT_ROOT)/syn/floorplan.tcl
 export PRE_MACRO_PLACE_TCL = $(ZT_ROOT)/syn/data_pins_only.tcl
 
 # Slack at each corner and routing figures for syn/check_layout.py
