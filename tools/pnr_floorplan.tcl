@@ -6,4 +6,4 @@ set_opt_config -keep_module_ports 1
 puts "pnr: module ports kept"
 
 # Then the project's own floorplan hook
-source $::env(ZT_ROOT)/syn/data_pins_only.tcl
+source $::env(ZT_ROOT)/syn/floorplan.tcl

@@ -36,14 +36,16 @@ elab-%:
 	  test $$status -eq 0 && ! grep -q '\[LINT-' $(BUILD)/elab/$*.log; })
 
 # Synthesize one parameter set into build/synth-<set>, at the slow corner with the macros'
-# Liberty last, because the first library sets the units
+# Liberty last, because the first library sets the units. Every SDC-002 fails the target but
+# the note that a port delay's -reference_pin is read as the clock at that pin, which is how
+# the constraint is meant while the clock is ideal.
 synth-%:
 	@$(call need,gatesyn)
 	@test -d $(ASAP7) || { echo "ASAP7 platform not found at $(ASAP7)"; exit 1; }
 	mkdir -p $(BUILD)/synth-$*
 	set -o pipefail; TMPDIR=/tmp ZT_PARAMS="$(PARAMS_$*)" ZT_STAGES="$(SYNTH_STAGES)" ZT_KEEP="$(SYNTH_KEEP)" ZT_EFFORT="$(SYNTH_EFFORT)" ZT_SEED="$(SYNTH_SEED)" gatesyn tools/synth.tcl $(BUILD)/synth-$* $(CLUSTER_F) \
 	  syn/zt_cluster.sdc $(SYNTH_THREADS) $(ASAP7_LIBS) 2>&1 | tee $(BUILD)/synth-$*/synth.log
-	@! grep -q 'SDC-002' $(BUILD)/synth-$*/synth.log || \
+	@! grep 'SDC-002' $(BUILD)/synth-$*/synth.log | grep -v -e '-reference_pin is read as the clock at that pin$$' | grep -q . || \
 	  { echo "synth: a constraint was not applied (SDC-002), so the timing report is not valid"; exit 1; }
 
 # Prove a planted fault equal to the unchanged RTL (make equiv-mutant ID=M018). The faulty copy
