@@ -15,11 +15,14 @@ export SYNTH_NETLIST_FILES = $(ZT_ROOT)/build/synth-$(ZT_PNR_SET)/zt_cluster.v
 export SDC_FILE = $(ZT_ROOT)/syn/zt_cluster.sdc
 
 # Units kept as modules through synthesis and layout, so that each can be proved alone. The
-# walker's parts are kept too, because the walker as one module gave the checker no answer.
+# walker's parts are kept too, because the walker as one module gave the checker no answer. The
+# reset synchronizer is kept so that the resets it makes are compared at its pins, because a
+# clear that comes from a register inside a module has no partner for the checker's pulse guard.
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_KEEP_MODULES = zt_slice zt_dtlb zt_itlb zt_l2tlb zt_ptw zt_fence zt_pref \
                             zt_hub zt_axi_guard zt_perf zt_pwr zt_slice_rst \
-                            zt_ptw_step zt_ptw_beat zt_ptw_pte_decode zt_wcache zt_ptw_issue
+                            zt_ptw_step zt_ptw_beat zt_ptw_pte_decode zt_wcache zt_ptw_issue \
+                            zt_rst_sync
 export OPENROAD_HIERARCHICAL = 1
 
 # Macros of the L2 TLB arrays

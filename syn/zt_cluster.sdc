@@ -14,9 +14,9 @@ set_clock_uncertainty -hold 20.0 [get_clocks clk]
 
 # Port delays count from the clock as it reaches the block's own registers, because the flops
 # outside sit on the same tree. The reference is the last flop of the always-on reset
-# synchronizer, whose name stays the same through synthesis and layout, so the ports follow the
-# tree at each corner once it is built and count from the ideal clock before that.
-set port_reference [get_pins {u_aon_rst_sync.chain_q[1]*/CLK}]
+# synchronizer, a kept module whose names stay the same through synthesis and layout, so the
+# ports follow the tree at each corner once it is built and count from the ideal clock before.
+set port_reference [get_pins {u_aon_rst_sync/chain_q[1]*/CLK}]
 
 set data_inputs [all_inputs -no_clocks]
 set lookup_inputs [get_ports {lsu_dtlb_req* ifu_itlb_req* core_tlb_ctx*}]
