@@ -30,16 +30,10 @@ declare -A param_names=(
   [zt_slice]="DTLB_ENTRIES WALK_CTX"
   [zt_dtlb]="ENTRIES=DTLB_ENTRIES"
   [zt_ptw]="WALK_CTX"
+  [zt_ptw_step]="WALK_CTX"
+  [zt_ptw_issue]="WALK_CTX"
   [zt_pref]="WALK_CTX"
   [zt_hub]="CORES SQ_DEPTH DTLB_ENTRIES WALK_CTX"
-)
-# Keys that a module's job adds, each a weaker claim that its result names. The pulse guard
-# stops at the last register of each reset synchronizer (zt_rst_sync), which finds no partner
-# of its own in the golden, so glitches on the resets that these modules build are not looked
-# for.
-declare -A job_keys=(
-  [zt_slice_rst]="control_rule: off"
-  [zt_cluster]="control_rule: off"
 )
 
 declare -A cluster_values=()
@@ -47,29 +41,58 @@ for word in $params; do
   cluster_values[${word%%=*}]=${word#*=}
 done
 
-# List the modules of the netlist, which must be the top and the kept units
+# Name the unit of a module of the netlist. The layout writes a copy of a unit that it changed in
+# one place alone under a name of its own, the unit's name and more (such as
+# zt_rst_sync_u_hold_core), and synthesis marks its copies with a dollar sign.
+unit_of() {
+  local module=$1 unit best=""
+  if [ "$module" = "$top" ] || [[ " ${units[*]} " == *" $module "* ]]; then
+    echo "$module"
+    return
+  fi
+  for unit in "${units[@]}"; do
+    if [[ "$module" == "$unit"_* || "$module" == "$unit"\$* ]] && [ ${#unit} -gt ${#best} ]; then
+      best=$unit
+    fi
+  done
+  echo "$best"
+}
+
+# List the modules of the netlist, which must be the top and the kept units or their copies
 mapfile -t modules < <(sed -n 's/^module \([^ (]*\).*/\1/p' "$netlist")
 echo "netlist-equiv: ${#modules[@]} modules in $netlist"
+declare -A module_unit=()
 for module in "${modules[@]}"; do
-  base=${module%%\$*}
-  if [ "$base" != "$top" ] && [[ ! " ${units[*]} " == *" $base "* ]]; then
+  module_unit[$module]=$(unit_of "$module")
+  if [ -z "${module_unit[$module]}" ]; then
     echo "netlist-equiv: module $module of the netlist is neither the top nor a kept unit" >&2
     exit 4
   fi
+  [ "${module_unit[$module]}" != "$module" ] && echo "netlist-equiv: $module is a copy of ${module_unit[$module]}"
 done
 for unit in "$top" "${units[@]}"; do
-  [[ " ${modules[*]} " == *" $unit "* ]] || {
+  [[ " ${module_unit[*]} " == *" $unit "* ]] || {
     echo "netlist-equiv: the netlist has no module $unit, so its hierarchy was not kept" >&2
     exit 4
   }
 done
 
 # Write one module of the netlist to a file of its own. Cells with no connection (taps, fill
-# and decaps of the layout) are left out, because the libraries have no model of them.
+# and decaps of the layout) are left out, because the libraries have no model of them, and the
+# copies of a unit that it holds take the unit's name, so that they meet the unit's box.
 extract_module() {
-  awk -v name="$1" '
+  local copies="" module
+  for module in "${modules[@]}"; do
+    [ "${module_unit[$module]}" != "$module" ] && copies+="$module=${module_unit[$module]} "
+  done
+  awk -v name="$1" -v copies="$copies" '
+    BEGIN {
+      n = split(copies, pair, " ")
+      for (i = 1; i <= n; i++) { split(pair[i], side, "="); unit[side[1]] = side[2] }
+    }
     /^module / { split($2, word, "("); keep = (word[1] == name) }
     keep && /^ *[A-Za-z][A-Za-z0-9_]* [^ ]+ \(\);$/ { dropped++; next }
+    keep && ($1 in unit) && $0 ~ /^ / { at = index($0, $1); $0 = substr($0, 1, at - 1) unit[$1] substr($0, at + length($1)) }
     keep { print }
     /^endmodule/ { keep = 0 }
     END { printf "%d\n", dropped > "/dev/stderr" }
@@ -79,7 +102,7 @@ extract_module() {
 # Prove one module of the netlist against the reference of its unit, the other units and the
 # macros kept as boxes. Print one line of the result table.
 prove() {
-  local module=$1 unit=${1%%\$*}
+  local module=$1 unit=${module_unit[$1]}
   local dir=$work/$module
   mkdir -p "$dir/in"
 
@@ -136,12 +159,11 @@ prove() {
     echo "budget_wall_s: $budget"
     echo "report_json: report.json"
     echo "log_file: check.log"
-    [ -n "${job_keys[$unit]:-}" ] && echo "${job_keys[$unit]}"
   } > "$dir/job.yaml"
 
   (cd "$dir" && timeout $((budget + 300)) eqcheck --config job.yaml > run.log 2>&1) || status=$?
   case $status in
-    0) verdict="proved${job_keys[$unit]:+ (${job_keys[$unit]})}" ;;
+    0) verdict="proved" ;;
     1) verdict="not equivalent" ;;
     2) verdict="no answer" ;;
     124) verdict="time-out" ;;
