@@ -143,6 +143,7 @@ prove() {
   local golden_x=free
   grep -q '^x \|^undriven \|^full_case \|^parallel_case ' "$dir/in/ref.findings" && golden_x=dont_care
 
+  # Name the clock only where the module has one, as the walker's decoders have none
   extract_module "$module" "$dir/in/net.v"
   {
     echo "input_paths:"
@@ -154,7 +155,7 @@ prove() {
     echo "mode: replace"
     echo "golden_x: $golden_x"
     echo "coarse_cells: true"
-    echo "clock: [clk]"
+    grep -q '^ *input clk;' "$dir/in/net.v" && echo "clock: [clk]"
     echo "threads: $threads"
     echo "budget_wall_s: $budget"
     echo "report_json: report.json"
