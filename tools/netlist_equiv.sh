@@ -178,16 +178,31 @@ selected=("${modules[@]}")
 if [ -n "${EQUIV_ONLY:-}" ]; then
   selected=($EQUIV_ONLY)
 fi
-printf 'module\tresult\tseconds\n' > "$work/results.tsv"
+# Run up to EQUIV_JOBS proofs at once (1 unless given), and write their lines in the order of
+# the netlist
+jobs_max=${EQUIV_JOBS:-1}
+running=0
 for module in "${selected[@]}"; do
   [ "$module" = "$top" ] && continue
   echo "netlist-equiv: proving $module"
-  prove "$module" | tee -a "$work/results.tsv"
+  { prove "$module" > "$work/$module.line"; cat "$work/$module.line"; } &
+  running=$((running + 1))
+  if [ "$running" -ge "$jobs_max" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
 done
+wait
 if [[ " ${selected[*]} " == *" $top "* ]]; then
   echo "netlist-equiv: proving $top with the units as boxes"
-  prove "$top" | tee -a "$work/results.tsv"
+  prove "$top" | tee "$work/$top.line"
 fi
+printf 'module\tresult\tseconds\n' > "$work/results.tsv"
+for module in "${selected[@]}"; do
+  [ "$module" = "$top" ] && continue
+  cat "$work/$module.line" >> "$work/results.tsv"
+done
+[[ " ${selected[*]} " == *" $top "* ]] && cat "$work/$top.line" >> "$work/results.tsv"
 
 # Pass only if every module is proved
 echo "netlist-equiv: results (also in $work/results.tsv)"

@@ -125,13 +125,15 @@ pnr-report:
 
 # Prove each kept unit of the routed netlist, and the top's own logic, equal to the RTL at the
 # layout's parameters, with the other units and the macros compared at their pins. Only exit 0
-# of every proof passes. EQUIV_NETLIST proves another netlist of the same build, such as the
-# synthesized one (make pnr-equiv EQUIV_NETLIST=build/synth-small/zt_cluster.v).
+# of every proof passes. EQUIV_JOBS proofs run at once, each on EQUIV_THREADS threads.
+# EQUIV_NETLIST proves another netlist of the same build, such as the synthesized one
+# (make pnr-equiv EQUIV_NETLIST=build/synth-small/zt_cluster.v).
 EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
 EQUIV_THREADS ?= $(PNR_CORES)
+EQUIV_JOBS ?= 1
 pnr-equiv:
 	@$(call need,gatesyn) && $(call need,eqcheck)
-	tools/netlist_equiv.sh $(EQUIV_NETLIST) $(BUILD)/pnr-equiv $(EQUIV_THREADS) \
+	EQUIV_JOBS=$(EQUIV_JOBS) tools/netlist_equiv.sh $(EQUIV_NETLIST) $(BUILD)/pnr-equiv $(EQUIV_THREADS) \
 	  "$(PARAMS_$(PNR_SET))" "$(PNR_UNITS)" $(ASAP7_LIBS)
 
 # Four-state simulation of the synthesized netlist with the kit's cell models and no timing
