@@ -178,9 +178,9 @@ selected=("${modules[@]}")
 if [ -n "${EQUIV_ONLY:-}" ]; then
   selected=($EQUIV_ONLY)
 fi
-# Run up to EQUIV_JOBS proofs at once (1 unless given), and write their lines in the order of
+# Run up to EQUIV_JOBS proofs at once (2 unless given), and write their lines in the order of
 # the netlist
-jobs_max=${EQUIV_JOBS:-1}
+jobs_max=${EQUIV_JOBS:-2}
 running=0
 for module in "${selected[@]}"; do
   [ "$module" = "$top" ] && continue

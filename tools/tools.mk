@@ -130,7 +130,7 @@ pnr-report:
 # (make pnr-equiv EQUIV_NETLIST=build/synth-small/zt_cluster.v).
 EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
 EQUIV_THREADS ?= $(PNR_CORES)
-EQUIV_JOBS ?= 1
+EQUIV_JOBS ?= 2
 pnr-equiv:
 	@$(call need,gatesyn) && $(call need,eqcheck)
 	EQUIV_JOBS=$(EQUIV_JOBS) tools/netlist_equiv.sh $(EQUIV_NETLIST) $(BUILD)/pnr-equiv $(EQUIV_THREADS) \
