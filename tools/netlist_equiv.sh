@@ -59,7 +59,7 @@ unit_of() {
 }
 
 # List the modules of the netlist, which must be the top and the kept units or their copies
-mapfile -t modules < <(sed -n 's/^module \([^ (]*\).*/\1/p' "$netlist")
+mapfile -t modules < <(sed -n 's/^module \\\{0,1\}\([^ (]*\).*/\1/p' "$netlist")
 echo "netlist-equiv: ${#modules[@]} modules in $netlist"
 declare -A module_unit=()
 for module in "${modules[@]}"; do
@@ -79,7 +79,8 @@ done
 
 # Write one module of the netlist to a file of its own. Cells with no connection (taps, fill
 # and decaps of the layout) are left out, because the libraries have no model of them, and the
-# copies of a unit that it holds take the unit's name, so that they meet the unit's box.
+# copies of a unit that it holds take the unit's name, so that they meet the unit's box. The
+# layout escapes a name with a dollar sign, which the module's own header loses here.
 extract_module() {
   local copies="" module
   for module in "${modules[@]}"; do
@@ -90,9 +91,15 @@ extract_module() {
       n = split(copies, pair, " ")
       for (i = 1; i <= n; i++) { split(pair[i], side, "="); unit[side[1]] = side[2] }
     }
-    /^module / { split($2, word, "("); keep = (word[1] == name) }
+    /^module / {
+      split($2, word, "("); plain = word[1]; sub(/^\\/, "", plain); keep = (plain == name)
+      if (keep) { $0 = "module " name " (" substr($0, index($0, "(") + 1) }
+    }
     keep && /^ *[A-Za-z][A-Za-z0-9_]* [^ ]+ \(\);$/ { dropped++; next }
-    keep && ($1 in unit) && $0 ~ /^ / { at = index($0, $1); $0 = substr($0, 1, at - 1) unit[$1] substr($0, at + length($1)) }
+    keep && $0 ~ /^ / {
+      plain = $1; sub(/^\\/, "", plain)
+      if (plain in unit) { at = index($0, $1); $0 = substr($0, 1, at - 1) unit[plain] substr($0, at + length($1)) }
+    }
     keep { print }
     /^endmodule/ { keep = 0 }
     END { printf "%d\n", dropped > "/dev/stderr" }
