@@ -1,4 +1,4 @@
 # Floorplan hook
 
 source $::env(ZT_ROOT)/syn/data_pins_only.tcl
-source $::env(ZT_ROOT)/syn/keep_unread_outputs.tcl
+source $::env(ZT_ROOT)/syn/keep_unread_ports.tcl

@@ -1,4 +1,4 @@
-# Keep unit outputs that nothing reads
+# Keep unread bits at unit borders
 
 # Mark the nets that reach an output of the top, a macro or a kept net, walking back through
 # the cells
@@ -50,31 +50,33 @@ proc zt_walk_back {} {
 }
 zt_walk_back
 
-# Keep the net of each unit output bit that is not marked, so that the removal of dead logic
-# leaves its driver
+# Keep each net that is not marked and crosses the border of a kept module, so that the removal
+# of dead logic leaves its driver. A unit output bit that no unit reads, or a bit that a parent
+# sends to a unit that does not read it, would otherwise be left without a source in the module
+# that holds it.
 set zt_kept {}
-foreach zt_module [$zt_block getModules] {
-  foreach zt_port [$zt_module getModBTerms] {
-    if { [$zt_port getIoType] ne "OUTPUT" || [$zt_port getModNet] eq "NULL" } {
+foreach zt_net [$zt_block getNets] {
+  if { [info exists zt_live($zt_net)] } {
+    continue
+  }
+  foreach zt_iterm [$zt_net getITerms] {
+    if { ![$zt_iterm isOutputSignal] } {
       continue
     }
-    set zt_net ""
-    foreach zt_iterm [[$zt_port getModNet] getITerms] {
-      if { [$zt_iterm getNet] ne "NULL" } {
-        set zt_net [$zt_iterm getNet]
-        break
-      }
-    }
-    if { $zt_net eq "" || [info exists zt_live($zt_net)] } {
+    set zt_mod_net [$zt_iterm getModNet]
+    if { $zt_mod_net eq "NULL" || $zt_mod_net eq "" } {
       continue
     }
-    $zt_net setDoNotTouch 1
-    lappend zt_kept "[$zt_module getName] [$zt_port getName]"
-    lappend zt_queue $zt_net
+    if { [llength [$zt_mod_net getModBTerms]] > 0 || [llength [$zt_mod_net getModITerms]] > 0 } {
+      $zt_net setDoNotTouch 1
+      lappend zt_kept "[[$zt_mod_net getParent] getName] [$zt_mod_net getName]"
+      lappend zt_queue $zt_net
+    }
+    break
   }
 }
 zt_walk_back
-puts "zt: [llength $zt_kept] unit output bits that nothing reads keep their drivers"
+puts "zt: [llength $zt_kept] bits at unit borders that nothing reads keep their drivers"
 foreach zt_line [lsort -dictionary $zt_kept] {
   puts "zt: unread $zt_line"
 }
