@@ -43,7 +43,7 @@ export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 
 # Time data pins only until the reset nets are buffered at placement, and keep the drivers of
-# unit outputs that no unit reads, so that each unit keeps the function of its text
+# bits at unit borders that nothing reads, so that each unit keeps the function of its text
 export PRE_FLOORPLAN_TCL = $(ZT_ROOT)/syn/floorplan.tcl
 export PRE_MACRO_PLACE_TCL = $(ZT_ROOT)/syn/data_pins_only.tcl
 
