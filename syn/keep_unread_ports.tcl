@@ -75,6 +75,51 @@ foreach zt_net [$zt_block getNets] {
     break
   }
 }
+# Keep also each live net that feeds an input bit which the module behind it never reads. Later
+# steps move the net's other loads away, such as when they drop an inverter, and then remove its
+# driver, which leaves the parent's wire to that input without a source.
+proc zt_read_inside { mod_net } {
+  foreach iterm [$mod_net getITerms] {
+    if { [$iterm isInputSignal] } {
+      return 1
+    }
+  }
+  foreach mod_bterm [$mod_net getModBTerms] {
+    if { [$mod_bterm getIoType] ne "INPUT" } {
+      return 1
+    }
+  }
+  foreach mod_iterm [$mod_net getModITerms] {
+    set inner [[$mod_iterm getChildModBTerm] getModNet]
+    if { $inner ne "NULL" && [zt_read_inside $inner] } {
+      return 1
+    }
+  }
+  return 0
+}
+foreach zt_mod_inst [$zt_block getModInsts] {
+  foreach zt_mod_iterm [$zt_mod_inst getModITerms] {
+    set zt_port [$zt_mod_iterm getChildModBTerm]
+    if { [$zt_port getIoType] ne "INPUT" || [$zt_mod_iterm getModNet] eq "NULL" } {
+      continue
+    }
+    set zt_inner [$zt_port getModNet]
+    if { $zt_inner ne "NULL" && [zt_read_inside $zt_inner] } {
+      continue
+    }
+    foreach zt_iterm [[$zt_mod_iterm getModNet] getITerms] {
+      set zt_net [$zt_iterm getNet]
+      if { $zt_net ne "NULL" } {
+        if { ![$zt_net isDoNotTouch] } {
+          $zt_net setDoNotTouch 1
+          lappend zt_kept "[$zt_mod_inst getName] [$zt_port getName]"
+        }
+        break
+      }
+    }
+  }
+}
+
 zt_walk_back
 puts "zt: [llength $zt_kept] bits at unit borders that nothing reads keep their drivers"
 foreach zt_line [lsort -dictionary $zt_kept] {
