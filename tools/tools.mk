@@ -36,14 +36,16 @@ elab-%:
 	  test $$status -eq 0 && ! grep -q '\[LINT-' $(BUILD)/elab/$*.log; })
 
 # Synthesize one parameter set into build/synth-<set>, at the slow corner with the macros'
-# Liberty last, because the first library sets the units
+# Liberty last, because the first library sets the units. Every SDC-002 fails the target but
+# the note that a port delay's -reference_pin is read as the clock at that pin, which is how
+# the constraint is meant while the clock is ideal.
 synth-%:
 	@$(call need,gatesyn)
 	@test -d $(ASAP7) || { echo "ASAP7 platform not found at $(ASAP7)"; exit 1; }
 	mkdir -p $(BUILD)/synth-$*
 	set -o pipefail; TMPDIR=/tmp ZT_PARAMS="$(PARAMS_$*)" ZT_STAGES="$(SYNTH_STAGES)" ZT_KEEP="$(SYNTH_KEEP)" ZT_EFFORT="$(SYNTH_EFFORT)" ZT_SEED="$(SYNTH_SEED)" gatesyn tools/synth.tcl $(BUILD)/synth-$* $(CLUSTER_F) \
 	  syn/zt_cluster.sdc $(SYNTH_THREADS) $(ASAP7_LIBS) 2>&1 | tee $(BUILD)/synth-$*/synth.log
-	@! grep -q 'SDC-002' $(BUILD)/synth-$*/synth.log || \
+	@! grep 'SDC-002' $(BUILD)/synth-$*/synth.log | grep -v -e '-reference_pin is read as the clock at that pin$$' | grep -q . || \
 	  { echo "synth: a constraint was not applied (SDC-002), so the timing report is not valid"; exit 1; }
 
 # Prove a planted fault equal to the unchanged RTL (make equiv-mutant ID=M018). The faulty copy
@@ -123,13 +125,15 @@ pnr-report:
 
 # Prove each kept unit of the routed netlist, and the top's own logic, equal to the RTL at the
 # layout's parameters, with the other units and the macros compared at their pins. Only exit 0
-# of every proof passes. EQUIV_NETLIST proves another netlist of the same build, such as the
-# synthesized one (make pnr-equiv EQUIV_NETLIST=build/synth-small/zt_cluster.v).
+# of every proof passes. EQUIV_JOBS proofs run at once, each on EQUIV_THREADS threads.
+# EQUIV_NETLIST proves another netlist of the same build, such as the synthesized one
+# (make pnr-equiv EQUIV_NETLIST=build/synth-small/zt_cluster.v).
 EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
 EQUIV_THREADS ?= $(PNR_CORES)
+EQUIV_JOBS ?= 2
 pnr-equiv:
 	@$(call need,gatesyn) && $(call need,eqcheck)
-	tools/netlist_equiv.sh $(EQUIV_NETLIST) $(BUILD)/pnr-equiv $(EQUIV_THREADS) \
+	EQUIV_JOBS=$(EQUIV_JOBS) tools/netlist_equiv.sh $(EQUIV_NETLIST) $(BUILD)/pnr-equiv $(EQUIV_THREADS) \
 	  "$(PARAMS_$(PNR_SET))" "$(PNR_UNITS)" $(ASAP7_LIBS)
 
 # Four-state simulation of the synthesized netlist with the kit's cell models and no timing
