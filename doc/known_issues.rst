@@ -252,11 +252,11 @@ Weaknesses
        M018 and M038 survived as equivalent, as recorded. The runner now refuses a row whose text
        occurs more than once and not at its line, so such a move fails ``make mutants``. A row
        whose text is unique still follows its text when it moves, and the run prints its new
-       line. The equivalence proofs of M018 and M038 date from before the walk match of fences
-       and the DTLB event count changed both miss queues, and were not run again. By reading, neither
-       change touches the faulty lines or what they drive, and the demand bit of the ITLB miss
-       queue's demand flags is still read nowhere. That bit has since been removed, and M038 left
-       the table with its line.
+       line. M038 later left the table with its line, when the demand bit of the ITLB miss queue
+       was removed. M018 and M036 left it when the DTLB miss queue's tag plan was rebuilt from
+       registered free lists, which removed their lines, so the table holds no row proved
+       equivalent. ``make mutants`` now fails on every survivor that is neither proved
+       equivalent nor waived, and M050 holds the one waiver.
    * - CI run time over its aim
      - ``.ci/run`` on a clean clone on 8 cores took 2,042 s with the 64 KiB tests and the new
        planted-fault rows (365 tests, with the cluster builds grown by the new logic), over the
