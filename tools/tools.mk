@@ -48,12 +48,12 @@ synth-%:
 	@! grep 'SDC-002' $(BUILD)/synth-$*/synth.log | grep -v -e '-reference_pin is read as the clock at that pin$$' | grep -q . || \
 	  { echo "synth: a constraint was not applied (SDC-002), so the timing report is not valid"; exit 1; }
 
-# Prove a planted fault equal to the unchanged RTL (make equiv-mutant ID=M018). The faulty copy
+# Prove a planted fault equal to the unchanged RTL (make equiv-mutant ID=M050). The faulty copy
 # of the row's module is synthesized and checked against the reference of the original. Only
 # exit 0 is a proof.
 .PHONY: equiv-mutant
 equiv-mutant:
-	@test -n "$(ID)" || { echo "equiv-mutant: name the row, as in ID=M018"; exit 1; }
+	@test -n "$(ID)" || { echo "equiv-mutant: name the row, as in ID=M050"; exit 1; }
 	@$(call need,gatesyn) && $(call need,eqcheck)
 	@test -d $(ASAP7) || { echo "ASAP7 platform not found at $(ASAP7)"; exit 1; }
 	tools/equiv_mutant.sh $(ID) $(BUILD) $(SYNTH_THREADS) \
