@@ -15,22 +15,24 @@ Rules and figures not met
    * - Item
      - Reason
    * - Clock of the full-size design
-     - ``make synth`` misses 320 MHz at the slow corner at every draw on the final RTL: worst slack
-       -10.8 ps at draw 0 (total -646.0 ps, 1,525,967 cells, 304,519 µm², 106 failing endpoints,
-       all in the walker's first-stage walk-cache match registers ``vs_match_q`` from the context
-       registers), -200.1 ps at draw 1 and -204.5 ps at draw 2 (``SYNTH_SEED=1`` and ``2``), whose
-       worst paths run from the DTLB miss queue's staged slot and valid flags into the DTLB
-       response register, the queue's own state and the L1 fill slot. Four rounds were run on the
-       way (tools/synth_timing_log.rst). Registering the AXI read beat (7 cycles per read) moved
-       the walker's failing path to start at that register, and registering the beat's context
-       on arrival then cut it, but left the walk-cache match behind it. The prefetcher's distance
-       register, which failed by up to -375.2 ps after its first timing change, passes after its
-       distance choice was split across training stages 1 and 2. The L1 arrays now choose the
-       next fill's slot a cycle ahead. The remaining fixes are to start the walk-cache match from
-       registered keys and to take the staged slot out of the DTLB's response select, and neither
-       was tried in this round. ``make synth-large`` was not run on the final RTL. Its last figure,
-       on the RTL before 64 KiB pages, is -100.4 ps (3,216,493 cells), mostly in the 64-entry L1
-       arrays' replacement, which these changes rework.
+     - ``make synth`` of the final RTL misses 320 MHz at the slow corner at draws 0 and 1 and
+       meets it at draw 2: worst slack -27.7 ps at draw 0 (total -280.6 ps, 24 failing endpoints,
+       1,540,514 cells, 306,144 µm²), -52.7 ps at draw 1 (total -196.5 ps, 14 endpoints) and
+       +100.2 ps at draw 2 (``SYNTH_SEED=0``, ``1`` and ``2``). ``make synth-large`` meets it at
+       draw 0 (+24.8 ps, 3,274,696 cells). No DTLB or L1 register fails at any draw. The DTLB's
+       lookup path now plans every port's miss tag from registered free lists and leaves the
+       array's hit result as the last select (25 cells before the response register where there
+       were 41, tools/synth_timing_log.rst), and the walker picks its next step a cycle ahead and
+       registers the walk-cache keys (13 cells from the key register to the first-stage match
+       register). The failing paths are now the walker's: the G-stage leaf match registers
+       ``gleaf_match_q``, from the leaf replacement's touch register through the pseudo-LRU victim
+       and the fill's write decode, at draws 0 and 1, and the registered step key
+       ``pick_vs_key_q`` from the context registers at draw 1. A first run of draw 0 on the same
+       RTL gave -45.0 ps on the leaf match path. Choosing the walk caches' next fill slot a cycle
+       ahead, as the L1s do, was tried and made the 128-entry free search the worst path (-271.0
+       to -347.6 ps), so it was not kept. This is the third round at the clock. The next step is a
+       registered victim for the G-stage leaf cache whose back-to-back fills skip the entry just
+       written, and a shorter select of the step key.
    * - Hold at the fast corner of the layout
      - ``make pnr`` ran once from start to end (5,954 s for the layout, peak 5.65 GB in detailed
        routing) and stopped at ``pnr-report``: every net is routed with no router DRC violation,
@@ -178,11 +180,12 @@ Weaknesses
      - An SFENCE.VMA or HFENCE.VVMA with an address invalidates every first-stage non-leaf entry
        of the contexts it covers, so fence-heavy code walks cold more often.
    * - Walker timing margin
-     - The PMP/PMA answer only selects between prepared outcomes at the walker's context
-       registers and AR request. At high effort the path from the AXI read register through the
-       PTE decode into the context registers is the worst in every run of the final RTL, from
-       -42.5 to -194.4 ps by the draw (see Clock of the full-size design). At medium effort the
-       path from the PMP answer into the walk-cache match registers missed by up to -131.6 ps.
+     - The walker's registers hold the worst paths of the final RTL at every draw of ``make
+       synth``, from -52.7 ps to +100.2 ps (see Clock of the full-size design). The PMP/PMA answer
+       only selects between prepared outcomes at the walker's context registers and AR request,
+       and the path from the AXI read register through the PTE decode into the context registers
+       no longer fails since the R beat's context is registered. The 40-cell search for the first
+       overlapped entry in the walk-cache store is the next path behind the leaf match.
    * - Demand misses that merge into a hint
      - A fetch that misses on the page of a next-page hint whose request has already left for the
        ITLB waits on the hint, and a DTLB miss on that page merges into the hint's MSHR. Like every
@@ -317,14 +320,6 @@ Checks not run
 
    * - Item
      - Reason
-   * - Prefetcher clock paths not synthesized in the full design
-     - The prefetcher's training distances, the registered choice between them and the stepped
-       next VPN formed over two cycles have not been through ``make synth``. The synthesis round
-       that should have taken them left the L2 branch out, because its planted-fault table then
-       conflicted with the walker branch's, and no later round ran. In that round main's
-       prefetcher failed from its last-written flag into the stream registers, a register that
-       the changed prefetcher no longer has. The unit tests of the prefetcher pass, and
-       pref_stride and pref_random_rate (dv/tb) pass on a merge with the verification branch.
    * - Drain release of prefetch MSHRs at the top level, in part
      - pwr_drain_prefetch (dv/tb) trains a page stream on one core, waits for the prefetch walk of
        the next page to read its leaf PTE, requests RET 14 cycles later and raises a demand miss
