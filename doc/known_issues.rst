@@ -164,8 +164,12 @@ Weaknesses
    * - L1 replacement sees hits late
      - The L1s choose the slot of the next fill a cycle ahead from their pseudo-LRU state, which
        takes each hit one cycle after its lookup. A hit in the cycle before a fill, or in the
-       fill's own cycle, does not protect its entry from that fill. Found by reasoning, not
-       measured.
+       fill's own cycle, does not protect its entry from that fill (Zaragoza-TLB interface,
+       Entries and matching). The replacement tests (``dtlb_replace_e16``, ``dtlb_replace_e64``
+       and ``itlb_replace`` in dv/unit) check each victim against a tree model with every touch
+       at least five cycles before the fill, so they neither measure this window nor depend on
+       it. They run at 16, 64 and 32 entries, so the padded tree of the default 48-entry DTLB has
+       no replacement test.
    * - Address fences drop every prefetch stream of their context
      - The prefetcher compares contexts only, so an address fence drops the streams of its ASID
        whatever their pages.
