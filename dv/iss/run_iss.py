@@ -259,7 +259,9 @@ def main():
     # Build the reference-model bench and dump each case's image and predictions
     say("iss: building the reference-model bench")
     build = run_tests.Build("dv/model", "tb_ref_model", [])
-    run_tests.run_build(build, REPO / "rtl", out, args.jobs, 1800)
+    slots = run_tests.Jobserver("iss", args.jobs, out)
+    run_tests.run_build(build, REPO / "rtl", out, slots, 1800)
+    slots.close()
     if not build.ok:
         say(f"iss: {build.reason}")
         say("0 passed, 1 failed")
