@@ -76,8 +76,8 @@ foreach zt_net [$zt_block getNets] {
   }
 }
 # Keep also each live net that feeds an input bit which the module behind it never reads. Later
-# steps move the net's other loads away, such as when they drop an inverter, and then remove its
-# driver, which leaves the parent's wire to that input without a source.
+# steps that buffer such a net can leave that input on a wire of its own without a source, and
+# the net may be driven from inside a sibling module, which the search below follows.
 proc zt_read_inside { mod_net } {
   foreach iterm [$mod_net getITerms] {
     if { [$iterm isInputSignal] } {
@@ -97,6 +97,23 @@ proc zt_read_inside { mod_net } {
   }
   return 0
 }
+proc zt_flat_net { mod_net } {
+  foreach iterm [$mod_net getITerms] {
+    if { [$iterm getNet] ne "NULL" } {
+      return [$iterm getNet]
+    }
+  }
+  foreach mod_iterm [$mod_net getModITerms] {
+    set inner [[$mod_iterm getChildModBTerm] getModNet]
+    if { $inner ne "NULL" } {
+      set net [zt_flat_net $inner]
+      if { $net ne "" } {
+        return $net
+      }
+    }
+  }
+  return ""
+}
 foreach zt_mod_inst [$zt_block getModInsts] {
   foreach zt_mod_iterm [$zt_mod_inst getModITerms] {
     set zt_port [$zt_mod_iterm getChildModBTerm]
@@ -107,15 +124,10 @@ foreach zt_mod_inst [$zt_block getModInsts] {
     if { $zt_inner ne "NULL" && [zt_read_inside $zt_inner] } {
       continue
     }
-    foreach zt_iterm [[$zt_mod_iterm getModNet] getITerms] {
-      set zt_net [$zt_iterm getNet]
-      if { $zt_net ne "NULL" } {
-        if { ![$zt_net isDoNotTouch] } {
-          $zt_net setDoNotTouch 1
-          lappend zt_kept "[$zt_mod_inst getName] [$zt_port getName]"
-        }
-        break
-      }
+    set zt_net [zt_flat_net [$zt_mod_iterm getModNet]]
+    if { $zt_net ne "" && ![$zt_net isDoNotTouch] } {
+      $zt_net setDoNotTouch 1
+      lappend zt_kept "[$zt_mod_inst getName] [$zt_port getName]"
     }
   }
 }
