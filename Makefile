@@ -26,12 +26,16 @@ define check
 	if [ $$result = pass ]; then echo pass > $(CHECKS)/$(1); else echo fail > $(CHECKS)/$(1); exit 1; fi
 endef
 
-.PHONY: all ci ci-checks lint test test-largest elab mutants mutants-model iss coverage coverage-report formal model synth clean
+.PHONY: all ci ci-checks lint test test-largest elab mutants mutants-model iss coverage coverage-report formal formal-early model synth clean
 
 all: ci
 
-# Start the longest checks first, because make -j takes prerequisites in this order
-ci: test mutants four-state iss formal coverage lint elab
+# Start the longest checks first, because make -j takes prerequisites in this order. The
+# proofs of FORMAL_LATE run alone once the others are done: their engine shares its time
+# between properties by the clock, and on a loaded machine l1_fill ran past half an hour where
+# it took three minutes on a lightly loaded one.
+ci: test mutants four-state iss formal-early coverage lint elab
+	$(MAKE) --no-print-directory $(addprefix formal-,$(FORMAL_LATE))
 
 # Names of the checks that lint and elab record
 ci-checks:
@@ -85,7 +89,9 @@ iss:
 
 # Run each SymbiYosys proof of dv/formal/ and pass only on its PASS status
 FORMAL_PROOFS := hub replay replay_overflow walk_kill walk_reach l2_fill l2_mark l1_fill
+FORMAL_LATE := l1_fill
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
+formal-early: $(addprefix formal-,$(filter-out $(FORMAL_LATE),$(FORMAL_PROOFS)))
 
 formal-%:
 	$(call check,formal-$*,{ command -v sby >/dev/null || { echo "sby is not installed"; false; }; } && test -f dv/formal/$*.sby && \
