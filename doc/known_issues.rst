@@ -34,45 +34,17 @@ Rules and figures not met
        registered victim for the G-stage leaf cache whose back-to-back fills skip the entry just
        written, and a shorter select of the step key.
    * - Hold at the fast corner of the layout
-     - ``make pnr`` ran once from start to end (5,954 s for the layout, peak 5.65 GB in detailed
-       routing) and stopped at ``pnr-report``: every net is routed with no router DRC violation,
-       setup is met at both corners and hold at WC (+42.1 ps), but hold misses at BC by -50.7 ps
-       (total -8,132.9 ps), on output ports such as ``dtlb_lsu_ready[2]``. The port clock's
-       latency of 500 ps is the tree's delay at WC (514 to 543 ps at the clock tree step),
-       while at BC the tree reaches the registers in about 255 ps, so at BC the outputs must be
-       held about 250 ps longer than the tree gives them. The hold repair had padded them to
-       +44.2 ps at global routing, where the estimated tree at BC was longer than the extracted
-       one after routing. A port clock latency that follows the tree at each corner, or a hold
-       margin at the fast corner, would be needed. Neither was tried, because the constraint
-       change made was the one fixed figure.
-   * - Hold buffers after the port clock
-     - The port clock cut the hold buffers at the clock tree from about 20,000 (4,157 failing
-       ends, worst -480 ps) to 9,137 (834 ends, worst -185.6 ps). Global routing added 4,657
-       more (181 ends, worst -25.9 ps, between registers), so the routed netlist holds 13,794.
-   * - Routed netlist not proved equal to the RTL
-     - ``make pnr-equiv`` proves each kept unit of the netlist against its own RTL and then the
-       top with the units as boxes. On the synthesized netlist of the layout run, 12 of the 13
-       modules are proved, on 2 threads of a machine loaded by other builds. ``zt_ptw`` could
-       not be proved after two attempts: it gave no answer at 1,200 s, and again at 1,800 s with
-       hints from a synthesis of the walker alone, with 1,244 bits of the walker's context
-       registers undecided. Each run had about a quarter of a core's time, so a run on an idle
-       machine may decide it. ``zt_l2tlb`` gave no answer at 1,800 s (11,880 compare points
-       undecided, among them the macros' pins) and was proved at the second attempt in 2,738 s
-       with a budget of 3,600 s, which is the default since. ``zt_slice_rst`` and
-       ``zt_cluster`` are proved only with the checker's guard
-       against pulses on clocks and clears turned off, because the last register of each reset
-       synchronizer finds no partner of its own in the reference, so glitches on the resets
-       that these modules build are not looked for. The routed netlist of the run was not
-       checked at all: the layout added ports to every unit, because its setting to keep module
-       ports had not reached it, and the checker refused each module (exit 3). The setting is
-       now made in the floorplan step. On a netlist written after that step the units keep the
-       ports of their text, but the flow's removal of dead logic takes the drivers of unit
-       output bits that nothing reads (such as ``fence_ptw_probe[97]`` of ``zt_fence``), and
-       the checker refuses an undriven net that it compares. On that netlist ``zt_slice_rst``,
-       ``zt_pwr``, ``zt_perf`` and ``zt_pref`` are proved, and ``zt_fence``, ``zt_axi_guard``,
-       ``zt_hub``, ``zt_slice`` and ``zt_cluster`` are refused for this reason (the walker, the
-       L1 and L2 TLBs were not run there). ``make pnr-equiv`` therefore fails on a routed
-       netlist until those bits keep their drivers or are left out of the comparison.
+     - ``make pnr`` on the final RTL routed every net with no router DRC violation and met setup
+       at both corners and hold at WC (+24.4 ps), but missed hold at BC by -2.8 ps (total
+       -2.8 ps, one endpoint), so it stopped at ``pnr-report`` (536 s for the layout). The same
+       flow on the RTL before the DTLB and walker timing changes met every criterion, with hold
+       +38.9 ps (WC) and +9.9 ps (BC), and its routed netlist was proved equal to its RTL module by
+       module. The port delays now follow the clock tree at each corner (README, Layout), which
+       took the hold buffers from 13,794 to 2,515 and the worst BC hold from -50.7 ps to the few
+       picoseconds left. No second layout of the final RTL was made, because it was merged late
+       in the work. The reset-from-X run and the netlist test (steps 5 and 6 of ``make pnr``) ran
+       on the earlier netlist only. The routed netlist of the final RTL was proved module by
+       module by hand (README, Layout).
    * - Proofs under assumptions
      - ``make formal`` proves every property of dv/formal/ without a bound, replay ordering and
        the walk-kill rule by k-induction with invariants that the checkers also assert
@@ -93,12 +65,13 @@ Rules and figures not met
        interface, Forward progress), so the 40-cycle target is missed while walks of the fenced
        context run in the fenced page's own region. ``bcast_protected_latency`` sends 32
        single-address SFENCE.VMA broadcasts from core 0 while cores 1 to 3 each keep two cold Sv48
-       walks of the fenced ASID open in the fenced page's 2 MiB region. On those cores 60 fence
-       starts killed at least one walk, and 6 of the 32 broadcasts took longer than 40 cycles, the
-       worst 116 cycles from the fence port to ``fence_core_done`` (mean 31). Five more seeds run
-       by hand gave a worst of 130 to 134 cycles. The test checks the bound of that section, 40
+       walks of the fenced ASID open in the fenced page's 2 MiB region. In the CI run of the final
+       RTL, 11 of the 32 broadcasts took longer than 40 cycles, the worst 163 cycles from the
+       fence port to ``fence_core_done`` (mean 48). On the RTL before the walker's registered step
+       keys, 6 took longer, the worst 116 cycles, and five more seeds run by hand gave a worst of
+       130 to 134 cycles. The test checks the bound of that section, 40
        cycles plus one walk, here 320 cycles for a 4-read walk at the 40-cycle memory. An
-       HFENCE.GVMA with guest walks of its VMID in flight took 816 cycles in
+       HFENCE.GVMA with guest walks of its VMID in flight took 277 cycles in
        ``bcast_walks_latency``, because it covers every walk of the VMID whatever its address. The
        ports do not show which walk was protected, so a long wait is taken as one for a protected
        walk. Meeting 40 cycles here would need protected walks to be stopped and their misses
@@ -265,32 +238,22 @@ Weaknesses
        equivalent. ``make mutants`` now fails on every survivor that is neither proved
        equivalent nor waived, and M050 holds the one waiver.
    * - CI run time over its aim
-     - ``.ci/run`` on a clean clone on 8 cores took 2,042 s with the 64 KiB tests and the new
-       planted-fault rows (365 tests, with the cluster builds grown by the new logic), over the
-       half-hour aim. The runs before them took 1,631 s and 1,756 s. The four cluster testbench builds with coverage points take most of it
-       (413 s for one core, 838 s for two, 1,015 s for four and 1,327 s for eight), because the
-       design is flattened into each
-       build and its generated code grows with the core count. The runner compiles small files in
-       groups and through a compiler cache (Verification, Builds), and hierarchical Verilation,
-       which would build a slice once, does not support the timing of the checkers' properties.
-       The tests themselves take seconds: the six cluster tests run on the one-core set took
-       0.2 to 2.2 s and the 57 hub and walker unit tests at most 9.3 s, so the run is bound by
-       the builds and by the processor time that the checks beside them take. On the build
-       machine at a load average of about 30, the one-core cluster build without coverage
-       points took 881 s with two jobs (685 s of processor time), unit testbench builds 23 to
-       281 s, and the planted faults M017 and M052 built their unit testbenches in 38 and 240 s
-       with one job each and failed their tests within a second. Since the 1,631 s run, the
-       replay and walk-kill proofs take 6, 4 and 63 s in place of 144, 57 and 90 s, which saves
-       about 200 s of processor time. The planted faults of a testbench start when its own
-       baseline passes, where they waited for the baselines of all testbenches, the eight-core
-       build's tests are handed out ahead of the default build's, and ``make ci`` starts the
-       long checks first. These three shorten waits of the planted-fault run and the test run
-       but do not cut processor time. No whole CI run was made after them, so their saving is
-       an estimate: about 30 to 60 s of the CI time, most of it from the proofs. Compiling the
-       planted faults' builds at -O0 in place of -O1 was measured on ``tb_hub`` without the
-       compiler cache: 55 in place of 72 s of processor time, with its tests up to seven times
-       slower (1.4 in place of 0.2 s). It was not adopted, because a fault caught by a
-       testbench's cycle watchdog would run that much longer against the wall-clock limit.
+     - ``.ci/run`` on a clean clone on 8 cores took 2,605 s for 378 tests. The proof ``l1_fill``
+       ran for 42 minutes of it and was stopped, and the simulator cross-check failed at once on a
+       call that the runner's change below had broken. Every other check had ended by about
+       1,750 s. The two were mended after the run and each passed alone (``make iss`` in 72 s,
+       ``l1_fill`` in about three minutes), but no whole run was made after the mends, so the
+       figure of the next run is an estimate: about 1,750 s plus three minutes, because
+       ``l1_fill`` now runs alone after the other checks (the Makefile's ``FORMAL_LATE``). Its
+       engine, ABC's PDR, shares its time between properties by the clock, so on a loaded machine
+       it times properties out and takes another course, which ran past half an hour. The runner
+       now starts every cluster testbench build at once and the unit builds beside them at a lower
+       priority, with the compile jobs of each kind shared through one make jobserver, compiles
+       the fast code of unit testbenches with coverage points at -O0 (the walker's at -O1, whose
+       tests run long), leaves the checkers, macros and testbench out of the line and branch
+       points, and makes two testbench-only parameters plusargs, which saves two builds. In the
+       run before these changes the unit builds waited behind the cluster builds until about
+       1,500 s. The half-hour aim is still not met by the estimate.
    * - Largest parameter set simulated outside CI only
      - The set with 8 cores, 64 DTLB entries, 8 walker contexts and a queue depth of 32 runs two
        tests of 5,000 cycles in ``make test-largest``, which is not part of CI because its build
