@@ -735,29 +735,40 @@ module tb_pref #(
     l2_pref_train = '0;
   endtask
 
+  // Drop every stream and select a context, so that a case starts from an empty stream
+  task automatic fresh_context(input int index, output int c);
+    zt_fence_t flush;
+    c = index % CONTEXTS;
+    flush = '0;
+    flush.kind = FENCE_FLUSH_ALL;
+    fence_start(flush);
+    select_context(c);
+  endtask
+
+  // Train a confident stream on three spaced misses and give its last page
+  task automatic train_three(input int c, input int stride, input string what, output vpn_t last);
+    last = contexts[c].vpn;
+    for (int n = 0; n < 3; n++) train(1'b1, c, last + vpn_t'(n * stride));
+    last = last + vpn_t'(2 * stride);
+    check_ahead(what);
+  endtask
+
   // Strides near the ends of the 16-bit stride range. The second and third misses are spaced
   // (pairing 0), in consecutive cycles (1), or in consecutive cycles with the third distance
   // equal to the low 16 bits of the second as a signed value (2). A distance that does not fit
   // in 16 bits leaves the stride at 0, also for the event that follows it in the next cycle.
   task automatic far_case(input int index, input int stride, input int skip_max,
                           input int pairing);
-    zt_fence_t flush;
     int c;
     int second;
     int start_requests;
     bit fits;
     string fit_text;
     vpn_t start;
-    c = index % CONTEXTS;
     fits = (stride >= -32768) && (stride <= 32767);
     fit_text = fits ? "fits in" : "does not fit in";
     second = (pairing == 2) ? int'($signed(stride[15:0])) : stride;
-
-    // Drop every stream, so that the case starts from an empty one
-    flush = '0;
-    flush.kind = FENCE_FLUSH_ALL;
-    fence_start(flush);
-    select_context(c);
+    fresh_context(index, c);
     contexts[c].stride = stride;
     start = contexts[c].vpn;
     start_requests = requests;
@@ -796,22 +807,12 @@ module tb_pref #(
   // Misses that jump a fixed distance from a confident stream that is four pages ahead. A jump
   // of five strides still matches, and a jump that differs from five strides by 2^19 does not.
   task automatic far_jump(input int index, input int stride, input int distance);
-    zt_fence_t flush;
     int c;
     int start_requests;
     vpn_t last;
-    c = index % CONTEXTS;
-    flush = '0;
-    flush.kind = FENCE_FLUSH_ALL;
-    fence_start(flush);
-    select_context(c);
-    last = contexts[c].vpn;
+    fresh_context(index, c);
     start_requests = requests;
-
-    // Train on three spaced misses
-    for (int n = 0; n < 3; n++) train(1'b1, c, last + vpn_t'(n * stride));
-    last = last + vpn_t'(2 * stride);
-    check_ahead($sformatf("jump stride %0d", stride));
+    train_three(c, stride, $sformatf("jump stride %0d", stride), last);
 
     // Jump four times, each after the stream has caught up
     for (int n = 0; n < 4; n++) begin
@@ -840,18 +841,10 @@ module tb_pref #(
   // A confident stream four pages ahead takes a demand miss on its last page, which changes
   // nothing, and in the next cycle a miss far_distance pages on from the last page
   task automatic far_still_pair(input int index, input int stride, input int far_distance);
-    zt_fence_t flush;
     int c;
     vpn_t last;
-    c = index % CONTEXTS;
-    flush = '0;
-    flush.kind = FENCE_FLUSH_ALL;
-    fence_start(flush);
-    select_context(c);
-    last = contexts[c].vpn;
-    for (int n = 0; n < 3; n++) train(1'b1, c, last + vpn_t'(n * stride));
-    last = last + vpn_t'(2 * stride);
-    check_ahead("still pair");
+    fresh_context(index, c);
+    train_three(c, stride, "still pair", last);
     hold_event(1'b1, c, last);
     hold_event(1'b1, c, last + vpn_t'(far_distance));
     @(negedge clk);
@@ -877,23 +870,15 @@ module tb_pref #(
   // measured from the stream's last page or from the first event's page. The first event
   // leaves the stream alone, advances it, or retrains it.
   task automatic far_pairs(input int index, input int rounds);
-    zt_fence_t flush;
     int c;
     int stride;
     int stream;
     string state;
     vpn_t last;
-    c = index % CONTEXTS;
-    flush = '0;
-    flush.kind = FENCE_FLUSH_ALL;
-    fence_start(flush);
-    select_context(c);
+    fresh_context(index, c);
     stride = $urandom_range(20000, 32767);
     if ($urandom_range(1)) stride = -stride;
-    last = contexts[c].vpn;
-    for (int n = 0; n < 3; n++) train(1'b1, c, last + vpn_t'(n * stride));
-    last = last + vpn_t'(2 * stride);
-    check_ahead("pairs");
+    train_three(c, stride, "pairs", last);
     for (int round = 0; round < rounds; round++) begin
       vpn_t first;
       vpn_t base;
