@@ -65,12 +65,11 @@ each core's power handshake, guards each slice's AXI4 read port and sequences ea
 The identification register reads 0x5A54_0101 (major 1, minor 1), the minor version that adds
 64 KiB pages to release 1.0 (0x5A54_0100). This version has every feature listed above, and no
 data corruption or hang is known in it, but it is not a release: its layout misses hold at the
-fast corner (`make pnr`). The targets and checks it does not meet are listed in
+fast corner by 2.8 ps (`make pnr`). The targets and checks it does not meet are listed in
 doc/known_issues.rst with their best figures and reasons. The main ones are the 320 MHz clock
-after synthesis of the full-size design (`make synth`), the layout's hold at the fast corner, the
-40-cycle broadcast while walks that the fence covers are in flight, and the equivalence proof of
-the routed netlist (`make pnr-equiv`).
-The measured results below give the CI time.
+after synthesis of the full-size design at two of three draws (`make synth`), the layout's hold
+at the fast corner, the 40-cycle broadcast while walks that the fence covers are in flight, and
+the CI time.
 
 ## Measured results
 
@@ -78,31 +77,31 @@ The measured results below give the CI time.
 |---|---|---|---|
 | DTLB hits per cycle per core | 3, no bubble | 3.00, and 3.00 on 64 KiB pages | make test (dtlb_hit_rate, dtlb_three_hits, dir_napot_hits) |
 | Single-address broadcast to sync done, four cores awake | 40 cycles | SFENCE.VMA 21, HFENCE.VVMA 21, HFENCE.GVMA 18 | make test (bcast_latency) |
-| The same with walks of the fenced ASID in flight on every other core | 40 cycles | SFENCE.VMA 21, HFENCE.VVMA 21 | make test (bcast_walks_latency) |
-| HFENCE.GVMA with guest walks of its VMID in flight, which waits for protected walks | 40 cycles | not met: 816 (doc/known_issues.rst) | make test (bcast_walks_latency) |
-| SFENCE.VMA with walks of the fenced ASID in the fenced page's own 2 MiB region on three cores, which waits for protected walks | 40 cycles | not met: 116 at worst, 6 of 32 broadcasts over 40 (doc/known_issues.rst) | make test (bcast_protected_latency) |
-| Longest miss answer under fences of every kind 20 to 100 cycles apart, cold nested walks | three walks and the fences between them | 2,831 cycles with 13 fences, against a bound of 4,860 plus 552 a fence | make test (fence_storm_1 to fence_storm_3) |
-| Full sleep queue replay (16 fences), RUN at the power port to the first lookup | 64 cycles | 29 | make test (replay_latency) |
-| The same at queue depth 4 (8 cores) and 32 (2 cores) | none set | 17 and 45 | make test (replay_latency_large, replay_latency_pair) |
+| The same with walks of the fenced ASID in flight on every other core | 40 cycles | SFENCE.VMA 24, HFENCE.VVMA 23 | make test (bcast_walks_latency) |
+| HFENCE.GVMA with guest walks of its VMID in flight, which waits for protected walks | 40 cycles | not met: 277 (doc/known_issues.rst) | make test (bcast_walks_latency) |
+| SFENCE.VMA with walks of the fenced ASID in the fenced page's own 2 MiB region on three cores, which waits for protected walks | 40 cycles | not met: 163 at worst, 11 of 32 broadcasts over 40 (doc/known_issues.rst) | make test (bcast_protected_latency) |
+| Longest miss answer under fences of every kind 20 to 100 cycles apart, cold nested walks | three walks and the fences between them | 2,514 cycles with 12 fences, against a bound of 4,860 plus 552 a fence | make test (fence_storm_1 to fence_storm_3) |
+| Full sleep queue replay (16 fences), RUN at the power port to the first lookup | 64 cycles | 31 | make test (replay_latency) |
+| The same at queue depth 4 (8 cores) and 32 (2 cores) | none set | 19 and 47 | make test (replay_latency_large, replay_latency_pair) |
 | Demand walks per 100 cycles per slice, warm walk caches | 8 | 8.26 on the slowest of four slices, 1.53 to 1.60 reads per walk | make test (walk_throughput) |
 | The same over 64 KiB G-stage pages in place of 2 MiB ones | none set (a figure beside the target) | 4.48 on the slowest slice, 3.16 to 3.36 reads per walk, because 256 MiB of random guest pages lie far beyond the 8 MiB that the G-stage leaf TLB covers at this page size | make test (walk_throughput_napot) |
 | Prefetch cut of demand walks, page-stride stream | at least 50% | 90% on every core | make test (pref_stride) |
 | Prefetch cost in demand walk throughput, random stream | at most 5% | none (8.33 to 8.46 walks per 100 cycles off, 8.50 to 8.71 on) | make test (pref_random_rate) |
 | Cycles added by the walker to each read | at most 7 | 7 | make test (ptw_latency) |
 | L2 hit latency at one lookup a cycle | 4 cycles | 4 | make test (hit_latency) |
-| Line coverage of the RTL in rtl/ and rtl/lib/, checkers and macro models left out | 90% | 99.3% (2,834 of 2,853 lines) | make coverage |
-| Branch coverage of the same RTL | 90% | 98.2% (1,021 of 1,040 arms) | make coverage |
-| Cover points of the test plan | every bin hit | 201 of 211 bins, the 10 others listed in doc/known_issues.rst | make coverage |
-| CI run time (.ci/run on a clean clone, 8 cores) | half an hour | not met: 2,042 s (386 checks passed, 0 failed), with 2.5 GB left in build/ at its end | .ci/run |
-| Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met at any of three draws: worst slack -10.8 ps (draw 0, total -646.0 ps, 1,525,967 cells, area 304,519 µm², 106 failing endpoints in the walker's first-stage walk-cache match registers from the context registers), -200.1 ps (draw 1) and -204.5 ps (draw 2), both worst in the DTLB response register from the miss queue's staged slot | make synth (SYNTH_SEED=0, 1 and 2) |
-| The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | not run on this RTL. On the RTL before 64 KiB pages: not met, worst slack -100.4 ps (3,216,493 cells), most failing endpoints in the 64-entry L1 arrays' replacement, which now chooses its slot a cycle ahead | make synth-large |
-| Layout of the small build (1 core, 16 DTLB entries, 2 contexts, depth 4) at 320 MHz, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | not met: hold at BC (doc/known_issues.rst). Worst setup slack +634.2 ps (WC) and +1,363.5 ps (BC), worst hold slack +42.1 ps (WC) and -50.7 ps (BC, total -8,132.9 ps, on output ports), 392,821 signal nets all routed, 0 router DRC violations. 390,542 cells and 12 macros, 71,774.2 um2, 42.9% of the core | make pnr (pnr-layout, pnr-report) |
-| Hold buffers of the layout | none set | 13,794 in the routed netlist: 9,137 at the clock tree (834 failing ends, worst -185.6 ps) and 4,657 after global routing (181 ends, worst -25.9 ps). The layout before the port clock took about 20,000 at the clock tree (4,157 failing ends, worst -480 ps) | make pnr (pnr-layout) |
-| Run time of the layout | none | 5,954 s on 4 threads of a machine shared by 8 workers (load 17 to 28), from start to end in one run, with a peak of 5.65 GB in detailed routing. Synthesis of the small build took about 100 s | make pnr (pnr-layout) |
-| Synthesized small build leaves reset from X | every control output known | on the flat netlist before the units were kept (not run since): all 19 control outputs known in each of the 200 cycles after reset | make pnr-reset-x |
-| One cluster test on the synthesized netlist | passes | on the flat netlist before the units were kept (not run since): pwr_drain (seed 23) passes in 7,151 cycles, as on the RTL | make pnr-netlist-test |
-| Routed netlist equal to the RTL | proved | not proved: the layout added ports to the units, so no unit of the routed netlist could be checked. On the synthesized netlist 12 of 13 modules are proved (see Layout and doc/known_issues.rst) | make pnr-equiv |
-| Replay ordering and the walk-kill rule, two cores, queue depth 4 | SymbiYosys proofs | proved without a bound by k-induction at depth 3 (replay 6 s, walk_kill 45 s) | make formal (formal-replay, formal-walk_kill) |
+| Line coverage of the RTL in rtl/ and rtl/lib/, checkers and macro models left out | 90% | 99.3% (2,875 of 2,894 lines) | make coverage |
+| Branch coverage of the same RTL | 90% | 98.2% (1,037 of 1,056 arms) | make coverage |
+| Cover points of the test plan | every bin hit | 211 of 211 bins | make coverage |
+| CI run time (.ci/run on a clean clone, 8 cores) | half an hour | not met: 2,605 s, in which the proof l1_fill ran for 42 minutes on the loaded machine and was stopped, and every other check had ended by about 1,750 s (397 checks passed, 2 failed: l1_fill and the simulator cross-check, since mended). The proof now runs alone after the others (doc/known_issues.rst) | .ci/run |
+| Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met at two of three draws: worst slack -27.7 ps (draw 0, total -280.6 ps, 24 failing endpoints, 1,540,514 cells, area 306,144 µm²), -52.7 ps (draw 1, 14 endpoints) and +100.2 ps (draw 2). Every failing endpoint is in the walker: the G-stage leaf match registers from the leaf replacement, and at draw 1 the registered step key. No DTLB register fails | make synth (SYNTH_SEED=0, 1 and 2) |
+| The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | met: worst slack +24.8 ps at draw 0 (3,274,696 cells) | make synth-large |
+| Layout of the small build (1 core, 16 DTLB entries, 2 contexts, depth 4) at 320 MHz, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | not met on the final RTL: hold -2.8 ps at BC (one endpoint, doc/known_issues.rst). Worst setup slack +709.9 ps (WC) and +1,580.6 ps (BC), worst hold slack +24.4 ps (WC), 374,879 signal nets all routed, 0 router DRC violations, 372,587 cells and 12 macros, 70,839 µm², 42.0% of the core. On the RTL before the DTLB and walker timing changes every criterion was met: setup +699.8 ps (WC) and +1,550.7 ps (BC), hold +38.9 ps (WC) and +9.9 ps (BC), 369,802 cells, 70,731 µm² | make pnr (pnr-layout, pnr-report) |
+| Hold buffers of the layout | none set | 2,515 in the routed netlist of the RTL before the timing changes: 164 at the clock tree (46 failing ends, worst -9.3 ps) and 2,351 after global routing (156 ends, worst -21.9 ps). With the fixed port clock latency they were 13,794 (9,137 at the clock tree, 4,657 after global routing) | make pnr (pnr-layout) |
+| Run time of the layout | none | 536 s on the final RTL and 804 s on the earlier RTL, each on 4 threads of a lightly loaded machine, with a peak of 5.72 GB in detailed routing. Synthesis of the small build takes about 40 s | make pnr (pnr-layout) |
+| Synthesized small build leaves reset from X | every control output known | on the RTL before the timing changes, with the units kept: all 19 control outputs known in each of the 200 cycles after reset | make pnr-reset-x |
+| One cluster test on the synthesized netlist | passes | on the same netlist: pwr_drain (seed 23) passes in 7,246 cycles | make pnr-netlist-test |
+| Routed netlist equal to the RTL | proved | proved: all 21 modules of the routed netlist, for the final RTL and for the RTL before the timing changes, with the checker's guard against pulses on clocks and clears on in every one (see Layout) | make pnr-equiv |
+| Replay ordering and the walk-kill rule, two cores, queue depth 4 | SymbiYosys proofs | proved without a bound by k-induction at depth 3 (replay 58 s and walk_kill 1,278 s in the CI run, beside the other checks) | make formal (formal-replay, formal-walk_kill) |
 
 ## Running
 
@@ -141,66 +140,88 @@ the same commit took about 2,330 s. Neither was timed on an idle machine.
 `make pnr` lays out the small build (1 core, 16 DTLB entries, 2 walker contexts, queue depth 4)
 on ASAP7 with OpenROAD-flow-scripts, from the settings in syn/config.mk and the constraints in
 syn/zt_cluster.sdc. The full-size design has about 1.5 million cells, and even the small build has
-319,106 after synthesis, far more than the 40,000 above which the requirements allow a reduced
-build. The small build was chosen over a unit-by-unit layout because it still holds every unit,
-the always-on region and all twelve L2 macros (eight of 256 x 128 bits and four of 64 x 256), so
-the paths between units and into the macros are timed as they are in the product. The L2 arrays
-do not change with these parameters. The flow needs `FLOW_HOME` set to the OpenROAD-flow-scripts
-folder and writes everything to build/pnr/.
+about 330,000 after synthesis, far more than the 40,000 above which the requirements allow a
+reduced build. The small build was chosen over a unit-by-unit layout because it still holds every
+unit, the always-on region and all twelve L2 macros (eight of 256 x 128 bits and four of 64 x
+256), so the paths between units and into the macros are timed as they are in the product. The
+L2 arrays do not change with these parameters. The flow needs `FLOW_HOME` set to the
+OpenROAD-flow-scripts folder and writes everything to build/pnr/.
 
-The units stay modules through synthesis and layout: `zt_slice`, `zt_dtlb`, `zt_itlb`, `zt_l2tlb`,
-`zt_ptw`, `zt_fence`, `zt_pref`, `zt_hub`, `zt_axi_guard`, `zt_perf`, `zt_pwr` and `zt_slice_rst`
-(`SYNTH_KEEP_MODULES` in syn/config.mk). Each keeps the ports of its text and is built with the
-timing of the whole design, and the layout adds no ports to them, so the routed netlist can be
-proved one unit at a time.
+These modules stay modules through synthesis and layout (`SYNTH_KEEP_MODULES` in syn/config.mk):
 
-The port delays in syn/zt_cluster.sdc count from a virtual clock `clk_port` with a source latency
-of 500 ps, the insertion delay of the block's own clock tree, because the flops outside that
-drive and read the ports sit on the same tree. Before the tree is built the clock `clk` has the
-same figure as its ideal latency, so synthesis and placement time the ports as from the clock
-itself, and after it the port paths need no hold buffers for the tree's delay.
+- the units `zt_slice`, `zt_dtlb`, `zt_itlb`, `zt_l2tlb`, `zt_ptw`, `zt_fence`, `zt_pref`,
+  `zt_hub`, `zt_axi_guard`, `zt_perf`, `zt_pwr` and `zt_slice_rst`;
+- the walker's parts `zt_ptw_step`, `zt_ptw_beat`, `zt_ptw_pte_decode`, `zt_wcache` and
+  `zt_ptw_issue`;
+- the reset synchronizer `zt_rst_sync`.
+
+Each keeps the ports of its text and is built with the timing of the whole design. The layout
+adds no ports to them and keeps the logic as synthesis built it (tools/README.rst), so the routed
+netlist can be proved one module at a time. The walker is proved with its parts as boxes,
+because as one module it gave the equivalence checker no answer. The reset synchronizer is a
+module so that the resets it makes are compared at its pins, which keeps the checker's guard
+against pulses on clocks and clears on for every module.
+
+The port delays in syn/zt_cluster.sdc count from the clock as it reaches the last flop of the
+always-on reset synchronizer (`-reference_pin`), because the flops outside that drive and read
+the ports sit on the same clock tree. Before the tree is built the clock is ideal, so synthesis
+and placement time the ports from the clock itself. After it the ports follow the tree at each
+corner, which reached that flop at 491.7 ps at WC and 287.9 ps at BC in the layout of the RTL
+before the timing changes.
+
+At these parameters some bits at the units' borders are read by no unit. All of them are fields
+of structs that several units share, such as fence requests, walk contexts, L2 answers, the
+prefetcher's training record and the AXI R beat. The flow's removal of dead logic and its
+buffering would leave them without a source, so the floorplan hook (syn/floorplan.tcl) keeps the
+net of each one. Its log lists them (1,489 in the layout of the earlier RTL).
 
 The target runs these steps in order and stops at the first failure:
 
 1. Synthesis of the small build at the slow corner.
 2. Place and route at the slow and fast corners (WC and BC). Recovery and removal checks are off
    before placement (syn/data_pins_only.tcl), because the reset nets are only buffered there.
-3. syn/check_layout.py reads the flow's reports and fails on a missing report or section, an
+3. syn/check_layout.py reads the flow's reports. It fails on a missing report or section, an
    unparsed line, an unrouted net, a router DRC violation or a negative setup or hold slack at
    either corner. The figures it reads come from syn/corner_report.tcl.
-4. The equivalence check of the routed netlist against the RTL, one module at a time. Each unit
-   is proved against its own RTL at the parameters that the cluster passes down to it, with the
-   other units and the L2 macros compared at their pins, and the top's own logic is proved last
-   with every unit as a box. Only a proof of every module passes, and no answer or a time-out
-   fails (results below).
+4. The equivalence check of the routed netlist against the RTL, one module at a time. Each module
+   is proved against its own RTL at the parameters that its parent passes down to it. The other
+   kept modules and the L2 macros are compared at their pins, and the top's own logic is proved
+   last with every unit as a box. A copy of a module that the layout changed in one place is
+   proved against the same RTL. Only a proof of every module passes, and no answer or a time-out
+   fails.
 5. dv/gate/tb_reset_x.sv on the synthesized netlist in the four-state simulator. Every register
    starts unknown and every input but the clock is unknown during reset. After reset the
    testbench reads the 19 control outputs it lists (ready, valid, done, accept, deny, PREADY and
    PSLVERR) for 200 cycles and fails on any unknown bit.
 6. The cluster test `pwr_drain` (seed 23) on the synthesized netlist in the same simulator.
 
-The table gives the equivalence results by module. The synthesized netlist is that of the layout
-run (`make pnr-equiv EQUIV_NETLIST=build/synth-small/zt_cluster.v`, each module on 2 threads of
-the loaded machine). The routed netlist of that run could not be checked, because the layout added
-ports to every unit, so that each module's ports differ from its text. The layout now keeps them
-(tools/README.rst), as a netlist written after its floorplan step shows, but no layout has been
-routed with that setting, and the floorplan step still removes the drivers of unit outputs that
-nothing reads, which the check refuses (doc/known_issues.rst).
+On the final RTL the layout stopped at step 3 on a hold slack of -2.8 ps at BC, so steps 5 and 6
+were not run on it. Step 4 was run on its routed netlist by hand (`make pnr-equiv`). The table
+gives the equivalence results by module for both routed netlists, two proofs at once, each on 3
+threads. Every proof ran with the checker's guard against pulses on clocks and clears on.
 
-| Module | Synthesized netlist | Time (s) |
-|---|---|---|
-| zt_fence | proved | 27 |
-| zt_axi_guard | proved | 18 |
-| zt_pwr | proved | 18 |
-| zt_perf | proved | 36 |
-| zt_pref | proved | 20 |
-| zt_hub | proved | 15 |
-| zt_dtlb | proved | 294 |
-| zt_itlb | proved | 240 |
-| zt_slice (units as boxes) | proved | 14 |
-| zt_slice_rst | proved without the pulse guard on clears | 13 |
-| zt_cluster (units as boxes) | proved without the pulse guard on clears | 20 |
-| zt_ptw | no answer at 1,200 s, and again at 1,800 s with hints | 1,200 and 1,800 |
-| zt_l2tlb | no answer at 1,800 s, proved at the second attempt | 1,800 and 2,738 |
+| Module | Earlier RTL | Time (s) | Final RTL | Time (s) |
+|---|---|---|---|---|
+| zt_axi_guard | proved | 2 | proved | 1 |
+| zt_dtlb | proved | 16 | proved | 20 |
+| zt_fence | proved | 1 | proved | 1 |
+| zt_hub | proved | 1 | proved | 1 |
+| zt_itlb | proved | 12 | proved | 9 |
+| zt_l2tlb | proved | 1,072 | proved | 201 |
+| zt_perf | proved | 2 | proved | 1 |
+| zt_pref | proved | 1 | proved | 1 |
+| zt_ptw (parts as boxes) | proved | 3 | proved | 2 |
+| zt_ptw_beat | proved | 1 | proved | 1 |
+| zt_ptw_issue | proved | 1 | proved | 0 |
+| zt_ptw_pte_decode | proved | 0 | proved | 1 |
+| zt_ptw_step | proved | 2 | proved | 2 |
+| zt_pwr | proved | 1 | proved | 0 |
+| zt_rst_sync (u_hold_core) | proved | 1 | proved | 1 |
+| zt_rst_sync, copy for u_aon_rst_sync | proved | 0 | proved | 1 |
+| zt_rst_sync, copy for u_hold_ret | proved | 1 | proved | 1 |
+| zt_slice (units as boxes) | proved | 1 | proved | 1 |
+| zt_slice_rst | proved | 1 | proved | 0 |
+| zt_wcache | proved | 30 | proved | 24 |
+| zt_cluster (units as boxes) | proved | 3 | proved | 1 |
 
 The tools behind each step and their versions are in tools/README.rst.
