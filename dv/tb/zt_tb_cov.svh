@@ -1,5 +1,13 @@
 // Zaragoza-TLB cover points of the cluster testbench
 
+// One miss answer of a page: the cg_svadu_fail value of a failed update, or -1 for a translation
+typedef struct {
+  logic [52:0] page;
+  int outcome;
+  longint unsigned opened;
+  longint unsigned closed;
+} zt_svadu_close_t;
+
 // Every bin is listed explicitly, because the simulator gives an enum coverpoint 64 automatic bins.
 // The bins are read from the coverage database by make coverage, not with get_coverage().
 class zt_cov;
@@ -18,6 +26,8 @@ class zt_cov;
   int unsigned level;
   int unsigned reset_kind;
   int unsigned core_state;
+  int unsigned update_class;
+  int unsigned svadu_event;
 
   // fence kinds with each filter, local, broadcast and replayed
   covergroup cg_fence;
@@ -244,6 +254,73 @@ class zt_cov;
     }
   endgroup
 
+  // A/D updates by kind (A alone, D alone, A and D) and by the stage of the leaf written, as
+  // stage * 4 + kind. The G-stage leaf of a VS table gets A for the read and D for the write of
+  // the VS leaf's update, never both in one atomic.
+  covergroup cg_svadu_update;
+    cp_update: coverpoint update_class {
+      bins v0_a = {0};
+      bins v0_d = {1};
+      bins v0_ad = {2};
+      bins vs_a = {4};
+      bins vs_d = {5};
+      bins vs_ad = {6};
+      bins g_table_a = {8};
+      bins g_table_d = {9};
+      bins g_final_a = {12};
+      bins g_final_d = {13};
+      bins g_final_ad = {14};
+      bins g_bare_a = {16};
+      bins g_bare_d = {17};
+      bins g_bare_ad = {18};
+    }
+  endgroup
+
+  // compare mismatches by stage and what the next read of the PTE still needs
+  covergroup cg_svadu_mismatch;
+    cp_mismatch: coverpoint svadu_event {
+      bins s1_no_atomic = {0};
+      bins s1_second_atomic = {1};
+      bins g_no_atomic = {2};
+      bins g_second_atomic = {3};
+    }
+  endgroup
+
+  // failed updates in a walk shared with an access that gets its translation
+  covergroup cg_svadu_fail;
+    cp_failure: coverpoint svadu_event {
+      bins pmp_denial = {0};
+      bins r_slverr = {1};
+      bins r_decerr = {2};
+      bins b_slverr = {3};
+      bins b_decerr = {4};
+      bins g_no_write = {5};
+    }
+  endgroup
+
+  // retry once non-speculative by answer path and by the stage with D clear, and the retry
+  // that follows answered with the translation
+  covergroup cg_svadu_nonspec;
+    cp_nonspec: coverpoint svadu_event {
+      bins hit_s1 = {0};
+      bins hit_g = {1};
+      bins l2_hit_s1 = {2};
+      bins l2_hit_g = {3};
+      bins walk_s1 = {4};
+      bins walk_g = {5};
+      bins retry_translated = {6};
+    }
+  endgroup
+
+  // late waiters kept and walked again, and a walk sent again after a fence that fills nothing
+  covergroup cg_svadu_resend;
+    cp_resend: coverpoint svadu_event {
+      bins kept_a_clear = {0};
+      bins kept_d_clear = {1};
+      bins resent_after_fence = {2};
+    }
+  endgroup
+
   // Miss-queue entries as the ports show them
   bit tag_open[CORES_MAX][2][DTLB_MQ_DEPTH];
   longint unsigned tag_opened[CORES_MAX][2][DTLB_MQ_DEPTH];
@@ -286,6 +363,51 @@ class zt_cov;
   longint unsigned hit_count[LOOKUP_PORTS];
   bit size_seen[LOOKUP_PORTS][16];
 
+  // Stage of each leaf the model's walks update, by PTE address: 0 first stage with V=0, 1 VS
+  // stage, 2 G-stage leaf of a VS table, 3 G-stage leaf of the final GPA, 4 G stage with vsatp
+  // Bare
+  int unsigned leaf_stage[bit [PA_W-4:0]];
+
+  // atomics at each core's AXI port, by ID
+  bit atomic_open[CORES_MAX][1 << AXI_ID_W];
+  bit atomic_r_seen[CORES_MAX][1 << AXI_ID_W];
+  bit atomic_b_seen[CORES_MAX][1 << AXI_ID_W];
+  logic [PA_W-1:0] atomic_pa[CORES_MAX][1 << AXI_ID_W];
+  logic [63:0] atomic_compare[CORES_MAX][1 << AXI_ID_W];
+  logic [63:0] atomic_swap[CORES_MAX][1 << AXI_ID_W];
+  int unsigned atomic_w_wait[CORES_MAX][$];
+  zt_axi_w_t w_beats[CORES_MAX][$];
+
+  // compare mismatches waiting for the next read of their PTE: 1 until its AR, 2 until its R
+  int unsigned mismatch_state[CORES_MAX][1 << AXI_ID_W];
+  logic [PA_W-1:0] mismatch_pa[CORES_MAX][1 << AXI_ID_W];
+  logic [63:0] mismatch_wanted[CORES_MAX][1 << AXI_ID_W];
+  bit mismatch_gstage[CORES_MAX][1 << AXI_ID_W];
+
+  // last failed update of each core, as the cg_svadu_fail value, and the PMP write check asked
+  // in the last cycle
+  int unsigned failure_kind[CORES_MAX];
+  longint signed failure_cycle[CORES_MAX];
+  longint signed denial_cycle[CORES_MAX];
+  bit write_check_asked[CORES_MAX];
+
+  // miss answers of the last cycles, to pair a failed update with a translation of the page
+  zt_svadu_close_t closes[CORES_MAX][$];
+
+  // per miss-queue entry: PTEs the model updates for it, a miss of the page answered before it,
+  // reads of those PTEs since, a fence taken while it was open, and a non-speculative retry
+  logic [PA_W-1:0] tag_update_pa[CORES_MAX][2][DTLB_MQ_DEPTH][$];
+  bit tag_partner_done[CORES_MAX][2][DTLB_MQ_DEPTH];
+  int unsigned tag_resend_reads[CORES_MAX][2][DTLB_MQ_DEPTH];
+  bit tag_fenced[CORES_MAX][2][DTLB_MQ_DEPTH];
+  bit tag_retry[CORES_MAX][2][DTLB_MQ_DEPTH];
+  logic [PA_W-1:0] update_pa_now[$];
+
+  // stores answered retry once non-speculative and not yet presented again, and pages whose
+  // walk was sent again after a fence, until their next lookup
+  bit retry_wait[CORES_MAX][logic [52:0]];
+  bit resent_unfilled[CORES_MAX][2][logic [52:0]];
+
   function new(zt_tb_cfg cfg);
     this.cfg = cfg;
     cg_fence = new;
@@ -303,15 +425,41 @@ class zt_cov;
     cg_queue = new;
     cg_throttle = new;
     cg_bus = new;
-    for (int c = 0; c < CORES_MAX; c++) state[c] = CS_AWAKE;
+    cg_svadu_update = new;
+    cg_svadu_mismatch = new;
+    cg_svadu_fail = new;
+    cg_svadu_nonspec = new;
+    cg_svadu_resend = new;
+    for (int c = 0; c < CORES_MAX; c++) begin
+      state[c] = CS_AWAKE;
+      failure_cycle[c] = -1;
+      denial_cycle[c] = -1;
+    end
   endfunction
 
   // Sample one lookup answer; the monitor calls this before the scoreboard checks it
   function void lookup_rsp(zt_world world, zt_lookup lookup, zt_lookup_rsp_t rsp);
     zt_ref_result_t result;
     int unsigned p;
+    logic [52:0] page;
     p = lookup.port;
     port = p;
+    page = {lookup.req.virt, lookup.req.va[63:12]};
+
+    // a store presented again non-speculative, which a miss carries to its entry
+    if (lookup.req.access == ACC_STORE && lookup.req.nonspec &&
+        retry_wait[lookup.core].exists(page)) begin
+      if (rsp.kind == RSP_HIT) svadu_sample(4, 6);
+      if (rsp.kind == RSP_HIT || rsp.kind == RSP_FAULT) retry_wait[lookup.core].delete(page);
+    end
+
+    // the next lookup of a page whose walk was sent again after a fence misses
+    if (resent_unfilled[lookup.core][(p == ITLB_PORT) ? 1 : 0].exists(page) &&
+        rsp.kind != RSP_RETRY) begin
+      if (rsp.kind == RSP_MISS) svadu_sample(5, 2);
+      resent_unfilled[lookup.core][(p == ITLB_PORT) ? 1 : 0].delete(page);
+    end
+
     unique case (rsp.kind)
       RSP_HIT: begin
         hit_count[p]++;
@@ -337,8 +485,211 @@ class zt_cov;
         misses_now.push_back(lookup);
         miss_tags_now.push_back(rsp.tag);
       end
+      RSP_NONSPEC: sample_nonspec(world, lookup, 0);
       default: ;
     endcase
+  endfunction
+
+  // Sample one bin of the A/D update groups, in the order of their declaration
+  function void svadu_sample(int unsigned group, int unsigned value);
+    svadu_event = value;
+    unique case (group)
+      1: cg_svadu_mismatch.sample();
+      2: cg_svadu_fail.sample();
+      4: cg_svadu_nonspec.sample();
+      5: cg_svadu_resend.sample();
+      default: begin
+        update_class = value;
+        cg_svadu_update.sample();
+      end
+    endcase
+  endfunction
+
+  // Stage of every leaf that the model's walk for a miss updates, kept by PTE address, and the
+  // PTEs it updates in update_pa_now. The final G-stage walk gives the model's last G-stage read
+  // when the walk made an entry.
+  function void note_updates(zt_world world, zt_lookup lookup);
+    zt_ref_result_t result;
+    zt_regime_t regime;
+    zt_pte_update_t update;
+    logic [PA_W-1:0] final_pa;
+    int vs_index;
+    int last;
+    int unsigned stage;
+    update_pa_now.delete();
+    if (!lookup.ctx.menv_adue) return;
+    regime = zt_regime(lookup.ctx, lookup.req.virt, lookup.req.priv);
+    result = world.model.translate(lookup.ctx, lookup.req.virt, lookup.req.priv,
+                                   lookup.req.access, lookup.req.va, lookup.nonspec());
+    final_pa = '1;
+    foreach (world.model.walk_reads[i])
+      if (world.model.walk_reads[i].gstage) final_pa = world.model.walk_reads[i].pa;
+    vs_index = -1;
+    foreach (world.model.updates[i]) if (!world.model.updates[i].gstage) vs_index = i;
+    last = world.model.updates.size() - 1;
+    foreach (world.model.updates[i]) begin
+      update = world.model.updates[i];
+      if (!update.gstage) stage = lookup.req.virt ? 1 : 0;
+      else if (regime.s1_bare) stage = 4;
+      else if (vs_index >= 0) stage = (i > vs_index) ? 3 : 2;
+      else stage = (result.entry_valid && i == last && update.pa == final_pa) ? 3 : 2;
+      leaf_stage[update.pa[PA_W-1:3]] = stage;
+      update_pa_now.push_back(update.pa);
+    end
+  endfunction
+
+  // Retry once non-speculative on a hit (path 0), after an L2 hit (1) or after a walk (2), by
+  // the stage in which the model finds D clear
+  function void sample_nonspec(zt_world world, zt_lookup lookup, int unsigned path);
+    zt_ref_result_t result;
+    bit gstage;
+    retry_wait[lookup.core][{lookup.req.virt, lookup.req.va[63:12]}] = 1'b1;
+    result = world.model.translate(lookup.ctx, lookup.req.virt, lookup.req.priv, ACC_STORE,
+                                   lookup.req.va, 1'b0);
+    if (!result.nonspec) return;
+    gstage = result.entry.tag.s1_bare || result.entry.leaf.perm_vs.d;
+    svadu_sample(4, 2 * path + (gstage ? 1 : 0));
+  endfunction
+
+  // An atomic whose W beats are in, by the bits it adds
+  function void sample_update(int unsigned c, int unsigned id);
+    logic [63:0] added;
+    int unsigned kind;
+    added = atomic_swap[c][id] & ~atomic_compare[c][id];
+    if (added == (64'd1 << BIT_A)) kind = 0;
+    else if (added == (64'd1 << BIT_D)) kind = 1;
+    else if (added == ((64'd1 << BIT_A) | (64'd1 << BIT_D))) kind = 2;
+    else return;
+    if (!leaf_stage.exists(atomic_pa[c][id][PA_W-1:3])) return;
+    svadu_sample(0, 4 * leaf_stage[atomic_pa[c][id][PA_W-1:3]] + kind);
+  endfunction
+
+  function void note_failure(int unsigned c, int unsigned kind);
+    failure_kind[c] = kind;
+    failure_cycle[c] = longint'(zt_cycle);
+  endfunction
+
+  // Atomics, their answers and the PMP write checks of one core's AXI port
+  function void sample_atomics(zt_vif_t vif, int unsigned c);
+    zt_axi_aw_t aw;
+    zt_axi_r_t r;
+    zt_axi_b_t b;
+    zt_axi_w_t beat;
+    logic [63:0] pte;
+    int unsigned id;
+
+    // write checks denied, answered in the cycle after the request
+    if (write_check_asked[c] && vif.pmp_ptw_rsp[c].valid && !vif.pmp_ptw_rsp[c].allow)
+      denial_cycle[c] = longint'(zt_cycle);
+    write_check_asked[c] = vif.ptw_pmp_req[c].valid && vif.ptw_pmp_req[c].write;
+
+    // AW and its two W beats, in either order
+    if (vif.ptw_mem_awvalid[c] && vif.mem_ptw_awready[c]) begin
+      aw = vif.ptw_mem_aw[c];
+      atomic_open[c][aw.id] = 1'b1;
+      atomic_r_seen[c][aw.id] = 1'b0;
+      atomic_b_seen[c][aw.id] = 1'b0;
+      atomic_pa[c][aw.id] = aw.addr;
+      atomic_w_wait[c].push_back(int'(aw.id));
+    end
+    if (vif.ptw_mem_wvalid[c] && vif.mem_ptw_wready[c]) w_beats[c].push_back(vif.ptw_mem_w[c]);
+    while (atomic_w_wait[c].size() != 0 && w_beats[c].size() >= 2) begin
+      id = atomic_w_wait[c].pop_front();
+      beat = w_beats[c].pop_front();
+      atomic_compare[c][id] = beat.data;
+      beat = w_beats[c].pop_front();
+      atomic_swap[c][id] = beat.data;
+      sample_update(c, id);
+    end
+
+    // next read of a PTE that lost its compare
+    if (vif.ptw_mem_arvalid[c] && vif.mem_ptw_arready[c] &&
+        mismatch_state[c][vif.ptw_mem_ar[c].id] == 1 &&
+        vif.ptw_mem_ar[c].addr[PA_W-1:3] == mismatch_pa[c][vif.ptw_mem_ar[c].id][PA_W-1:3])
+      mismatch_state[c][vif.ptw_mem_ar[c].id] = 2;
+
+    // R of an atomic: an error, or an old value other than the compare value
+    if (vif.mem_ptw_rvalid[c] && vif.ptw_mem_rready[c]) begin
+      r = vif.mem_ptw_r[c];
+      if (atomic_open[c][r.id] && !atomic_r_seen[c][r.id]) begin
+        atomic_r_seen[c][r.id] = 1'b1;
+        if (r.resp[1]) begin
+          note_failure(c, (r.resp == AXI_RESP_SLVERR) ? 1 : 2);
+        end else if (r.data != atomic_compare[c][r.id] &&
+                     leaf_stage.exists(atomic_pa[c][r.id][PA_W-1:3])) begin
+          mismatch_state[c][r.id] = 1;
+          mismatch_pa[c][r.id] = atomic_pa[c][r.id];
+          mismatch_wanted[c][r.id] = atomic_swap[c][r.id] & ~atomic_compare[c][r.id];
+          mismatch_gstage[c][r.id] = leaf_stage[atomic_pa[c][r.id][PA_W-1:3]] >= 2;
+        end
+        if (atomic_b_seen[c][r.id]) atomic_open[c][r.id] = 1'b0;
+      end else if (mismatch_state[c][r.id] == 2) begin
+        // the PTE read again needs a second atomic when it is still a valid leaf without a bit
+        // the first atomic would have set
+        pte = r.data;
+        if (!r.resp[1])
+          svadu_sample(1, (mismatch_gstage[c][r.id] ? 2 : 0) +
+                       ((pte[0] && (pte[1] || pte[3]) && (mismatch_wanted[c][r.id] & ~pte) != 0) ?
+                        1 : 0));
+        mismatch_state[c][r.id] = 0;
+      end
+    end
+
+    // B of an atomic
+    if (vif.mem_ptw_bvalid[c] && vif.ptw_mem_bready[c]) begin
+      b = vif.mem_ptw_b[c];
+      if (b.resp[1]) note_failure(c, (b.resp == AXI_RESP_SLVERR) ? 3 : 4);
+      atomic_b_seen[c][b.id] = 1'b1;
+      if (atomic_r_seen[c][b.id]) atomic_open[c][b.id] = 1'b0;
+    end
+  endfunction
+
+  // A/D update points at a miss answer that is no retry: the retry answered, a late waiter
+  // walked again, and a failed update paired with a translation of the same page
+  function void close_svadu(int unsigned c, int unsigned l1, int unsigned t, zt_miss_rsp_t rsp,
+                            logic [52:0] page);
+    int outcome;
+    zt_svadu_close_t answer;
+    zt_lookup first;
+    first = tag_first[c][l1][t];
+    outcome = -2;
+    if (rsp.fault.exc == EXC_NONE) outcome = -1;
+    else if (rsp.fault.exc == EXC_ACCESS && rsp.fault.reason == RSN_PMP &&
+             denial_cycle[c] >= longint'(tag_opened[c][l1][t]))
+      outcome = 0;
+    else if (rsp.fault.exc == EXC_ACCESS && rsp.fault.reason == RSN_BUS_ERROR &&
+             failure_cycle[c] >= longint'(tag_opened[c][l1][t]))
+      outcome = int'(failure_kind[c]);
+    else if (rsp.fault.exc == EXC_GUEST_PAGE && rsp.fault.reason == RSN_PERMISSION &&
+             rsp.fault.implicit)
+      outcome = 5;
+
+    if (outcome == -1 && tag_retry[c][l1][t]) svadu_sample(4, 6);
+
+    // a page answered after another miss of it, with reads of its leaves in between
+    if (outcome == -1 && tag_partner_done[c][l1][t] && tag_resend_reads[c][l1][t] != 0) begin
+      svadu_sample(5, (first.req.access == ACC_STORE && first.req.nonspec) ? 1 : 0);
+      if (tag_fenced[c][l1][t]) resent_unfilled[c][l1][page] = 1'b1;
+    end
+    for (int k = 0; k < 2; k++)
+      for (int u = 0; u < DTLB_MQ_DEPTH; u++)
+        if (tag_open[c][k][u] && !(k == l1 && u == t) &&
+            {tag_first[c][k][u].req.virt, tag_first[c][k][u].req.va[63:12]} == page)
+          tag_partner_done[c][k][u] = 1'b1;
+
+    // a failed update and a translation of one page whose misses were open together
+    if (outcome == -2) return;
+    foreach (closes[c][i])
+      if (closes[c][i].page == page && (closes[c][i].outcome == -1) != (outcome == -1) &&
+          closes[c][i].closed >= tag_opened[c][l1][t])
+        svadu_sample(2, (outcome == -1) ? closes[c][i].outcome : outcome);
+    answer.page = page;
+    answer.outcome = outcome;
+    answer.opened = tag_opened[c][l1][t];
+    answer.closed = zt_cycle;
+    closes[c].push_back(answer);
+    while (closes[c].size() != 0 && closes[c][0].closed + 1000 < zt_cycle)
+      void'(closes[c].pop_front());
   endfunction
 
   // Size of an entry, plus 8 when its G-stage leaf is smaller than its first-stage leaf
@@ -425,7 +776,7 @@ class zt_cov;
   endfunction
 
   // Open or join miss-queue entries for the misses answered this cycle
-  function void open_misses();
+  function void open_misses(zt_world world);
     int unsigned c;
     int unsigned l1;
     int unsigned t;
@@ -434,6 +785,7 @@ class zt_cov;
       c = lookup.core;
       l1 = (lookup.port == ITLB_PORT) ? 1 : 0;
       t = miss_tags_now[i];
+      note_updates(world, lookup);
       if (!tag_open[c][l1][t]) begin
         // a new entry shares the walker with every entry already open
         for (int k = 0; k < 2; k++)
@@ -453,6 +805,16 @@ class zt_cov;
         tag_reads[c][l1][t] = 0;
         tag_id[c][l1][t] = -1;
         tag_fences[c][l1][t] = 0;
+        tag_update_pa[c][l1][t] = update_pa_now;
+        tag_partner_done[c][l1][t] = 1'b0;
+        tag_resend_reads[c][l1][t] = 0;
+        tag_fenced[c][l1][t] = 1'b0;
+        tag_retry[c][l1][t] = 1'b0;
+        if (lookup.req.access == ACC_STORE && lookup.req.nonspec &&
+            retry_wait[c].exists({lookup.req.virt, lookup.req.va[63:12]})) begin
+          tag_retry[c][l1][t] = 1'b1;
+          retry_wait[c].delete({lookup.req.virt, lookup.req.va[63:12]});
+        end
         for (int u = 0; u < DTLB_MQ_DEPTH; u++)
           if (tag_open[c][1-l1][u] &&
               tag_first[c][1-l1][u].req.va[63:12] == lookup.req.va[63:12])
@@ -495,9 +857,20 @@ class zt_cov;
   function void close_miss(zt_world world, int unsigned c, int unsigned l1, zt_miss_rsp_t rsp);
     int unsigned t;
     longint unsigned latency;
+    logic [52:0] page;
     t = rsp.tag;
     if (!tag_open[c][l1][t]) return;
     latency = zt_cycle - tag_opened[c][l1][t];
+    page = {tag_first[c][l1][t].req.virt, tag_first[c][l1][t].req.va[63:12]};
+
+    // retry once non-speculative after an L2 hit or a walk
+    if (rsp.nonspec) begin
+      if (tag_reads[c][l1][t] != 0) sample_nonspec(world, tag_first[c][l1][t], 2);
+      else if (latency < 20) sample_nonspec(world, tag_first[c][l1][t], 1);
+      else retry_wait[c][page] = 1'b1;
+    end else begin
+      close_svadu(c, l1, t, rsp, page);
+    end
     if (rsp.fault.exc != EXC_NONE) begin
       exc = rsp.fault.exc;
       for (int p = 0; p < LOOKUP_PORTS; p++)
@@ -537,6 +910,10 @@ class zt_cov;
       end
     answered[c].delete();
     fence_busy[c] = 1'b0;
+    retry_wait[c].delete();
+    resent_unfilled[c][0].delete();
+    resent_unfilled[c][1].delete();
+    closes[c].delete();
   endfunction
 
   // Power handshake, resets and the sleep queue of one core
@@ -726,6 +1103,13 @@ class zt_cov;
       end
       misses_now.delete();
       miss_tags_now.delete();
+      for (int c = 0; c < CORES_MAX; c++) begin
+        atomic_open[c] = '{default: 1'b0};
+        mismatch_state[c] = '{default: 0};
+        atomic_w_wait[c].delete();
+        w_beats[c].delete();
+        write_check_asked[c] = 1'b0;
+      end
       return;
     end
     cluster_in_reset = 1'b0;
@@ -746,17 +1130,25 @@ class zt_cov;
               tag_reads[c][k][u]++;
               if (tag_id[c][k][u] == -1) tag_id[c][k][u] = int'(vif.ptw_mem_ar[c].id);
               else if (tag_id[c][k][u] != int'(vif.ptw_mem_ar[c].id)) tag_id[c][k][u] = -2;
+              if (tag_partner_done[c][k][u])
+                foreach (tag_update_pa[c][k][u][i])
+                  if (tag_update_pa[c][k][u][i][PA_W-1:3] == vif.ptw_mem_ar[c].addr[PA_W-1:3])
+                    tag_resend_reads[c][k][u]++;
             end
       if (vif.mem_ptw_rvalid[c] && vif.ptw_mem_rready[c]) begin
         if (vif.mem_ptw_r[c].resp == AXI_RESP_SLVERR) bus_event(0);
         if (vif.mem_ptw_r[c].resp == AXI_RESP_DECERR) bus_event(1);
       end
+      sample_atomics(vif, c);
 
       // fences taken and finished
       if (vif.core_fence_req[c].valid && vif.fence_core_ready[c]) begin
         fence_busy[c] = 1'b1;
         fence_held[c] = vif.core_fence_req[c].fence;
         sample_fence(fence_held[c], fence_held[c].broadcast ? 1 : 0);
+        for (int k = 0; k < 2; k++)
+          for (int u = 0; u < DTLB_MQ_DEPTH; u++)
+            if (tag_open[c][k][u] && tag_partner_done[c][k][u]) tag_fenced[c][k][u] = 1'b1;
       end
       if (vif.fence_core_done[c] && fence_busy[c]) begin
         fence_busy[c] = 1'b0;
@@ -766,13 +1158,16 @@ class zt_cov;
           answered[d].delete();
           for (int k = 0; k < 2; k++)
             for (int u = 0; u < DTLB_MQ_DEPTH; u++)
-              if (tag_open[d][k][u]) tag_fences[d][k][u]++;
+              if (tag_open[d][k][u]) begin
+                tag_fences[d][k][u]++;
+                if (tag_partner_done[d][k][u]) tag_fenced[d][k][u] = 1'b1;
+              end
         end
       end
 
       sample_power(vif, c);
     end
-    open_misses();
+    open_misses(world);
     sample_apb(vif);
   endfunction
 endclass
