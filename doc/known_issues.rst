@@ -113,6 +113,15 @@ Weaknesses
        replays, as the handshakes show it. The completed wake is the accepted RUN, not the
        slice's wake-done report. The G-stage leaf hit excludes pages the core was answered
        since its last fence, but not pages the prefetcher put in the L2.
+       The A/D update groups infer too. A late waiter kept and walked again is a miss answered
+       after another miss of its page, with a read of a PTE that the model updates for it in
+       between, which a miss that took a walk of its own in the cycles between the walk result
+       reaching the L2 and its miss response also meets. A failed update in a shared walk is a
+       pair of misses of one page open together, one translated and one faulted as a failed
+       update would be. A retry after an L2 hit is a miss response with ``nonspec`` 1 within 20
+       cycles and with no read. The stage of a leaf written is the one that the model's last walk
+       naming its PTE gave it, so a G-stage leaf that maps both a VS table and the final GPA
+       counts under the role of the latest such walk.
    * - Old tables judged by the scoreboard
      - Until a covering fence is done, the scoreboard accepts an answer that the model computes
        from any pairing of each stage's current tables with its tables before an unfenced edit
