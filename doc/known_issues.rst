@@ -49,14 +49,13 @@ Rules and figures not met
        The reset-from-X run and the netlist test (steps 5 and 6 of ``make pnr``) ran on the
        earlier netlist only. The routed netlist of the final RTL was proved module by module by
        hand (README, Layout).
-   * - Cover points of hardware A/D update not counted
-     - The test plan names five cover points of the update (``cg_svadu_update``,
-       ``cg_svadu_mismatch``, ``cg_svadu_fail``, ``cg_svadu_nonspec`` and ``cg_svadu_resend``,
-       dv/README.rst), but they are not yet covergroups in dv/tb/zt_tb_cov.svh, so ``make
-       coverage`` neither counts nor checks them. The directed tests reach each of them (the
-       touch and worst-walk tests, the mismatch and two-core tests, the bus and DR-30 tests, the
-       DR-31 and DR-34 tests, and the DR-33 and DR-34 tests, in that order), as their own checks
-       and FIGURE lines show, but no bin records it.
+   * - Cover points of hardware A/D update not checked in a full run
+     - The five covergroups of the update (``cg_svadu_update``, ``cg_svadu_mismatch``,
+       ``cg_svadu_fail``, ``cg_svadu_nonspec`` and ``cg_svadu_resend``, 34 bins) were checked
+       only on a run of the 24 A/D update tests (``make test TESTS=svadu``, then ``make
+       coverage-report``), where every one of their bins was hit. That check fails as a whole,
+       because the tests it did not run left no data. ``make coverage`` was not run on the whole
+       suite since the covergroups were added.
    * - Layout of the RTL with hardware A/D update
      - ``make pnr`` (layout, its reports, the routed-netlist proofs, the reset-from-X run and the
        netlist test) was not run on the RTL with the update, which adds about 167,000 cells to the
@@ -340,10 +339,11 @@ Weaknesses
        each PTE, so a prefetch on one core that sets a bit a demand access of another core could
        ask for is not seen. Answers from tables older than 6,000 cycles before an A or D change
        are not accepted. The DTLB unit testbench's L2 model never sets D, so ``dtlb_random_adue``
-       checks the DTLB's answer rule and not the end-to-end result. The mismatch cases run only
-       in single-stage Sv39, the Spike cases have no write-only PMP denial (the program's PMP
-       cannot express it), and ``dir_svadu_sleep`` meets its atomic with a demand miss, so the
-       drain's wait for an atomic alone is tested only in ``slice_drain_atomic`` (dv/unit/fence).
+       checks the DTLB's answer rule and not the end-to-end result. The directed mismatch cases
+       run in single-stage Sv39 and in a G-stage leaf with vsatp Bare, and none in a VS leaf. The
+       Spike cases have no write-only PMP denial (the program's PMP cannot express it), and
+       ``dir_svadu_sleep`` meets its atomic with a demand miss, so the drain's wait for an atomic
+       alone is tested only in ``slice_drain_atomic`` (dv/unit/fence).
    * - Compare mismatches of one cycle counted once
      - The walker raises one mismatch event a cycle. Two contexts whose atomics end with a
        mismatch in the same cycle (one taking its R beat and the other its B response in the cycle

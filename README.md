@@ -72,8 +72,8 @@ The identification register reads 0x5A54_0102 (major 1, minor 2), the minor vers
 hardware A/D update to 0x5A54_0101 (64 KiB pages), which added to release 1.0 (0x5A54_0100). This
 version has every feature listed above, and no data corruption or hang is known in it, but it is
 not a release. The 320 MHz clock after synthesis is missed by 21.5 to 111.7 ps (`make synth`),
-the cover points of hardware A/D update are not yet counted, and the layout was not redone on
-this RTL. These and the other targets and checks it does not meet are listed in
+`make coverage` was not run on the whole suite with the cover points of hardware A/D update, and
+the layout was not redone on this RTL. These and the other targets and checks it does not meet are listed in
 doc/known_issues.rst with their best figures and reasons, among them the 40-cycle broadcast while
 walks that the fence covers are in flight.
 
@@ -99,7 +99,7 @@ walks that the fence covers are in flight.
 | L2 hit latency at one lookup a cycle | 4 cycles | 4 | make test (hit_latency) |
 | Line coverage of the RTL in rtl/ and rtl/lib/, checkers and macro models left out | 90% | 99.4% (3,215 of 3,236 lines) | make coverage |
 | Branch coverage of the same RTL | 90% | 98.2% (1,173 of 1,194 arms) | make coverage |
-| Cover points of the test plan | every bin hit | 211 of 211 bins; the five cover points of hardware A/D update are not yet covergroups (doc/known_issues.rst) | make coverage |
+| Cover points of the test plan | every bin hit | 211 of 211 bins before the five covergroups of hardware A/D update were added. Their 34 bins were all hit by the 24 A/D update tests alone, and the whole suite was not run with them (doc/known_issues.rst) | make coverage (make test TESTS=svadu, make coverage-report) |
 | CI run time (.ci/run on a clean clone, 8 cores) | half an hour | 1,735 s, 466 checks passed and none failed | .ci/run |
 | Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met at any of three draws of the final RTL, the first runs with the port delays applied: -97.0 ps at draw 0 (total -652.8 ps, the DTLB miss queue's staged slot from the lookup port input), -21.5 ps at draw 1 (total -24.0 ps, the G-stage leaf match registers) and -111.7 ps at draw 2 (total -3,547.2 ps, the prefetcher's streams from the fence's kill register). 1,691,083 to 1,693,519 cells, 326,861 µm² at draw 0 | make synth (SYNTH_SEED=0, 1 and 2) |
 | The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | no valid figure: the run on the RTL before hardware A/D update gave +24.8 ps at draw 0 (3,274,696 cells), but its port reference pin was not found, so the port delays were not applied. Not run on this RTL | make synth-large |
