@@ -256,7 +256,7 @@ class zt_cov;
 
   // A/D updates by kind (A alone, D alone, A and D) and by the stage of the leaf written, as
   // stage * 4 + kind. The G-stage leaf of a VS table gets A for the read and D for the write of
-  // the VS leaf's update, never both in one atomic.
+  // the VS leaf's update, so it has no bin for both.
   covergroup cg_svadu_update;
     cp_update: coverpoint update_class {
       bins v0_a = {0};
