@@ -115,7 +115,10 @@ Weaknesses
        The A/D update groups infer too. A late waiter kept and walked again is a miss answered
        after another miss of its page, with a read of a PTE that the model updates for it in
        between, which a miss that took a walk of its own in the cycles between the walk result
-       reaching the L2 and its miss response also meets. A failed update in a shared walk is a
+       reaching the L2 and its miss response also meets. In ``dir_svadu_cover_resend`` the group
+       counted 8 loads kept for A and 19 stores kept for D, where the counter bank showed 5 and 15
+       (the late access joined up to 8 cycles before the first one's answer in the others). A
+       failed update in a shared walk is a
        pair of misses of one page open together, one translated and one faulted as a failed
        update would be. A retry after an L2 hit is a miss response with ``nonspec`` 1 within 20
        cycles and with no read. The stage of a leaf written is the one that the model's last walk
