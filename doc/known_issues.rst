@@ -49,14 +49,13 @@ Rules and figures not met
        The reset-from-X run and the netlist test (steps 5 and 6 of ``make pnr``) ran on the
        earlier netlist only. The routed netlist of the final RTL was proved module by module by
        hand (README, Layout).
-   * - Cover points of hardware A/D update not counted
-     - The test plan names five cover points of the update (``cg_svadu_update``,
-       ``cg_svadu_mismatch``, ``cg_svadu_fail``, ``cg_svadu_nonspec`` and ``cg_svadu_resend``,
-       dv/README.rst), but they are not yet covergroups in dv/tb/zt_tb_cov.svh, so ``make
-       coverage`` neither counts nor checks them. The directed tests reach each of them (the
-       touch and worst-walk tests, the mismatch and two-core tests, the bus and DR-30 tests, the
-       DR-31 and DR-34 tests, and the DR-33 and DR-34 tests, in that order), as their own checks
-       and FIGURE lines show, but no bin records it.
+   * - Cover points of hardware A/D update not checked in a full run
+     - The five covergroups of the update (``cg_svadu_update``, ``cg_svadu_mismatch``,
+       ``cg_svadu_fail``, ``cg_svadu_nonspec`` and ``cg_svadu_resend``, 34 bins) were checked
+       only on a run of the 24 A/D update tests (``make test TESTS=svadu``, then ``make
+       coverage-report``), where every one of their bins was hit. That check fails as a whole,
+       because the tests it did not run left no data. ``make coverage`` was not run on the whole
+       suite since the covergroups were added.
    * - Layout of the RTL with hardware A/D update
      - ``make pnr`` (layout, its reports, the routed-netlist proofs, the reset-from-X run and the
        netlist test) was not run on the RTL with the update, which adds about 167,000 cells to the
@@ -113,6 +112,18 @@ Weaknesses
        replays, as the handshakes show it. The completed wake is the accepted RUN, not the
        slice's wake-done report. The G-stage leaf hit excludes pages the core was answered
        since its last fence, but not pages the prefetcher put in the L2.
+       The A/D update groups infer too. A late waiter kept and walked again is a miss answered
+       after another miss of its page, with a read of a PTE that the model updates for it in
+       between, which a miss that took a walk of its own in the cycles between the walk result
+       reaching the L2 and its miss response also meets. In ``dir_svadu_cover_resend`` the group
+       counted 8 loads kept for A and 19 stores kept for D, where the counter bank showed 5 and 15
+       (the late access joined up to 8 cycles before the first one's answer in the others). A
+       failed update in a shared walk is a
+       pair of misses of one page open together, one translated and one faulted as a failed
+       update would be. A retry after an L2 hit is a miss response with ``nonspec`` 1 within 20
+       cycles and with no read. The stage of a leaf written is the one that the model's last walk
+       naming its PTE gave it, so a G-stage leaf that maps both a VS table and the final GPA
+       counts under the role of the latest such walk.
    * - Old tables judged by the scoreboard
      - Until a covering fence is done, the scoreboard accepts an answer that the model computes
        from any pairing of each stage's current tables with its tables before an unfenced edit
@@ -331,10 +342,11 @@ Weaknesses
        each PTE, so a prefetch on one core that sets a bit a demand access of another core could
        ask for is not seen. Answers from tables older than 6,000 cycles before an A or D change
        are not accepted. The DTLB unit testbench's L2 model never sets D, so ``dtlb_random_adue``
-       checks the DTLB's answer rule and not the end-to-end result. The mismatch cases run only
-       in single-stage Sv39, the Spike cases have no write-only PMP denial (the program's PMP
-       cannot express it), and ``dir_svadu_sleep`` meets its atomic with a demand miss, so the
-       drain's wait for an atomic alone is tested only in ``slice_drain_atomic`` (dv/unit/fence).
+       checks the DTLB's answer rule and not the end-to-end result. The directed mismatch cases
+       run in single-stage Sv39 and in a G-stage leaf with vsatp Bare, and none in a VS leaf. The
+       Spike cases have no write-only PMP denial (the program's PMP cannot express it), and
+       ``dir_svadu_sleep`` meets its atomic with a demand miss, so the drain's wait for an atomic
+       alone is tested only in ``slice_drain_atomic`` (dv/unit/fence).
    * - Compare mismatches of one cycle counted once
      - The walker raises one mismatch event a cycle. Two contexts whose atomics end with a
        mismatch in the same cycle (one taking its R beat and the other its B response in the cycle
