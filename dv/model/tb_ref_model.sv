@@ -36,6 +36,9 @@ module tb_ref_model;
   } zt_dump_access_t;
   zt_dump_access_t dump_accesses[$];
 
+  // Answers of the accesses of the last shared walk
+  zt_ref_result_t walk_results[$];
+
   // A case that applies hardware updates runs on the image as it was at its first check, which
   // no line but apply may change after that check
   bit dump_checked;
@@ -352,6 +355,44 @@ module tb_ref_model;
       $fdisplay(dump_file, "buserr %h %h", mem.bus_errors[i].lo, mem.bus_errors[i].hi);
   endfunction
 
+  // Compare a result with the expectation words of a check: -, bare PA, ok PA PBMT SIZE
+  // VS_SIZE GLOBAL, nonspec, or fault EXC REASON GPA IMPLICIT
+  function automatic bit expected(input zt_ref_result_t result, input string words[$],
+                                  output string want);
+    bit match;
+    match = 1'b0;
+    if (words[0] == "-" && words.size() == 1) begin
+      want = "";
+      match = 1'b1;
+    end else if (words[0] == "bare" && words.size() == 2) begin
+      want = $sformatf("bare pa=%h", parse_value(words[1]));
+      match = result.bare && result.pa == parse_value(words[1]);
+    end else if (words[0] == "ok" && words.size() == 6) begin
+      want = $sformatf("pa=%h pbmt=%s size=%s vs_size=%s glob=%s", parse_value(words[1]),
+                       words[2], words[3], words[4], words[5]);
+      match = !result.bare && result.fault.exc == EXC_NONE &&
+          result.pa == PA_W'(parse_value(words[1])) &&
+          result.pbmt == 2'(parse_hex(words[2])) &&
+          result.entry.tag.size == parse_size(words[3]) &&
+          result.entry.leaf.vs_size == parse_size(words[4]) &&
+          result.entry.tag.glob == (words[5] == "1");
+    end else if (words[0] == "nonspec" && words.size() == 1) begin
+      want = "retry non-speculative";
+      match = result.nonspec && result.fault.exc == EXC_NONE;
+    end else if (words[0] == "fault" && words.size() == 5) begin
+      want = $sformatf("fault %s %s gpa=%h implicit=%s", words[1], words[2],
+                       parse_value(words[3]), words[4]);
+      match = result.fault.exc == parse_exc(words[1]) &&
+          result.fault.reason == parse_reason(words[2]) &&
+          result.fault.gpa == GPA_W'(parse_value(words[3])) &&
+          result.fault.implicit == (words[4] == "1");
+    end else begin
+      fail("bad expectation");
+      return 1'b1;
+    end
+    return match;
+  endfunction
+
   // Run one check line
   function automatic void run_check(input string words[$]);
     logic virt;
@@ -361,7 +402,6 @@ module tb_ref_model;
     zt_ref_result_t result;
     string got;
     string want;
-    bit match;
     if (words.size() < 6) begin
       fail("short check");
       return;
@@ -379,41 +419,44 @@ module tb_ref_model;
       dump_checked = 1'b1;
       dump_check(words, virt, priv, access, va, result);
     end
-    match = 1'b0;
-    if (words[5] == "-" && words.size() == 6) begin
-      want = "";
-      match = 1'b1;
-    end else if (words[5] == "bare" && words.size() == 7) begin
-      want = $sformatf("bare pa=%h", parse_value(words[6]));
-      match = result.bare && result.pa == parse_value(words[6]);
-    end else if (words[5] == "ok" && words.size() == 11) begin
-      want = $sformatf("pa=%h pbmt=%s size=%s vs_size=%s glob=%s", parse_value(words[6]),
-                       words[7], words[8], words[9], words[10]);
-      match = !result.bare && result.fault.exc == EXC_NONE &&
-          result.pa == PA_W'(parse_value(words[6])) &&
-          result.pbmt == 2'(parse_hex(words[7])) &&
-          result.entry.tag.size == parse_size(words[8]) &&
-          result.entry.leaf.vs_size == parse_size(words[9]) &&
-          result.entry.tag.glob == (words[10] == "1");
-    end else if (words[5] == "nonspec" && words.size() == 6) begin
-      want = "retry non-speculative";
-      match = result.nonspec && result.fault.exc == EXC_NONE;
-    end else if (words[5] == "fault" && words.size() == 10) begin
-      want = $sformatf("fault %s %s gpa=%h implicit=%s", words[6], words[7],
-                       parse_value(words[8]), words[9]);
-      match = result.fault.exc == parse_exc(words[6]) &&
-          result.fault.reason == parse_reason(words[7]) &&
-          result.fault.gpa == GPA_W'(parse_value(words[8])) &&
-          result.fault.implicit == (words[9] == "1");
-    end else begin
-      fail("bad expectation");
-      return;
-    end
-    if (!match) fail($sformatf("expected %s, model gives %s", want, got));
+    if (!expected(result, words[5:$], want))
+      fail($sformatf("expected %s, model gives %s", want, got));
     if (result.fault.reason == RSN_NONCANONICAL &&
         zt_va_canonical(va, virt ? ctx.vsatp.mode : ctx.satp.mode))
       fail("zt_va_canonical accepts an address the model calls non-canonical");
     cross_check(result, virt, access, priv);
+  endfunction
+
+  // Run the accesses of one shared walk: walk V VA PRIV ACCESS [PRIV ACCESS ...]
+  function automatic void run_walk(input string words[$]);
+    zt_ref_access_t accesses[$];
+    zt_ref_access_t item;
+    if (words.size() < 5 || words.size() % 2 != 1) begin
+      fail("a walk needs V, VA and a privilege and access for each of its accesses");
+      return;
+    end
+    for (int i = 3; i + 1 < words.size(); i += 2) begin
+      item.priv = parse_priv(words[i]);
+      item.access = parse_access(words[i + 1]);
+      item.nonspec = (words[i + 1] != "s");
+      accesses.push_back(item);
+    end
+    model.translate_walk(ctx, words[1] == "1", parse_hex(words[2]), accesses, walk_results);
+  endfunction
+
+  // Compare the answer of one access of the last walk: answer N EXPECTATION
+  function automatic void check_answer(input string words[$]);
+    int index;
+    string want;
+    index = int'(parse_hex(words[1]));
+    checks++;
+    if (index >= walk_results.size()) begin
+      fail($sformatf("the last walk has no access %0d", index));
+      return;
+    end
+    if (!expected(walk_results[index], words[2:$], want))
+      fail($sformatf("access %0d of the walk: expected %s, model gives %s", index, want,
+                     model.describe(walk_results[index])));
   endfunction
 
   // Compare the updates of the last check, in walk order, with ADDRESS=BITS items (BITS is
@@ -458,7 +501,8 @@ module tb_ref_model;
     if (words.size() == 0) return;
     name = (words.size() > 1) ? words[1] : "";
     if (dump_checked && words[0] != "check" && words[0] != "checkat" && words[0] != "apply" &&
-        words[0] != "updates" && words[0] != "ctx" && words[0] != "let" && words[0] != "version")
+        words[0] != "updates" && words[0] != "ctx" && words[0] != "let" && words[0] != "version" &&
+        words[0] != "walk" && words[0] != "answer")
       dump_edited = 1'b1;
     case (words[0])
       "root", "groot": begin
@@ -532,6 +576,8 @@ module tb_ref_model;
         else for (int i = 1; i < words.size(); i++) set_ctx(words[i]);
       end
       "check": run_check(words);
+      "walk": run_walk(words);
+      "answer": check_answer(words);
       "version": named_value[name] = 64'(mem.writes);
       "checkat": begin
         string check_words[$];

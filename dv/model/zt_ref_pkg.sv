@@ -126,6 +126,13 @@ package zt_ref_pkg;
     logic [63:0] new_pte;
   } zt_pte_update_t;
 
+  // One access of the set that waits on a walk
+  typedef struct packed {
+    zt_priv_e priv;
+    zt_access_e access;
+    logic nonspec;
+  } zt_ref_access_t;
+
   class zt_mem_image;
     bit [63:0] words[bit [PA_W-4:0]];
     zt_word_change_t changes[bit [PA_W-4:0]][$];
@@ -885,6 +892,37 @@ package zt_ref_pkg;
       first_stage_version = -1;
       gstage_version = -1;
       return result;
+    endfunction
+
+    // Translate the accesses that share one walk. Each access is answered as its own
+    // translation of the tables as the walk read them, which stops at the first failed update
+    // that access needed, so accesses whose updates fail for different reasons get different
+    // faults. A PTE gets one atomic with the bits of every access whose update of it succeeded,
+    // and updates then holds these atomics in walk order.
+    function void translate_walk(zt_ctx_t ctx, logic virt, logic [63:0] va,
+                                 zt_ref_access_t accesses[$], output zt_ref_result_t results[$]);
+      zt_pte_update_t merged[$];
+      int found[$];
+      results.delete();
+      foreach (accesses[i]) begin
+        results.push_back(translate(ctx, virt, accesses[i].priv, accesses[i].access, va,
+                                    accesses[i].nonspec));
+        foreach (updates[u]) begin
+          found = merged.find_first_index(item) with (item.pa[PA_W-1:3] == updates[u].pa[PA_W-1:3]);
+          if (found.size() == 0) merged.push_back(updates[u]);
+          else merged[found[0]].new_pte |= updates[u].new_pte;
+        end
+      end
+      updates = merged;
+      shadow.delete();
+      foreach (merged[u]) shadow[merged[u].pa[PA_W-1:3]] = merged[u].new_pte;
+    endfunction
+
+    // Value a PTE holds once the atomics of the last translation have been written
+    function logic [63:0] word_after(logic [PA_W-1:0] pa);
+      foreach (updates[u])
+        if (updates[u].pa[PA_W-1:3] == pa[PA_W-1:3]) return updates[u].new_pte;
+      return mem.read64(pa);
     endfunction
 
     function string walk_text();
