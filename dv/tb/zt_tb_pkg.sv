@@ -1342,6 +1342,9 @@ package zt_tb_pkg;
     longint unsigned atomic_mismatches;
     longint unsigned atomic_errors;
 
+    // Mismatches answered OKAY on both R and B, which the walker reads again and counts
+    longint unsigned compare_mismatches;
+
     // PTE edits after reads: one-shot edits of given words, and random edits of leaves with A
     // or D clear (software bits toggled, or A or D set as software would)
     zt_read_edit_t read_edits[$];
@@ -1489,6 +1492,7 @@ package zt_tb_pkg;
         atomic.old = world.mem.read64(aw.addr);
         atomic.written = atomic.old == compare.data && !world.mem.atomic_fails(aw.addr);
         if (atomic.old != compare.data) atomic_mismatches++;
+        if (atomic.old != compare.data && !world.mem.atomic_fails(aw.addr)) compare_mismatches++;
         if (atomic.written) begin
           sb.note_version();
           world.mem.update64(aw.addr, swap.data);

@@ -27,7 +27,7 @@ dv/tb/tests/zt_napot_base.sv
 dv/tb/tests/zt_dir_napot.sv
 dv/tb/tests/zt_dir_cover_bins.sv
 dv/tb/tests/zt_dir_mixed.sv
-dv/tb/tests/zt_rand_svadu.sv
 dv/tb/tests/zt_svadu_base.sv
+dv/tb/tests/zt_rand_svadu.sv
 dv/tb/tests/zt_dir_svadu.sv
 dv/tb/tb_cluster.sv

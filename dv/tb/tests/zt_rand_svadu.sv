@@ -7,6 +7,7 @@ package zt_rand_svadu;
   import zt_tb_tests::*;
   import zt_dir_base::*;
   import zt_walk_base::*;
+  import zt_svadu_base::check_update_counters;
   import zt_dir_wcache::WALK_TARGET;
 
   // Random traffic with hardware update on in both stages, over tables whose leaves have A
@@ -97,6 +98,7 @@ package zt_rand_svadu;
       super.finish();
       zt_info($sformatf("%0d ADUE changes", adue_changes));
       if (env.sb.atomics.size() == 0) zt_error("no atomic was sent");
+      check_update_counters(this);
     endtask
   endclass
 

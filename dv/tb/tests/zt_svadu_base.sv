@@ -230,6 +230,56 @@ package zt_svadu_base;
     endfunction
   endclass
 
+  // Read one 48-bit counter over APB, the low word first, which holds the high word
+  task automatic read_counter(zt_test_base test, int unsigned core, zt_counter_e counter,
+                              output longint unsigned value);
+    logic [31:0] low;
+    logic [31:0] high;
+    bit error;
+    value = '1;
+    test.apb_read(bank_addr(core, counter_offset(counter)), low, error);
+    if (error) begin
+      zt_error($sformatf("core %0d counter %s low word answered PSLVERR", core, counter.name()));
+      return;
+    end
+    test.apb_read(bank_addr(core, counter_offset(counter) + 8'd4), high, error);
+    if (error) begin
+      zt_error($sformatf("core %0d counter %s high word answered PSLVERR", core, counter.name()));
+      return;
+    end
+    value = {high[15:0], low};
+  endtask
+
+  // Compare ATOMICS and ATOMIC_MISMATCHES of every core with the atomics that the memory model
+  // performed and the compares among them that did not match on an OKAY answer. Call it once
+  // every atomic has its R and B, and with no slice reset since the start of the test.
+  task automatic check_update_counters(zt_test_base test);
+    longint unsigned counted;
+    int unsigned failures;
+    failures = 0;
+    test.wait_cycles(4);
+    for (int c = 0; c < test.cfg.cores; c++) begin
+      read_counter(test, c, CNT_ATOMICS, counted);
+      zt_info($sformatf("core %0d: ATOMICS reads %0d, the memory performed %0d atomics", c,
+                        counted, test.env.axi[c].atomics));
+      if (counted != test.env.axi[c].atomics) begin
+        failures++;
+        zt_error($sformatf("core %0d: ATOMICS reads %0d, the memory performed %0d atomics", c,
+                           counted, test.env.axi[c].atomics));
+      end
+      read_counter(test, c, CNT_ATOMIC_MISMATCHES, counted);
+      zt_info($sformatf("core %0d: ATOMIC_MISMATCHES reads %0d, the memory found %0d compares that did not match",
+                        c, counted, test.env.axi[c].compare_mismatches));
+      if (counted != test.env.axi[c].compare_mismatches) begin
+        failures++;
+        zt_error($sformatf("core %0d: ATOMIC_MISMATCHES reads %0d, the memory found %0d compares that did not match",
+                           c, counted, test.env.axi[c].compare_mismatches));
+      end
+    end
+    zt_info($sformatf("update counters of %0d cores compared, %0d differ", test.cfg.cores,
+                      failures));
+  endtask
+
   // Answer of one access, after any miss response. A speculative store sent back
   // non-speculative is presented again by the LSU driver, and the answer is that of the second
   // lookup: nonspec_seen says so, and nonspec_by_miss that the first came on a miss response.
@@ -490,10 +540,9 @@ package zt_svadu_base;
       expect_pte(vs_pte, vs_before | PTE_A | PTE_D, "VS leaf");
     endtask
 
-    // Atomics and mismatches the monitor saw must be those the memory model counted and
-    // those the counter bank counted
+    // Atomics and mismatches the monitor saw must be those the memory model counted, and the
+    // counter bank must count them too
     virtual task finish();
-      longint unsigned counted;
       super.finish();
       for (int c = 0; c < cfg.cores; c++) begin
         require(env.axi[c].atomics == monitor.atomics[c] &&
@@ -507,19 +556,8 @@ package zt_svadu_base;
       foreach (monitor.log[i])
         require(monitor.log[i].r_done && monitor.log[i].b_done,
                 $sformatf("%s: R or B missing at the end", monitor.log[i].text()));
-      if (compare_counters) begin
-        wait_cycles(4);
-        for (int c = 0; c < cfg.cores; c++) begin
-          counter(c, ATOMICS_COUNTER, counted);
-          require(counted == monitor.atomics[c],
-                  $sformatf("core %0d: ATOMICS reads %0d, the port showed %0d", c, counted,
-                            monitor.atomics[c]));
-          counter(c, MISMATCHES_COUNTER, counted);
-          require(counted == monitor.mismatches[c],
-                  $sformatf("core %0d: ATOMIC_MISMATCHES reads %0d, the port showed %0d", c,
-                            counted, monitor.mismatches[c]));
-        end
-      end
+      if (compare_counters) check_update_counters(this);
+      else zt_info("update counters not compared, because a slice was reset during the test");
     endtask
   endclass
 
