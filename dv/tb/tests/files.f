@@ -30,4 +30,5 @@ dv/tb/tests/zt_dir_mixed.sv
 dv/tb/tests/zt_svadu_base.sv
 dv/tb/tests/zt_rand_svadu.sv
 dv/tb/tests/zt_dir_svadu.sv
+dv/tb/tests/zt_dir_svadu_faults.sv
 dv/tb/tb_cluster.sv
