@@ -85,8 +85,8 @@ package zt_dir_svadu_faults;
       return item;
     endfunction
 
-    // Check the model's prediction of the shared walk against the faults above, and the words
-    // it leaves in memory against the words as they are now
+    // Check the model's prediction of the shared walk against the faults above. The scoreboard
+    // translates again at every answer, so the caller takes the model's words at once.
     function void check_model(zt_fault_access_t items[$]);
       zt_ref_access_t accesses[$];
       zt_ref_access_t access_item;
@@ -118,6 +118,7 @@ package zt_dir_svadu_faults;
     task automatic run_case(zt_fault_access_t items[$], int unsigned walks_expected);
       zt_answer_t answers[3];
       logic [63:0] old_words[3];
+      logic [63:0] model_words[3];
       logic [PA_W-1:0] ptes[3];
       longint unsigned walks_before[CORES_MAX];
       longint unsigned atomics_before[CORES_MAX];
@@ -135,6 +136,7 @@ package zt_dir_svadu_faults;
         atomics_before[c] = atomics(c);
       end
       check_model(items);
+      foreach (ptes[i]) model_words[i] = world.model.word_after(ptes[i]);
 
       // present the accesses together
       fork
@@ -176,8 +178,7 @@ package zt_dir_svadu_faults;
       // every PTE keeps its value, as the model predicts
       foreach (ptes[i]) begin
         expect_pte(ptes[i], old_words[i], $sformatf("PTE %0d after the walk", i));
-        expect_pte(ptes[i], world.model.word_after(ptes[i]),
-                   $sformatf("PTE %0d against the model", i));
+        expect_pte(ptes[i], model_words[i], $sformatf("PTE %0d against the model", i));
       end
     endtask
   endclass
