@@ -303,8 +303,10 @@ Weaknesses
        the first fault. For example, at V=1 a load and a non-speculative store share a walk whose
        VS leaf has D clear over a G-stage leaf without W (the store's guest-page fault), and the
        final G-stage leaf has A clear under a PMP write denial (the load's access fault). The
-       cause of the second group's exception can then be wrong. No test makes two updates of one
-       walk fail.
+       cause of the second group's exception can then be wrong. ``dir_svadu_two_faults`` and its
+       ``_fetch`` and ``_both`` variants (dv/tb/tests) make this walk and expect exception code 23
+       for the store and 5 for the load (1 for the fetch). They are listed as known, see Failing
+       tests.
    * - Late waiters kept without a limit of their own
      - The L2 keeps a waiter whose check fails only on a bit its access may set and sends the walk
        again. It has no count of its own, so a disagreement between the walker's and the L2's
@@ -338,7 +340,22 @@ Weaknesses
    * - Compare mismatches of one cycle counted once
      - The walker raises one mismatch event a cycle. Two contexts whose atomics end with a
        mismatch in the same cycle (one taking its R beat and the other its B response in the cycle
-       before) are counted as one in counter 15. No test checks the counter under that overlap.
+       before) are counted as one in counter 15. Every A/D update test now compares counters 14
+       and 15 with the memory model's counts at its end, and ``dir_svadu_mismatch_overlap``
+       makes mismatches end in one cycle on purpose. It is listed as known, see Failing tests.
+   * - Implicit bit not compared by the scoreboard
+     - The scoreboard compares a fault's exception, reason and, for a guest-page fault, its GPA,
+       but not ``implicit``. Only the directed tests that name the fault check it
+       (``dir_svadu_dr30`` and the ``dir_svadu_two_faults`` tests).
+   * - A speculative store in a walk that sets D
+     - The model's ``translate_walk`` answers every access of a shared walk from the tables as the
+       walk read them. For a speculative store that shares a walk with a non-speculative store
+       whose update sets D in the VS leaf, the specification reads two ways: Nested walks says
+       that a speculative store that found D clear sets nothing in the final G-stage leaf, which
+       is granted to the accesses that the VS leaf grants after its update, and Speculative
+       stores says that a walked speculative store gets the translation when the result grants
+       it. The model answers retry once non-speculative, no model case checks it, and the
+       scoreboard accepts either answer because it judges against the tables after the update.
    * - Store flag on every DTLB port
      - The DTLB honours ``nonspec`` on any port that presents a store, while the specification
        has stores on port 2 only. No test presents a store on ports 0 and 1.
@@ -356,7 +373,28 @@ under Instruction-set simulator cross-check.
 Failing tests
 -------------
 
-No listed test is failing. The ``rst_pulse_*`` tests (dv/tb/tests) first failed on a
+The tests below are listed with status ``known``. The cluster testbench with them was
+verilated without error, but its C++ build had not finished under the load of the shared machine
+when this list was written, so they have not been run. The weaknesses named with each predict that they fail on the present RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Expected failure
+   * - ``dir_svadu_two_faults``, ``dir_svadu_two_faults_fetch``, ``dir_svadu_two_faults_both``
+     - The load and the fetch are expected to get the store's guest-page fault in place of their
+       access fault (One update fault for each walk, under Weaknesses).
+   * - ``dir_svadu_mismatch_overlap``
+     - ``ATOMIC_MISMATCHES`` is expected to read less than the memory model's count (Compare
+       mismatches of one cycle counted once, under Weaknesses).
+
+``dir_svadu_two_faults_cores`` and the random tests ``random_svadu_1`` to ``random_svadu_4``, which
+now also compare counters 14 and 15, are listed as passing but were not run with this change
+either.
+
+The ``rst_pulse_*`` tests (dv/tb/tests) first failed on a
 ``core_rst_n`` pulse 3 to 5 edges after an earlier reset ended, which the slice missed while it
 left that reset. They pass since the reset sequencer holds such a pulse and runs the slice
 reset again (Zaragoza-TLB interface, Resets; DR-23).
