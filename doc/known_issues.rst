@@ -314,8 +314,10 @@ Weaknesses
        the first fault. For example, at V=1 a load and a non-speculative store share a walk whose
        VS leaf has D clear over a G-stage leaf without W (the store's guest-page fault), and the
        final G-stage leaf has A clear under a PMP write denial (the load's access fault). The
-       cause of the second group's exception can then be wrong. No test makes two updates of one
-       walk fail.
+       cause of the second group's exception can then be wrong. ``dir_svadu_two_faults`` and its
+       ``_fetch`` and ``_both`` variants (dv/tb/tests) make this walk and expect exception code 23
+       for the store and 5 for the load (1 for the fetch). They are listed as known, see Failing
+       tests.
    * - Late waiters kept without a limit of their own
      - The L2 keeps a waiter whose check fails only on a bit its access may set and sends the walk
        again. It has no count of its own, so a disagreement between the walker's and the L2's
@@ -350,7 +352,22 @@ Weaknesses
    * - Compare mismatches of one cycle counted once
      - The walker raises one mismatch event a cycle. Two contexts whose atomics end with a
        mismatch in the same cycle (one taking its R beat and the other its B response in the cycle
-       before) are counted as one in counter 15. No test checks the counter under that overlap.
+       before) are counted as one in counter 15. Every A/D update test now compares counters 14
+       and 15 with the memory model's counts at its end, and ``dir_svadu_mismatch_overlap``
+       makes mismatches end in one cycle on purpose. It is listed as known, see Failing tests.
+   * - Implicit bit not compared by the scoreboard
+     - The scoreboard compares a fault's exception, reason and, for a guest-page fault, its GPA,
+       but not ``implicit``. Only the directed tests that name the fault check it
+       (``dir_svadu_dr30`` and the ``dir_svadu_two_faults`` tests).
+   * - A speculative store in a walk that sets D
+     - The model's ``translate_walk`` answers every access of a shared walk from the tables as the
+       walk read them. For a speculative store that shares a walk with a non-speculative store
+       whose update sets D in the VS leaf, the specification reads two ways: Nested walks says
+       that a speculative store that found D clear sets nothing in the final G-stage leaf, which
+       is granted to the accesses that the VS leaf grants after its update, and Speculative
+       stores says that a walked speculative store gets the translation when the result grants
+       it. The model answers retry once non-speculative, no model case checks it, and the
+       scoreboard accepts either answer because it judges against the tables after the update.
    * - Store flag on every DTLB port
      - The DTLB honours ``nonspec`` on any port that presents a store, while the specification
        has stores on port 2 only. No test presents a store on ports 0 and 1.
@@ -368,9 +385,34 @@ under Instruction-set simulator cross-check.
 Failing tests
 -------------
 
-No listed test is failing. The ``rst_pulse_*`` tests (dv/tb/tests) first failed on a
-``core_rst_n`` pulse 3 to 5 edges after an earlier reset ended, which the slice missed while it
-left that reset. They pass since the reset sequencer holds such a pulse and runs the slice
+The tests below fail and are listed with status ``known``. Each ran once on its seed in
+``make test TESTS='svadu' JOBS=2``, which passed the other 20 tests of hardware A/D update,
+``dir_svadu_two_faults_cores`` among them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Failure
+   * - ``dir_svadu_two_faults``, ``dir_svadu_two_faults_fetch``, ``dir_svadu_two_faults_both``
+     - The store gets its guest-page fault (code 23), but the load and the fetch get the same
+       guest-page fault with the store's GPA and ``implicit`` 1 (codes 21 and 20) in place of
+       their access fault with reason PMP (codes 5 and 1). The walk is shared (one demand walk),
+       no atomic is sent and every PTE keeps its value, as the model predicts. This is One
+       update fault for each walk, under Weaknesses.
+   * - ``dir_svadu_mismatch_overlap``
+     - Of 128 compare mismatches on core 0, 8 ended at the port in a cycle shared with another,
+       and ``ATOMIC_MISMATCHES`` reads 124. This is Compare mismatches of one cycle
+       counted once, under Weaknesses.
+   * - ``random_svadu_3``
+     - ``ATOMIC_MISMATCHES`` reads 4 on core 0 and 6 on core 2, where the memory model found 5
+       and 7, since the test compares counters 14 and 15 at its end. In a run with ``+trace``
+       the five mismatches of core 0 are walks of core 0 and core 2 racing for one G-stage leaf,
+       and two of them end in cycle 263 (the R of ID 5 and the B of ID 4), the same weakness.
+
+The ``rst_pulse_*`` tests (dv/tb/tests) first failed on a ``core_rst_n`` pulse 3 to 5 edges after
+an earlier reset ended, which the slice missed while it left that reset. They pass since the reset sequencer holds such a pulse and runs the slice
 reset again (Zaragoza-TLB interface, Resets; DR-23).
 
 Checks not run

@@ -27,8 +27,9 @@ dv/tb/tests/zt_napot_base.sv
 dv/tb/tests/zt_dir_napot.sv
 dv/tb/tests/zt_dir_cover_bins.sv
 dv/tb/tests/zt_dir_mixed.sv
-dv/tb/tests/zt_rand_svadu.sv
 dv/tb/tests/zt_svadu_base.sv
+dv/tb/tests/zt_rand_svadu.sv
 dv/tb/tests/zt_dir_svadu.sv
 dv/tb/tests/zt_dir_svadu_cover.sv
+dv/tb/tests/zt_dir_svadu_faults.sv
 dv/tb/tb_cluster.sv
