@@ -31,6 +31,10 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
 
+# Repair hold to a margin above zero, because the routed parasitics of the fast corner take a
+# few picoseconds more than the estimate that the repair after global routing sees
+export HOLD_SLACK_MARGIN = 15
+
 # Slow and fast corners, macros included
 export CORNER = WC
 export CORNERS = WC BC
