@@ -83,7 +83,6 @@ module zt_cluster
   zt_fence_req_t [CORES-1:0] slice_hub_bcast_q;
   logic [CORES-1:0] slice_hub_ack_q;
   zt_slice_pwr_t [CORES-1:0] slice_pwr_status_q;
-  logic [CORES-1:0] slice_hub_idle_q;
   zt_event_t [CORES-1:0] slice_perf_event_q;
 
   // always-on to slice
@@ -110,6 +109,7 @@ module zt_cluster
   zt_core_state_e [CORES-1:0] pwr_hub_state;
   logic [CORES-1:0] pwr_hub_reset;
   logic [CORES-1:0] pwr_hub_commit;
+  logic [CORES-1:0] pwr_hub_idle;
   logic [CORES-1:0] hub_pwr_replay_done;
   logic hub_pwr_busy;
   logic [CORES-1:0] hub_pwr_hold;
@@ -245,7 +245,6 @@ module zt_cluster
       end
     end
 
-    assign slice_hub_idle_q[core] = slice_pwr_status_q[core].idle;
     assign ptw_pmp_req[core] = edge_clamp[core] ? '0 : slice_pmp_req[core];
 
     zt_axi_guard u_axi_guard (
@@ -312,6 +311,7 @@ module zt_cluster
         .pwr_hub_state      (pwr_hub_state[core]),
         .pwr_hub_reset      (pwr_hub_reset[core]),
         .pwr_hub_commit     (pwr_hub_commit[core]),
+        .pwr_hub_idle       (pwr_hub_idle[core]),
         .hub_pwr_busy       (hub_pwr_busy),
         .hub_pwr_replay_done(hub_pwr_replay_done[core]),
         .hub_pwr_hold       (hub_pwr_hold[core]),
@@ -339,7 +339,7 @@ module zt_cluster
       .hub_pwr_busy           (hub_pwr_busy),
       .hub_pwr_hold           (hub_pwr_hold),
       .hub_perf_overflow      (hub_perf_overflow),
-      .slice_hub_idle         (slice_hub_idle_q),
+      .slice_hub_idle         (pwr_hub_idle),
       .guard_hub_discard      (guard_hub_discard),
       .hub_guard_discard_clear(hub_guard_discard_clear),
       .apb_hub_req            (apb_hub_req),

@@ -17,6 +17,7 @@ module zt_pwr
     output zt_core_state_e pwr_hub_state,
     output logic           pwr_hub_reset,
     output logic           pwr_hub_commit,
+    output logic           pwr_hub_idle,
     input  logic           hub_pwr_busy,
     input  logic           hub_pwr_replay_done,
     input  logic           hub_pwr_hold,
@@ -82,6 +83,10 @@ module zt_pwr
   assign woken_report = slice_pwr_status.woken && report_current;
   assign reset_state = rst_pwr_ret_reset ? CS_ASLEEP_OFF : CS_ASLEEP_RET;
 
+  // Report idle only while the guard holds nothing of the slice. An atomic sent before a slice
+  // reset holds the guard after the slice itself reports idle, and sleep waits for it.
+  assign pwr_hub_idle = slice_pwr_status.idle && !guard_pwr_busy;
+
   // Step the core state
   always_comb begin
     state_d = state_q;
@@ -118,7 +123,7 @@ module zt_pwr
           if (slice_pwr_status.bcast_pending) begin
             state_d = CS_AWAKE;
             deny = 1'b1;
-          end else if (slice_pwr_status.idle && !hub_pwr_busy && !guard_pwr_busy) begin
+          end else if (pwr_hub_idle && !hub_pwr_busy) begin
             state_d = target_off_q ? CS_ASLEEP_OFF : CS_ASLEEP_RET;
             accept = 1'b1;
           end

@@ -142,6 +142,7 @@ module zt_hub_formal
         .pwr_hub_state      (pwr_hub_state[core]),
         .pwr_hub_reset      (pwr_hub_reset[core]),
         .pwr_hub_commit     (pwr_hub_commit[core]),
+        .pwr_hub_idle       (),
         .hub_pwr_busy       (hub_pwr_busy),
         .hub_pwr_replay_done(hub_pwr_replay_done[core]),
         .hub_pwr_hold       (hub_pwr_hold[core]),

@@ -20,6 +20,7 @@ module zt_pwr_checker
     input zt_core_state_e state_d,
     input logic           seq_q,
     input logic           pwr_hub_commit,
+    input logic           pwr_hub_idle,
     input logic           hub_pwr_busy,
     input logic           hub_pwr_replay_done,
     input logic           hub_pwr_hold,
@@ -87,6 +88,20 @@ module zt_pwr_checker
       slice_pwr_status.closed && slice_pwr_status.seq == seq_q && slice_pwr_status.idle &&
       !slice_pwr_status.bcast_pending && !hub_pwr_busy && !guard_pwr_busy)
   else $error("sleep accepted with the slice busy, open, with a broadcast pending or an atomic out");
+
+  // Report idle only when neither the slice nor the guard holds the drain
+  a_idle_guard :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      pwr_hub_idle |-> slice_pwr_status.idle && !guard_pwr_busy)
+  else $error("idle reported with the slice busy or an atomic held in the guard");
+
+  // Accept a sleep that waits for nothing but idle once idle is reported
+  a_idle_accepts :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      state_q == CS_DRAINING && req_sync && !rst_pwr_reset && slice_pwr_status.closed &&
+      slice_pwr_status.seq == seq_q && !slice_pwr_status.bcast_pending && !hub_pwr_busy &&
+      pwr_hub_idle |-> (state_d == CS_ASLEEP_RET || state_d == CS_ASLEEP_OFF))
+  else $error("sleep refused while idle is reported");
 
   // Open the ports after a wake only on the slice's report of that wake
   a_wake_report :

@@ -31,6 +31,7 @@ module tb_pwr #(
   zt_core_state_e [CORES-1:0] pwr_hub_state;
   logic [CORES-1:0] pwr_hub_reset;
   logic [CORES-1:0] pwr_hub_commit;
+  logic [CORES-1:0] pwr_hub_idle;
 
   // hub
   logic [CORES-1:0] hub_pwr_replay_done;
@@ -51,7 +52,6 @@ module tb_pwr #(
   zt_fence_req_t [CORES-1:0] slice_hub_bcast_q;
   logic [CORES-1:0] slice_hub_ack_q;
   zt_slice_pwr_t [CORES-1:0] slice_pwr_status_q;
-  logic [CORES-1:0] slice_hub_idle_q;
   logic [CORES-1:0] edge_clamp;
   logic [CORES-1:0] ports_open;
   int sq_count[CORES];
@@ -88,6 +88,7 @@ module tb_pwr #(
         .pwr_hub_state      (pwr_hub_state[core]),
         .pwr_hub_reset      (pwr_hub_reset[core]),
         .pwr_hub_commit     (pwr_hub_commit[core]),
+        .pwr_hub_idle       (pwr_hub_idle[core]),
         .hub_pwr_busy       (hub_pwr_busy),
         .hub_pwr_replay_done(hub_pwr_replay_done[core]),
         .hub_pwr_hold       (hub_pwr_hold[core]),
@@ -97,7 +98,6 @@ module tb_pwr #(
     // Register slice outputs at the always-on edge, clamped as the cluster does
     assign edge_clamp[core] = slice_clamp[core] || pwr_slice_clamp[core];
     assign ports_open[core] = slice_ports_open[core] && pwr_ports_open[core];
-    assign slice_hub_idle_q[core] = slice_pwr_status_q[core].idle;
 
     // Sleep queue state for the checks
     assign sq_count[core] = 32'(u_hub.g_core[core].u_core.count_q);
@@ -134,7 +134,7 @@ module tb_pwr #(
       .hub_pwr_busy           (hub_pwr_busy),
       .hub_pwr_hold           (hub_pwr_hold),
       .hub_perf_overflow      (hub_perf_overflow),
-      .slice_hub_idle         (slice_hub_idle_q),
+      .slice_hub_idle         (pwr_hub_idle),
       .guard_hub_discard      (guard_hub_discard),
       .hub_guard_discard_clear(hub_guard_discard_clear),
       .apb_hub_req            (apb_hub_req),
