@@ -66,6 +66,8 @@ module zt_l2tlb_checker
   logic [ITLB_MQ_DEPTH-1:0] kept_itlb_q;
   zt_mshr_id_t [DTLB_MQ_DEPTH-1:0] kept_dtlb_id_q;
   zt_mshr_id_t [ITLB_MQ_DEPTH-1:0] kept_itlb_id_q;
+  logic [DTLB_MQ_DEPTH-1:0] resent_dtlb_q;
+  logic [ITLB_MQ_DEPTH-1:0] resent_itlb_q;
 
   // Hold the checks off until a reset has been seen, because the start state is random
   /* verilator lint_off PROCASSINIT */
@@ -240,6 +242,20 @@ module zt_l2tlb_checker
     end
   end
 
+  // Hold the tags that a walk was sent again for until their miss is answered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resent_dtlb_q <= '0;
+      resent_itlb_q <= '0;
+    end else begin
+      resent_dtlb_q <= (resent_dtlb_q & ~(l2_dtlb_rsp.valid ? l2_dtlb_rsp.waiters : '0)) |
+          (resend_l3 ? resend_dtlb_l3 : '0);
+      resent_itlb_q <= (resent_itlb_q &
+          ~(l2_itlb_rsp.valid ? l2_itlb_rsp.waiters[ITLB_MQ_DEPTH-1:0] : '0)) |
+          (resend_l3 ? resend_itlb_l3 : '0);
+    end
+  end
+
   // Every miss answered once: an answer names only tags with a miss, and a tag has one miss
   a_answer_once_dtlb :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -264,6 +280,21 @@ module zt_l2tlb_checker
       ((itlb_rsp_d.valid ? itlb_rsp_d.waiters[ITLB_MQ_DEPTH-1:0] : '0) & (kept_itlb_q |
           (resend_l3 ? resend_itlb_l3 : '0))) == '0)
   else $error("zt_l2tlb: a kept waiter answered by the walk that kept it");
+
+  // Keep a waiter once. The walk sent again carries the waiter's access from its start, so a
+  // second keep means that the walker and the L2 disagree on the accesses that take part, and
+  // the MSHR would walk the same page until the watchdog.
+  a_keep_once :
+  assert property (@(posedge clk) disable iff (checks_off)
+      resend_l3 |-> (resend_dtlb_l3 & resent_dtlb_q) == '0 &&
+      (resend_itlb_l3 & resent_itlb_q) == '0)
+  else
+    $error(
+        "zt_l2tlb: MSHR %0d kept DTLB waiters %b and ITLB waiters %b again from the walk sent for them",
+        resend_id_l3,
+        resend_dtlb_l3 & resent_dtlb_q,
+        resend_itlb_l3 & resent_itlb_q
+    );
 
   // Walks are sent again only with update on
   a_resend_update_on :
