@@ -132,7 +132,11 @@ Per-core status
      - power state: 0 AWAKE, 1 DRAINING, 2 ASLEEP_RET, 3 ASLEEP_OFF, 4 REPLAY
    * - 4
      - ``IDLE``
-     - the slice reports idle
+     - the slice reports idle (see `Slice status`_), and the core's AXI guard holds no AW or W
+       beat and waits for no R or B of an atomic, an atomic sent before a slice reset included.
+       A drain waits for both, so the power agent never refuses sleep for a busy slice or an
+       outstanding atomic while ``IDLE`` reads 1. It reads 0 while the slice's outputs are
+       clamped.
    * - 5
      - ``QUEUED``
      - the core has a broadcast accepted and not yet in service
