@@ -42,6 +42,7 @@ module tb_slice_pwr;
   zt_core_state_e agent_state;
   logic agent_reset;
   logic agent_commit;
+  logic agent_idle;
   logic seq_core_rst_n = 1'b1;
   logic seq_core_ret_rst_n = 1'b1;
   logic seq_slice_rst_n;
@@ -190,6 +191,7 @@ module tb_slice_pwr;
       .pwr_hub_state      (agent_state),
       .pwr_hub_reset      (agent_reset),
       .pwr_hub_commit     (agent_commit),
+      .pwr_hub_idle       (agent_idle),
       .hub_pwr_busy       (1'b0),
       .hub_pwr_replay_done(1'b1),
       .hub_pwr_hold       (1'b0),
@@ -591,6 +593,8 @@ module tb_slice_pwr;
 
   // Cycles that core_rst_n stays low in each case
   localparam int unsigned CLOSE_LOW_CYCLES = 12;
+  // Cycles from the last W beat of a stale atomic to its B, enough for a reset and a wake
+  localparam int unsigned STALE_B_CYCLES = 400;
   // Cycles that the slice checker wants between a wake pulse in the slice's register and the freeze
   localparam int unsigned FREEZE_GAP_CYCLES = 2;
 
@@ -871,6 +875,97 @@ module tb_slice_pwr;
     if (guard_busy) fail("guard busy after every atomic is in");
   endtask
 
+  // Leave an atomic behind a core reset, with its B due a set number of cycles after its last W
+  // beat, and wait until the core is awake again
+  task automatic stale_atomic(input logic [AXI_ID_W-1:0] id, input int b_cycles);
+    settle();
+    send_atomic(id, 10, b_cycles);
+    seq_core_rst_n = 1'b0;
+    step(CLOSE_LOW_CYCLES);
+    seq_core_rst_n = 1'b1;
+    settle();
+    if (mem_b_at >= 0) fail("setup: B of the stale atomic came before the core was awake");
+    if (!guard_busy) fail("setup: guard not holding the stale atomic");
+  endtask
+
+  // IDLE follows the guard's hold of a stale atomic, awake and during a drain that waits for it
+  task automatic check_idle_atomic();
+    int held;
+    int slice_idle;
+    int idle_high;
+    int released_at;
+    int rise_at;
+    int drain_at;
+    int answered_at;
+    bit accepted;
+
+    // Stale atomic with the core awake: IDLE stays 0 while the slice reports idle
+    stale_atomic(3'd4, STALE_B_CYCLES);
+    held = 0;
+    slice_idle = 0;
+    idle_high = 0;
+    while (guard_busy && held < STALE_B_CYCLES) begin
+      held++;
+      slice_idle += int'(slice_pwr_status_q.idle);
+      idle_high += int'(agent_idle);
+      step(1);
+    end
+    if (guard_busy) fail("guard still holding after the stale atomic's B was due");
+    if (slice_idle == 0) fail("setup: the slice never reported idle during the hold");
+    if (idle_high != 0) fail($sformatf("IDLE read 1 in %0d of %0d held cycles", idle_high, held));
+    if (!agent_idle) fail("IDLE not 1 in the cycle the guard's hold ended");
+    $display("idle_atomic: awake, guard held %0d cycles with the slice idle in %0d, IDLE 1 in %0d",
+             held, slice_idle, idle_high);
+    $display("idle_atomic: awake, IDLE %0d in the cycle the hold ended", agent_idle);
+
+    // Stale atomic with a sleep request during the hold: no answer and IDLE 0 until the B is in
+    stale_atomic(3'd5, STALE_B_CYCLES);
+    pctl_pwr_req = '{req: 1'b1, state: PWR_RET};
+    held = 0;
+    slice_idle = 0;
+    idle_high = 0;
+    drain_at = -1;
+    answered_at = -1;
+    accepted = 1'b0;
+    while (guard_busy && held < STALE_B_CYCLES) begin
+      held++;
+      if (agent_state == CS_DRAINING && slice_pwr_status_q.closed && drain_at < 0) drain_at = cycle;
+      if (agent_state == CS_DRAINING && slice_pwr_status_q.closed) begin
+        slice_idle += int'(slice_pwr_status_q.idle);
+      end
+      idle_high += int'(agent_idle);
+      if ((pwr_pctl_rsp.accept || pwr_pctl_rsp.deny) && answered_at < 0) answered_at = cycle;
+      step(1);
+    end
+    released_at = cycle;
+    if (drain_at < 0) fail("setup: the drain never reported closed during the hold");
+    if (slice_idle == 0) fail("setup: the closed slice never reported idle during the hold");
+    if (idle_high != 0) fail($sformatf("IDLE read 1 in %0d of %0d held cycles", idle_high, held));
+    if (answered_at >= 0) fail("sleep request answered while the guard held the stale atomic");
+
+    // Hold ended: IDLE 1 in that cycle and the sleep accepted
+    rise_at = agent_idle ? cycle : -1;
+    for (int count = 0; count < 10 && answered_at < 0; count++) begin
+      if (agent_idle && rise_at < 0) rise_at = cycle;
+      if (pwr_pctl_rsp.accept || pwr_pctl_rsp.deny) begin
+        answered_at = cycle;
+        accepted = pwr_pctl_rsp.accept;
+      end
+      step(1);
+    end
+    if (rise_at != released_at) fail($sformatf("IDLE rose %0d cycles after the hold ended",
+                                               rise_at - released_at));
+    if (!accepted) fail("sleep not accepted once the guard's hold ended");
+    while (pctl_pwr_req.req || pwr_pctl_rsp != '0) step(1);
+    if (agent_state != CS_ASLEEP_RET) fail("core not asleep after the accepted request");
+    $display("idle_atomic: drain closed %0d cycles into the hold, slice idle in %0d closed cycles",
+             drain_at - (released_at - held), slice_idle);
+    $display("idle_atomic: IDLE 1 in %0d of %0d held cycles, 1 at the release, accept %0d after it",
+             idle_high, held, answered_at - released_at);
+    settle();
+    if (guard_busy) fail("guard busy after every atomic is in");
+  endtask
+
   initial begin
     string test_name;
     cycle  = 0;
@@ -878,7 +973,8 @@ module tb_slice_pwr;
     pulse_cycle = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "ports";
     $display("tb_slice_pwr: start, test %s", test_name);
-    joined = (test_name == "sync_late") || (test_name == "drain_atomic");
+    joined = (test_name == "sync_late") || (test_name == "drain_atomic") ||
+        (test_name == "idle_atomic");
     step(4);
     rst_n = 1'b1;
     step(8);
@@ -891,6 +987,12 @@ module tb_slice_pwr;
     end
     if (test_name == "drain_atomic") begin
       check_drain_atomic();
+      if (errors == 0) $display("PASS tb_slice_pwr");
+      else $fatal(1, "FAIL tb_slice_pwr: %0d errors", errors);
+      $finish;
+    end
+    if (test_name == "idle_atomic") begin
+      check_idle_atomic();
       if (errors == 0) $display("PASS tb_slice_pwr");
       else $fatal(1, "FAIL tb_slice_pwr: %0d errors", errors);
       $finish;
