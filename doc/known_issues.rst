@@ -307,10 +307,14 @@ Weaknesses
        walk fail.
    * - Late waiters kept without a limit of their own
      - The L2 keeps a waiter whose check fails only on a bit its access may set and sends the walk
-       again. It has no count of its own, so a disagreement between the walker's and the L2's
-       view of which accesses take part would walk the same page over and over, which only the
-       testbench's watchdog would end. No such loop was seen in the L2 unit tests
-       (``random_adue``, ``random_adue_2``) or in the cluster tests of the feature.
+       again. It has no count of its own, so in the design a disagreement between the walker's
+       and the L2's view of which accesses take part would walk the same page over and over. In
+       simulation the L2 checker fails the test at the second keep of one waiter
+       (``a_keep_once``), because the walk sent again carries that waiter's access from its start.
+       The assertion held in every L2 unit test, among them ``random_adue`` and ``random_adue_2``,
+       which send walks again, in the cluster tests of ``make test TESTS=svadu`` and in
+       ``walk_throughput_adue``. A copy of the L2 whose walks sent again carry an empty access set
+       failed it in each of the six L2 unit tests that send walks again.
    * - Compare mismatches without a bound
      - Each compare mismatch reads the PTE again and may send one more atomic, so a walk, and a
        fence that waits for it, is bounded only by how often other agents write that PTE. The
@@ -320,9 +324,6 @@ Weaknesses
        AR of the same ID is presented, even one that is not taken. Its AW ready depends on the
        slice's AR ID through logic, a path from the slice to the always-on region and back whose
        timing was not looked at apart from ``make synth``.
-   * - ``IDLE`` while a stale atomic holds a drain
-     - ``CORE_STATUS.IDLE`` shows the slice's own idle. During a drain that waits for an atomic
-       sent before a slice reset, it can read 1 while the power agent still refuses sleep.
    * - A second G-stage walk for a refused store
      - The walker asks for a written G-stage leaf on the final GPA for any store in the access set,
        even one that the VS stage refuses. Such a store costs one G-stage walk more than needed.
@@ -334,7 +335,8 @@ Weaknesses
        checks the DTLB's answer rule and not the end-to-end result. The mismatch cases run only
        in single-stage Sv39, the Spike cases have no write-only PMP denial (the program's PMP
        cannot express it), and ``dir_svadu_sleep`` meets its atomic with a demand miss, so the
-       drain's wait for an atomic alone is tested only in ``slice_drain_atomic`` (dv/unit/fence).
+       drain's wait for an atomic alone is tested only in ``slice_drain_atomic`` and
+       ``slice_idle_atomic`` (dv/unit/fence).
    * - Compare mismatches of one cycle counted once
      - The walker raises one mismatch event a cycle. Two contexts whose atomics end with a
        mismatch in the same cycle (one taking its R beat and the other its B response in the cycle
@@ -386,6 +388,12 @@ Checks not run
        -12 to 2 and after the wake from 3 on. Every offset of the four tests had its sleep
        accepted, its miss answered and no miss tag open after the wake. Not swept: the ITLB's
        next-page hint and a prefetch MSHR still waiting for a walker context.
+   * - ``IDLE`` during a stale atomic, at the top level
+     - slice_idle_atomic (dv/unit/fence) reads the power agent's idle output, which the cluster
+       connects to ``CORE_STATUS.IDLE``, while an atomic left by a core reset holds the AXI guard,
+       once with the core awake and once during a drain. No cluster test reads ``CORE_STATUS``
+       during such a hold, and the register model checks ``IDLE`` only to be 0 while the core is
+       busy for the testbench.
    * - Port close within the setup time of a clock edge, in the cluster
      - The power agent and the reset sequencer each take the port close through their own
        two-stage synchronizer, so either can see it one cycle late when ``core_rst_n`` falls just
