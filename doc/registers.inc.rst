@@ -263,7 +263,8 @@ write counts on top of the written value. The rules for the pending register are
    * - 15
      - ``ATOMIC_MISMATCHES``
      - AtomicCompare transactions whose old value differed from the compare value, so that the
-       walker read the PTE again
+       walker read the PTE again. Every mismatch counts, also when two atomics end with a
+       mismatch in the same cycle.
 
 Reads per walk of either class are ``DEMAND_READS`` / ``DEMAND_WALKS`` and ``PREFETCH_READS`` /
 ``PREFETCH_WALKS``. A slice event is counted two cycles after the slice raises it, because it is

@@ -15,6 +15,7 @@ module zt_perf
   localparam int unsigned COUNTERS = 16;
   localparam int unsigned INDEX_W = $clog2(COUNTERS);
   localparam int unsigned HIGH_W = PERF_W - APB_DATA_W;
+  localparam int unsigned EVENTS_W = MISMATCH_COUNT_W + 1;
 
   // Counter numbers; counter n is read at offsets 8n (bits 31:0) and 8n + 4 (bits 47:32)
   localparam int unsigned CNT_DEMAND_WALKS = 0;
@@ -48,11 +49,12 @@ module zt_perf
   logic [COUNTERS-1:0][PERF_W-1:0] count_d;
   logic [COUNTERS-1:0] count_en;
   logic [COUNTERS-1:0] bump;
+  logic [MISMATCH_COUNT_W-1:0] mismatches;
   logic [COUNTERS-1:0] load;
   logic [PERF_W-1:0] load_value;
   logic [COUNTERS-1:0] load_q;
   logic [PERF_W-1:0] load_value_q;
-  logic load_bump_q;
+  logic [MISMATCH_COUNT_W-1:0] load_bump_q;
   logic count_enable_q;
   zt_pref_cfg_t cfg_q;
   logic [1:0] level_q;
@@ -107,8 +109,11 @@ module zt_perf
     bump[CNT_FENCES] = slice_perf_event.fence_done;
     bump[CNT_WALKS_KILLED] = slice_perf_event.walk_killed;
     bump[CNT_ATOMICS] = slice_perf_event.atomic;
-    bump[CNT_ATOMIC_MISMATCHES] = slice_perf_event.atomic_mismatch;
+    bump[CNT_ATOMIC_MISMATCHES] = |slice_perf_event.atomic_mismatch;
   end
+
+  // The walker can end several compare mismatches in one cycle, so that counter adds a count
+  assign mismatches = count_enable_q ? slice_perf_event.atomic_mismatch : '0;
 
   // Decode the offset
   always_comb begin
@@ -218,19 +223,23 @@ module zt_perf
   always_ff @(posedge clk) begin
     if (|load) begin
       load_value_q <= load_value;
-      load_bump_q  <= count_enable_q && (|(load & bump));
+      if (load[CNT_ATOMIC_MISMATCHES]) load_bump_q <= mismatches;
+      else load_bump_q <= MISMATCH_COUNT_W'(count_enable_q && (|(load & bump)));
     end
   end
 
   // Count, with a clear taking priority over the events of its cycle and a load counting them
   always_comb begin
     for (int n = 0; n < COUNTERS; n++) begin
-      logic [1:0] events;
-      events = {1'b0, load_bump_q} + {1'b0, count_enable_q && bump[n]};
+      logic [EVENTS_W-1:0] now;
+      logic [EVENTS_W-1:0] events;
+      if (n == CNT_ATOMIC_MISMATCHES) now = EVENTS_W'(mismatches);
+      else now = EVENTS_W'(count_enable_q && bump[n]);
+      events = EVENTS_W'(load_bump_q) + now;
       count_en[n] = clear || load_q[n] || (count_enable_q && bump[n]);
       if (clear) count_d[n] = '0;
       else if (load_q[n]) count_d[n] = load_value_q + PERF_W'(events);
-      else count_d[n] = count_q[n] + PERF_W'(count_enable_q && bump[n]);
+      else count_d[n] = count_q[n] + PERF_W'(now);
     end
   end
 

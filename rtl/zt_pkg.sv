@@ -33,6 +33,7 @@ package zt_pkg;
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
   localparam int unsigned PERF_W = 48;
+  localparam int unsigned MISMATCH_COUNT_W = 2;
 
   // Parameter defaults and ranges
   localparam int unsigned CORES_DEFAULT = 4;
@@ -583,7 +584,7 @@ package zt_pkg;
     logic walk_killed;
     logic [1:0] throttle;
     logic atomic;
-    logic atomic_mismatch;
+    logic [MISMATCH_COUNT_W-1:0] atomic_mismatch;
   } zt_event_t;
 
   // Size of a page in 4 KiB pages, as a VPN mask of the bits above the page

@@ -109,7 +109,7 @@ module zt_slice
   logic ptw_event_prefetch_read;
   logic ptw_event_killed;
   logic ptw_event_atomic;
-  logic ptw_event_atomic_mismatch;
+  logic [MISMATCH_COUNT_W-1:0] ptw_event_atomic_mismatch;
   logic fence_event_done;
   zt_event_t slice_event_d;
 

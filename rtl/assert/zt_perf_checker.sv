@@ -62,16 +62,18 @@ module zt_perf_checker
   ) && hub_perf_req.valid && hub_perf_req.write && hub_perf_req.offset[2] == 1'b0)
   else $error("zt_perf: counter load without a lower-half write");
 
-  // Counters only move up by one, to zero on a clear, or to the loaded value plus its events
-  // A load reaches its counter a cycle after the write, with the events of both cycles.
+  // Counters only move up by their step, to zero on a clear, or to the loaded value plus its
+  // events. The mismatch counter's step is a whole count of the cycle's mismatches. A load
+  // reaches its counter a cycle after the write, with the events of both cycles.
   for (genvar n = 0; n < 16; n++) begin : g_counter
+    localparam logic [PERF_W-1:0] STEP_MAX = (n == 15) ? PERF_W'(2 ** MISMATCH_COUNT_W - 1) :
+        PERF_W'(1);
+
     a_counter_step :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        !load_q[n] |=> (count_q[n] == $past(
+        !load_q[n] |=> ((count_q[n] - $past(
         count_q[n]
-    )) || (count_q[n] == $past(
-        count_q[n]
-    ) + 1) || ($past(
+    )) <= STEP_MAX) || ($past(
         clear
     ) && count_q[n] == '0))
     else $error("zt_perf: counter %0d jumped", n);
@@ -80,7 +82,7 @@ module zt_perf_checker
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         load[n] ##1 !clear |=> (count_q[n] - $past(
         load_value, 2
-    )) <= PERF_W'(2))
+    )) <= 2 * STEP_MAX)
     else $error("zt_perf: counter %0d load gave %h", n, count_q[n]);
 
     a_counter_clear :

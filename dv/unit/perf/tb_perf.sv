@@ -110,8 +110,14 @@ module tb_perf;
     bump[12] = slice_perf_event.fence_done;
     bump[13] = slice_perf_event.walk_killed;
     bump[14] = slice_perf_event.atomic;
-    bump[15] = slice_perf_event.atomic_mismatch;
+    bump[15] = |slice_perf_event.atomic_mismatch;
     return bump;
+  endfunction
+
+  // Amount a counter adds in the cycle: counter 15 adds every mismatch of the cycle
+  function automatic logic [PERF_W-1:0] model_amount(input int n, input logic [COUNTERS-1:0] bump);
+    if (n == 15) return PERF_W'(slice_perf_event.atomic_mismatch);
+    return PERF_W'(bump[n]);
   endfunction
 
   // Answer of one access, and the register updates it makes
@@ -223,8 +229,9 @@ module tb_perf;
       end
       for (int n = 0; n < COUNTERS; n++) begin
         if (clear) model_count[n] = '0;
-        else if (model_load_index == n) model_count[n] = model_load_value + PERF_W'(enable_before && bump[n]);
-        else if (enable_before && bump[n]) model_count[n] = model_count[n] + 1;
+        else if (model_load_index == n)
+          model_count[n] = model_load_value + (enable_before ? model_amount(n, bump) : '0);
+        else if (enable_before) model_count[n] = model_count[n] + model_amount(n, bump);
       end
       if (clear) begin
         model_hold_valid = 1'b0;
@@ -252,7 +259,8 @@ module tb_perf;
       value.walk_killed |= ($urandom_range(99) < event_rate);
       if (atomic_events) begin
         value.atomic |= ($urandom_range(99) < event_rate);
-        value.atomic_mismatch |= value.atomic && ($urandom_range(99) < event_rate);
+        if (value.atomic && ($urandom_range(99) < event_rate))
+          value.atomic_mismatch = MISMATCH_COUNT_W'($urandom_range(1, 2));
       end
       value.throttle = 2'($urandom_range(3));
       hub_perf_overflow = ($urandom_range(99) < event_rate);
@@ -546,6 +554,14 @@ module tb_perf;
     end
   endtask
 
+  // Raise a mismatch count for one cycle
+  task automatic pulse_mismatches(input int count);
+    @(posedge clk);
+    #1 forced_event.atomic_mismatch = MISMATCH_COUNT_W'(count);
+    @(posedge clk);
+    #1 forced_event = '0;
+  endtask
+
   task automatic expect_pair(input int index, input logic [PERF_W-1:0] expected, input string what);
     logic [PERF_W-1:0] value;
     read_pair(index, value);
@@ -588,6 +604,60 @@ module tb_perf;
     write(REG_CTRL, 32'h0000_0103);
     expect_pair(14, 48'd0, "ATOMICS after CLEAR");
     expect_pair(15, 48'd0, "ATOMIC_MISMATCHES after CLEAR");
+  endtask
+
+  // Several compare mismatches in one cycle: each adds to counter 15, with COUNT_ENABLE, a
+  // carry, a lower-half write in the same cycle and random counts
+  task automatic test_mismatch_count();
+    logic [PERF_W-1:0] value;
+
+    $display("mismatch_count: 4 cycles of 2 mismatches and 3 of 1");
+    for (int n = 0; n < 4; n++) pulse_mismatches(2);
+    for (int n = 0; n < 3; n++) pulse_mismatches(1);
+    pulse_mismatches(2);
+    repeat (4) @(negedge clk);
+    expect_pair(15, 48'd13, "ATOMIC_MISMATCHES after 13 mismatches in 5 cycles");
+    expect_pair(14, 48'd0, "ATOMICS after mismatches alone");
+
+    write(REG_CTRL, 32'h0000_0100);
+    pulse_mismatches(2);
+    repeat (4) @(negedge clk);
+    expect_pair(15, 48'd13, "ATOMIC_MISMATCHES with COUNT_ENABLE 0");
+    write(REG_CTRL, CTRL_RESET);
+
+    preload(15, 48'h0000_FFFF_FFFF);
+    pulse_mismatches(2);
+    repeat (4) @(negedge clk);
+    expect_pair(15, 48'h0001_0000_0001, "ATOMIC_MISMATCHES preloaded below a carry");
+
+    $display("mismatch_count: a lower-half write in the cycle of 2 mismatches");
+    write(8'(8 * 15 + 4), 32'h0000_0012);
+    @(posedge clk);
+    #1 forced_event.atomic_mismatch = MISMATCH_COUNT_W'(2);
+    @(negedge clk);
+    hub_perf_req = '{valid: 1'b1, write: 1'b1, offset: 8'(8 * 15), wdata: 32'h0000_0100, strb: 4'hF};
+    @(posedge clk);
+    #1 forced_event = '0;
+    @(negedge clk);
+    hub_perf_req = '0;
+    repeat (4) @(negedge clk);
+    read_pair(15, value);
+    $display("mismatch_count: counter 15 reads %012h", value);
+    if (value != 48'h0012_0000_0102)
+      fail($sformatf("write of 0x0012_0000_0100 with 2 mismatches reads %012h, expected 001200000102",
+                     value));
+
+    $display("mismatch_count: random counts of 1 and 2 against the model");
+    atomic_events = 1;
+    event_rate = 40;
+    for (int round = 0; round < 10; round++) begin
+      repeat ($urandom_range(10, 200)) @(negedge clk);
+      read_all();
+    end
+    event_rate = 0;
+    atomic_events = 0;
+    repeat (4) @(negedge clk);
+    read_all();
   endtask
 
   // Reset in mid-traffic, with an access in the first cycle after reset
@@ -639,6 +709,7 @@ module tb_perf;
     else if (test_name == "reset") test_reset();
     else if (test_name == "load") test_load();
     else if (test_name == "atomics") test_atomics();
+    else if (test_name == "mismatch_count") test_mismatch_count();
     else $fatal(1, "unknown test %s", test_name);
 
     repeat (4) @(negedge clk);
