@@ -52,7 +52,7 @@ module zt_ptw
     output logic ptw_event_prefetch_read,
     output logic ptw_event_killed,
     output logic ptw_event_atomic,
-    output logic ptw_event_atomic_mismatch
+    output logic [MISMATCH_COUNT_W-1:0] ptw_event_atomic_mismatch
 );
   localparam int unsigned PREF_FREE_MIN = 3;
   localparam int unsigned COUNT_W = $clog2(WALK_CTX + 1);
@@ -84,7 +84,6 @@ module zt_ptw
   logic [WALK_CTX-1:0][1:0] kills_q;
   logic [WALK_CTX-1:0] protect;
   logic [WALK_CTX-1:0] promote_hit;
-  logic [WALK_CTX-1:0] ctx_atomic;
 
   logic ready_q;
   logic pref_ready_q;
@@ -97,32 +96,27 @@ module zt_ptw
   logic req_nested;
 
   logic beat_valid_q;
-  logic beat_atomic_q;
   logic arrive_atomic;
   logic [WALK_CTX-1:0] resume_request;
   logic replay_load;
   logic [CTX_W-1:0] replay_index;
   zt_axi_r_t replay_r;
   walk_ctx_t replay_walk;
-  logic beat_matches;
-  logic b_valid_q;
-  zt_axi_b_t b_q;
-  logic [WALK_CTX-1:0] write_request;
   logic write_check_valid;
   logic [CTX_W-1:0] write_check_index;
+  logic [PA_W-1:0] write_check_addr;
   logic write_answer_valid;
   logic [CTX_W-1:0] write_answer_index;
-  logic [WALK_CTX-1:0] aw_request;
   logic aw_load;
   logic [CTX_W-1:0] aw_index;
   logic aw_handshake;
-  logic [WALK_CTX-1:0] mismatch;
+  logic [WALK_CTX-1:0] atomic_done;
+  logic [WALK_CTX-1:0] atomic_matched;
+  logic [WALK_CTX-1:0] atomic_error;
+  logic [MISMATCH_COUNT_W-1:0] mismatch_count;
   logic event_atomic_q;
-  logic event_mismatch_q;
-  // RLAST is left to the checker
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MISMATCH_COUNT_W-1:0] event_mismatch_q;
   zt_axi_r_t beat_r_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic beat_valid;
   logic [CTX_W-1:0] beat_index;
   logic [CTX_W-1:0] arrive_index;
@@ -199,7 +193,6 @@ module zt_ptw
       ctx_drop[i] = ctx_q[i].drop;
       ctx_waiting[i] = (ctx_q[i].state == CTX_ARQ);
       ctx_addr[i] = ctx_q[i].addr;
-      ctx_atomic[i] = (ctx_q[i].state == CTX_ATOMIC);
       promote_hit[i] = l2_ptw_promote.valid && !ctx_idle[i] &&
           (ctx_q[i].mshr == l2_ptw_promote.mshr);
     end
@@ -372,16 +365,10 @@ module zt_ptw
   // path from the bus through the decode into the contexts has no margin. The old value of an
   // atomic is registered the same way and only compared.
   assign arrive_index = CTX_W'(mem_ptw_r.id);
-  assign arrive_atomic = ctx_atomic[arrive_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_valid_q <= 1'b0;
-      beat_atomic_q <= 1'b0;
-    end else begin
-      beat_valid_q <= (mem_ptw_rvalid && !arrive_atomic) || replay_load;
-      beat_atomic_q <= mem_ptw_rvalid && arrive_atomic;
-    end
+    if (!rst_n) beat_valid_q <= 1'b0;
+    else beat_valid_q <= (mem_ptw_rvalid && !arrive_atomic) || replay_load;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -397,20 +384,6 @@ module zt_ptw
     if (!rst_n) beat_ctx_q <= '0;
     else if (mem_ptw_rvalid) beat_ctx_q <= ctx_q[arrive_index];
     else if (replay_load) beat_ctx_q <= replay_walk;
-  end
-
-  // Compare the old value of an atomic with the value it expected
-  assign beat_matches = (beat_r_q.data == atomic_compare(ctx_q[beat_index]));
-
-  // Register B of an atomic
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) b_valid_q <= 1'b0;
-    else b_valid_q <= mem_ptw_bvalid;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) b_q <= '0;
-    else if (mem_ptw_bvalid) b_q <= mem_ptw_b;
   end
 
   // Decode the registered beat of one context
@@ -510,19 +483,39 @@ module zt_ptw
   // Check and issue the read of a finished step
   assign check_valid = step_valid && (step_walk_d.state == CTX_PMP) && !ctx_cancel[step_index];
 
-  // Check an atomic's address for a write in a cycle without a step, and send the atomic. A
-  // context killed now waits for its mark.
-  always_comb begin
-    for (int i = 0; i < WALK_CTX; i++) begin
-      write_request[i] = (ctx_q[i].state == CTX_WRITE_PMP) && !ctx_cancel[i] && !kill_hit[i];
-      aw_request[i] = (ctx_q[i].state == CTX_AWQ) && !ctx_cancel[i] && !kill_hit[i];
-    end
-    write_check_index = '0;
-    for (int i = WALK_CTX - 1; i >= 0; i--) begin
-      if (write_request[i]) write_check_index = CTX_W'(i);
-    end
-    write_check_valid = (|write_request) && !step_valid;
-  end
+  // Check and send the atomics, and track their R and B
+  zt_ptw_atomic #(
+      .WALK_CTX(WALK_CTX)
+  ) u_atomic (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctx_q            (ctx_q),
+      .ctx_cancel       (ctx_cancel),
+      .ctx_kill         (kill_hit),
+      .step_valid       (step_valid),
+      .write_check_valid(write_check_valid),
+      .write_check_index(write_check_index),
+      .write_check_addr (write_check_addr),
+      .aw_load          (aw_load),
+      .aw_index         (aw_index),
+      .aw_handshake     (aw_handshake),
+      .mem_ptw_rvalid   (mem_ptw_rvalid),
+      .arrive_id        (mem_ptw_r.id),
+      .arrive_atomic    (arrive_atomic),
+      .beat_r           (beat_r_q),
+      .mem_ptw_bvalid   (mem_ptw_bvalid),
+      .mem_ptw_b        (mem_ptw_b),
+      .atomic_done      (atomic_done),
+      .atomic_matched   (atomic_matched),
+      .atomic_error     (atomic_error),
+      .mismatch_count   (mismatch_count),
+      .ptw_mem_awvalid  (ptw_mem_awvalid),
+      .mem_ptw_awready  (mem_ptw_awready),
+      .ptw_mem_aw       (ptw_mem_aw),
+      .ptw_mem_wvalid   (ptw_mem_wvalid),
+      .mem_ptw_wready   (mem_ptw_wready),
+      .ptw_mem_w        (ptw_mem_w)
+  );
 
   zt_ptw_issue #(
       .WALK_CTX(WALK_CTX)
@@ -534,7 +527,7 @@ module zt_ptw
       .check_addr     (step_walk_d.addr),
       .write_check_valid   (write_check_valid),
       .write_check_index   (write_check_index),
-      .write_check_addr    (atomic_address(ctx_q[write_check_index])),
+      .write_check_addr    (write_check_addr),
       .ctx_waiting    (ctx_waiting),
       .ctx_cancel     (ctx_cancel),
       .ctx_kill       (kill_hit),
@@ -550,24 +543,11 @@ module zt_ptw
       .ar_index       (ar_index),
       .ar_handshake   (ar_handshake),
       .ar_prefetch    (ar_prefetch),
-      .aw_request     (aw_request),
-      .aw_load        (aw_load),
-      .aw_index       (aw_index),
-      .aw_addr        (atomic_address(ctx_q[aw_index])),
-      .aw_compare     (atomic_compare(ctx_q[aw_index])),
-      .aw_swap        (atomic_swap(ctx_q[aw_index])),
-      .aw_handshake   (aw_handshake),
       .ptw_pmp_req    (ptw_pmp_req),
       .pmp_ptw_rsp    (pmp_ptw_rsp),
       .ptw_mem_arvalid(ptw_mem_arvalid),
       .mem_ptw_arready(mem_ptw_arready),
-      .ptw_mem_ar     (ptw_mem_ar),
-      .ptw_mem_awvalid(ptw_mem_awvalid),
-      .mem_ptw_awready(mem_ptw_awready),
-      .ptw_mem_aw     (ptw_mem_aw),
-      .ptw_mem_wvalid (ptw_mem_wvalid),
-      .mem_ptw_wready (mem_ptw_wready),
-      .ptw_mem_w      (ptw_mem_w)
+      .ptw_mem_ar     (ptw_mem_ar)
   );
 
   // Return one finished walk per cycle
@@ -693,10 +673,6 @@ module zt_ptw
             ctx_d[i].state = CTX_WRITE_CHECK;
           end else if ((ctx_q[i].state == CTX_AWQ) && aw_load && (aw_index == CTX_W'(i))) begin
             ctx_d[i].state = CTX_ATOMIC;
-            ctx_d[i].atomic_r = 1'b0;
-            ctx_d[i].atomic_b = 1'b0;
-            ctx_d[i].atomic_matched = 1'b0;
-            ctx_d[i].atomic_error = 1'b0;
           end
         end
         CTX_WRITE_CHECK: begin
@@ -715,20 +691,10 @@ module zt_ptw
           end
         end
         CTX_ATOMIC: begin
-          // A killed walk lets its atomic finish before it restarts
-          if (beat_atomic_q && (beat_index == CTX_W'(i))) begin
-            ctx_d[i].atomic_r = 1'b1;
-            ctx_d[i].atomic_matched = beat_matches;
-            ctx_d[i].atomic_error = ctx_q[i].atomic_error || beat_r_q.resp[1];
-          end
-          if (b_valid_q && (CTX_W'(b_q.id) == CTX_W'(i))) begin
-            ctx_d[i].atomic_b = 1'b1;
-            ctx_d[i].atomic_error = ctx_d[i].atomic_error || b_q.resp[1];
-          end
-          if (ctx_q[i].atomic_r && ctx_q[i].atomic_b) begin
+          if (atomic_done[i]) begin
             if (ctx_q[i].restart) ctx_d[i] = restart_walk(ctx_q[i]);
             else if (ctx_q[i].drop) ctx_d[i] = finish_fault(ctx_q[i], EXC_ACCESS, RSN_NONE);
-            else ctx_d[i] = finish_atomic(ctx_q[i]);
+            else ctx_d[i] = finish_atomic(ctx_q[i], atomic_matched[i], atomic_error[i]);
           end
         end
         default: ctx_d[i].state = CTX_IDLE;
@@ -749,8 +715,6 @@ module zt_ptw
 
       if (promote_hit[i] && l2_ptw_promote.promote) ctx_d[i].prefetch = 1'b0;
       if (promote_hit[i]) ctx_d[i].access = ctx_d[i].access | l2_ptw_promote.access;
-      mismatch[i] = (ctx_q[i].state == CTX_ATOMIC) && ctx_q[i].atomic_r && ctx_q[i].atomic_b &&
-          !ctx_q[i].atomic_error && !ctx_q[i].atomic_matched;
 
       // Let the PMP answer and the AR grant select last, because both arrive late in the cycle
       answer_take[i] = answer_valid && (answer_index == CTX_W'(i)) &&
@@ -815,7 +779,7 @@ module zt_ptw
       event_prefetch_read_q <= 1'b0;
       event_killed_q <= 1'b0;
       event_atomic_q <= 1'b0;
-      event_mismatch_q <= 1'b0;
+      event_mismatch_q <= '0;
     end else begin
       event_demand_walk_q <= req_accept && !req_prefetch;
       event_prefetch_walk_q <= req_accept && req_prefetch;
@@ -823,7 +787,7 @@ module zt_ptw
       event_prefetch_read_q <= ar_handshake && ar_prefetch;
       event_killed_q <= (|kill_hit) || (req_accept && req_killed);
       event_atomic_q <= aw_handshake;
-      event_mismatch_q <= |mismatch;
+      event_mismatch_q <= mismatch_count;
     end
   end
 

@@ -1,4 +1,4 @@
-// Walker PMP check, AR issue and atomic issue
+// Walker PMP check and AR issue
 
 module zt_ptw_issue
   import zt_pkg::*;
@@ -40,29 +40,12 @@ module zt_ptw_issue
     output logic             ar_handshake,
     output logic             ar_prefetch,
 
-    // atomic grant; the address and values are those of the granted context
-    input  logic [WALK_CTX-1:0] aw_request,
-    output logic                aw_load,
-    output logic [   CTX_W-1:0] aw_index,
-    input  logic [    PA_W-1:0] aw_addr,
-    input  logic [   PTE_W-1:0] aw_compare,
-    input  logic [   PTE_W-1:0] aw_swap,
-    output logic                aw_handshake,
-
     // PMP/PMA check and AXI AR channel
     output zt_pmp_req_t ptw_pmp_req,
     input  zt_pmp_rsp_t pmp_ptw_rsp,
     output logic        ptw_mem_arvalid,
     input  logic        mem_ptw_arready,
-    output zt_axi_ar_t  ptw_mem_ar,
-
-    // AXI5 AW and W channels
-    output logic       ptw_mem_awvalid,
-    input  logic       mem_ptw_awready,
-    output zt_axi_aw_t ptw_mem_aw,
-    output logic       ptw_mem_wvalid,
-    input  logic       mem_ptw_wready,
-    output zt_axi_w_t  ptw_mem_w
+    output zt_axi_ar_t  ptw_mem_ar
 );
 
   localparam logic [2:0] AXI_SIZE_8B = 3'd3;
@@ -85,13 +68,6 @@ module zt_ptw_issue
   logic       [    PA_W-1:0] write_check_addr_q;
   logic                      write_answer_valid_q;
   logic       [   CTX_W-1:0] write_answer_index_q;
-  logic                      awvalid_q;
-  zt_axi_aw_t                aw_q;
-  logic                      wvalid_q;
-  logic                      w_second_q;
-  logic       [   PTE_W-1:0] w_compare_q;
-  logic       [   PTE_W-1:0] w_swap_q;
-  logic                      w_handshake;
 
   // Check the PTE address, answer one cycle later
   always_ff @(posedge clk or negedge rst_n) begin
@@ -209,62 +185,5 @@ module zt_ptw_issue
   assign ptw_mem_arvalid = arvalid_q;
   assign ptw_mem_ar = ar_q;
   assign ar_prefetch = ar_prefetch_q;
-
-  // Send one atomic at a time: AW and both W beats leave on their own handshakes, and the
-  // next atomic loads once all three are out
-  always_comb begin
-    aw_index = '0;
-    for (int i = WALK_CTX - 1; i >= 0; i--) begin
-      if (aw_request[i]) aw_index = CTX_W'(i);
-    end
-  end
-
-  assign aw_load = (|aw_request) && !awvalid_q && !wvalid_q;
-  assign aw_handshake = awvalid_q && mem_ptw_awready;
-  assign w_handshake = wvalid_q && mem_ptw_wready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      awvalid_q  <= 1'b0;
-      wvalid_q   <= 1'b0;
-      w_second_q <= 1'b0;
-    end else if (aw_load) begin
-      awvalid_q  <= 1'b1;
-      wvalid_q   <= 1'b1;
-      w_second_q <= 1'b0;
-    end else begin
-      if (aw_handshake) awvalid_q <= 1'b0;
-      if (w_handshake) begin
-        w_second_q <= 1'b1;
-        if (w_second_q) wvalid_q <= 1'b0;
-      end
-    end
-  end
-
-  // WRAP keeps both beats in the 16-byte block of the PTE when it sits in the upper half
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_q <= '0;
-      w_compare_q <= '0;
-      w_swap_q <= '0;
-    end else if (aw_load) begin
-      aw_q.id <= AXI_ID_W'(aw_index);
-      aw_q.addr <= aw_addr;
-      aw_q.len <= 8'd1;
-      aw_q.size <= AXI_SIZE_8B;
-      aw_q.burst <= aw_addr[3] ? AXI_BURST_WRAP : AXI_BURST_INCR;
-      aw_q.prot <= AXI_PROT_PRIV_DATA;
-      aw_q.atop <= AXI_ATOP_COMPARE;
-      w_compare_q <= aw_compare;
-      w_swap_q <= aw_swap;
-    end
-  end
-
-  assign ptw_mem_awvalid = awvalid_q;
-  assign ptw_mem_aw = aw_q;
-  assign ptw_mem_wvalid = wvalid_q;
-  assign ptw_mem_w.data = w_second_q ? w_swap_q : w_compare_q;
-  assign ptw_mem_w.strb = '1;
-  assign ptw_mem_w.last = w_second_q;
 
 endmodule

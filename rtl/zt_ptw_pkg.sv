@@ -83,10 +83,6 @@ package zt_ptw_pkg;
     logic             update_a;
     logic             update_d;
     zt_access_set_t   update_need;
-    logic             atomic_r;
-    logic             atomic_b;
-    logic             atomic_matched;
-    logic             atomic_error;
     logic             gleaf_valid;
     logic [1:0]       gleaf_level;
     logic [PA_W-1:0]  gleaf_addr;
@@ -315,8 +311,6 @@ package zt_ptw_pkg;
     next.restart = 1'b0;
     next.decided = 1'b0;
     next.g_write = 1'b0;
-    next.atomic_r = 1'b0;
-    next.atomic_b = 1'b0;
     next.gleaf_valid = 1'b0;
     next.update_failed = '0;
     next.update_fault = '0;
@@ -653,21 +647,20 @@ package zt_ptw_pkg;
 
   // Finish an atomic once R and B are both in: go on with the swapped PTE, fault the accesses
   // that needed it after an error, or read the PTE again after a compare mismatch
-  function automatic walk_ctx_t finish_atomic(input walk_ctx_t walk);
+  function automatic walk_ctx_t finish_atomic(input walk_ctx_t walk, input logic matched,
+                                              input logic error);
     walk_ctx_t next;
     next = walk;
-    next.atomic_r = 1'b0;
-    next.atomic_b = 1'b0;
-    if (walk.atomic_error) begin
+    if (error) begin
       return fail_update(next, walk.update_need, make_fault(EXC_ACCESS, RSN_BUS_ERROR, '0, 1'b0));
     end
-    if (walk.atomic_matched && walk.update_gleaf) begin
+    if (matched && walk.update_gleaf) begin
       next.gleaf_pte = atomic_swap(walk);
       next.gleaf_perm = zt_perm_t'(next.gleaf_pte[7:1]);
       next.state = CTX_DECIDE;
       return next;
     end
-    if (walk.atomic_matched) begin
+    if (matched) begin
       next.pte = atomic_swap(walk);
       return resume_leaf(next);
     end

@@ -20,6 +20,7 @@ rtl/assert/zt_l2tlb_drain_checker.sv
 rtl/assert/zt_ptw_kill_track.sv
 rtl/assert/zt_ptw_checker.sv
 rtl/assert/zt_ptw_issue_checker.sv
+rtl/assert/zt_ptw_atomic_checker.sv
 rtl/assert/zt_wcache_checker.sv
 rtl/assert/zt_fence_checker.sv
 rtl/assert/zt_axi_guard_checker.sv

@@ -200,9 +200,9 @@ module zt_ptw_formal
                 !u_ptw.ctx_q[i].g_write);
         assert ((u_ptw.ctx_q[i].update_failed == '0) && (u_ptw.ctx_q[i].update_fault == '0));
       end
-      assert (!u_ptw.beat_atomic_q && !u_ptw.b_valid_q);
+      assert (!u_ptw.u_atomic.beat_atomic_q && !u_ptw.u_atomic.b_valid_q);
       assert (!u_ptw.u_issue.write_check_valid_q && !u_ptw.u_issue.write_answer_valid_q);
-      assert (!u_ptw.u_issue.awvalid_q && !u_ptw.u_issue.wvalid_q);
+      assert (!u_ptw.u_atomic.awvalid_q && !u_ptw.u_atomic.wvalid_q);
     end
   end
 

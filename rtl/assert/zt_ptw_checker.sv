@@ -372,17 +372,10 @@ module zt_ptw_checker
         read_open_q[i] |-> ctx_q[i].state == CTX_READ)
     else $error("read of walk context %0d open outside READ", i);
 
-    // R and B both before the context moves on
     a_atomic_in_atomic_state :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         atomic_open_q[i] |-> ctx_q[i].state == CTX_ATOMIC)
     else $error("atomic of walk context %0d open outside ATOMIC", i);
-
-    a_atomic_waits_r_and_b :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        ctx_q[i].state == CTX_ATOMIC && !(ctx_q[i].atomic_r && ctx_q[i].atomic_b) |=>
-            ctx_q[i].state == CTX_ATOMIC)
-    else $error("walk context %0d left ATOMIC before R and B", i);
   end
 
   // Hold every read, step and PMP answer in flight against a context waiting for it

@@ -163,8 +163,8 @@ These modules stay modules through synthesis and layout (`SYNTH_KEEP_MODULES` in
 
 - the units `zt_slice`, `zt_dtlb`, `zt_itlb`, `zt_l2tlb`, `zt_ptw`, `zt_fence`, `zt_pref`,
   `zt_hub`, `zt_axi_guard`, `zt_perf`, `zt_pwr` and `zt_slice_rst`;
-- the walker's parts `zt_ptw_step`, `zt_ptw_beat`, `zt_ptw_pte_decode`, `zt_wcache` and
-  `zt_ptw_issue`;
+- the walker's parts `zt_ptw_step`, `zt_ptw_beat`, `zt_ptw_pte_decode`, `zt_wcache`,
+  `zt_ptw_issue` and `zt_ptw_atomic`;
 - the reset synchronizer `zt_rst_sync`.
 
 Each keeps the ports of its text and is built with the timing of the whole design. The layout
