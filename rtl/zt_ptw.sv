@@ -60,6 +60,16 @@ module zt_ptw
 
   walk_ctx_t [WALK_CTX-1:0] ctx_q;
   walk_ctx_t [WALK_CTX-1:0] ctx_d;
+  walk_ctx_t [WALK_CTX-1:0] early_d;
+  walk_ctx_t [WALK_CTX-1:0] answer_pass;
+  walk_ctx_t [WALK_CTX-1:0] answer_deny;
+  walk_ctx_t step_next;
+  walk_ctx_t beat_next;
+  logic [WALK_CTX-1:0] alloc_take;
+  logic [WALK_CTX-1:0] step_take;
+  logic [WALK_CTX-1:0] beat_take;
+  logic [WALK_CTX-1:0] answer_allow_walk;
+  logic [WALK_CTX-1:0] ctx_leaving;
   logic [WALK_CTX-1:0] ctx_en;
   logic [WALK_CTX-1:0] ctx_idle;
   logic [WALK_CTX-1:0] ctx_demand;
@@ -602,132 +612,138 @@ module zt_ptw
 
   assign ptw_l2_rsp = rsp_q;
 
-  // Advance every context
+  // Finish the shared step and beat results, and walk a fault again without the walk caches
+  // when a cache hit led to it
+  always_comb begin
+    step_next = step_walk_d;
+    if (retry_wanted(step_walk_d)) step_next = retry_uncached(step_walk_d);
+    beat_next = beat_walk_d;
+    if (retry_wanted(beat_walk_d)) beat_next = retry_uncached(beat_walk_d);
+  end
+
+  // Advance every context. The step result, the beat, the PMP answer and the AR grant are
+  // selected after the transitions that wait on none of them, each over only the fields it
+  // changes, because all four arrive late in the cycle.
   always_comb begin
     for (int i = 0; i < WALK_CTX; i++) begin
-      ctx_d[i] = ctx_q[i];
+      alloc_take[i] = req_accept && (alloc_index == CTX_W'(i));
+      step_take[i] = (ctx_q[i].state == CTX_LOOK) && step_valid && (step_index == CTX_W'(i)) &&
+          !ctx_cancel[i];
+      beat_take[i] = (ctx_q[i].state == CTX_READ) && beat_valid && (beat_index == CTX_W'(i));
+      answer_take[i] = !ctx_cancel[i] &&
+          (((ctx_q[i].state == CTX_PMP) && answer_valid && (answer_index == CTX_W'(i))) ||
+           ((ctx_q[i].state == CTX_WRITE_CHECK) && write_answer_valid &&
+            (write_answer_index == CTX_W'(i))));
+      ctx_leaving[i] = (rsp_grant_valid && (rsp_index == CTX_W'(i))) ||
+          (ctx_q[i].state > CTX_LAST);
+
+      // Take the transitions that wait on no late result
+      early_d[i] = ctx_q[i];
       unique case (ctx_q[i].state)
         CTX_IDLE: begin
-          if (req_accept && (alloc_index == CTX_W'(i))) ctx_d[i] = alloc_walk;
+          if (alloc_take[i]) early_d[i] = alloc_walk;
         end
         CTX_STEP: begin
           if (ctx_q[i].restart) begin
-            ctx_d[i] = restart_walk(ctx_q[i]);
+            early_d[i] = restart_walk(ctx_q[i]);
           end else if (ctx_q[i].drop) begin
-            ctx_d[i] = finish_fault(ctx_q[i], EXC_ACCESS, RSN_NONE);
+            early_d[i] = finish_fault(ctx_q[i], EXC_ACCESS, RSN_NONE);
           end else if (step_grant_valid && (step_grant_index == CTX_W'(i))) begin
-            ctx_d[i].state = CTX_LOOK;
+            early_d[i].state = CTX_LOOK;
           end
         end
-        CTX_LOOK: begin
-          if (step_valid && (step_index == CTX_W'(i))) begin
+        CTX_LOOK, CTX_PMP, CTX_WRITE_CHECK: begin
+          // A walk killed while its step or check is out waits for the result
+          if ((step_valid && (step_index == CTX_W'(i)) && (ctx_q[i].state == CTX_LOOK)) ||
+              (answer_valid && (answer_index == CTX_W'(i)) && (ctx_q[i].state == CTX_PMP)) ||
+              (write_answer_valid && (write_answer_index == CTX_W'(i)) &&
+               (ctx_q[i].state == CTX_WRITE_CHECK))) begin
             if (ctx_q[i].restart) begin
-              ctx_d[i] = restart_walk(ctx_q[i]);
+              early_d[i] = restart_walk(ctx_q[i]);
             end else if (ctx_q[i].drop) begin
-              ctx_d[i] = finish_fault(ctx_q[i], EXC_ACCESS, RSN_NONE);
-            end else begin
-              ctx_d[i] = step_walk_d;
-            end
-          end
-        end
-        CTX_PMP: begin
-          // Prepare the denial here; an allowing answer replaces it below. A kill in the
-          // cycle of the answer waits in ARQ, whose mark then restarts or drops the walk.
-          if (answer_valid && (answer_index == CTX_W'(i))) begin
-            if (ctx_q[i].restart) begin
-              ctx_d[i] = restart_walk(ctx_q[i]);
-            end else if (ctx_q[i].drop) begin
-              ctx_d[i] = finish_fault(ctx_q[i], EXC_ACCESS, RSN_NONE);
-            end else if (kill_hit[i]) begin
-              ctx_d[i].state = CTX_ARQ;
-            end else begin
-              ctx_d[i] = finish_fault(ctx_q[i], EXC_ACCESS, RSN_PMP);
+              early_d[i] = finish_fault(ctx_q[i], EXC_ACCESS, RSN_NONE);
             end
           end
         end
         CTX_ARQ: begin
           if (ctx_q[i].restart) begin
-            ctx_d[i] = restart_walk(ctx_q[i]);
+            early_d[i] = restart_walk(ctx_q[i]);
           end else if (ctx_q[i].drop) begin
-            ctx_d[i] = finish_fault(ctx_q[i], EXC_ACCESS, RSN_NONE);
+            early_d[i] = finish_fault(ctx_q[i], EXC_ACCESS, RSN_NONE);
           end
         end
-        CTX_READ: begin
-          if (beat_valid && (beat_index == CTX_W'(i))) ctx_d[i] = beat_walk_d;
-        end
+        CTX_READ: ;
         CTX_DONE: begin
-          if (rsp_grant_valid && (rsp_index == CTX_W'(i))) ctx_d[i].state = CTX_IDLE;
+          if (rsp_grant_valid && (rsp_index == CTX_W'(i))) early_d[i].state = CTX_IDLE;
         end
         CTX_DECIDE, CTX_RESUME, CTX_WRITE_PMP, CTX_AWQ: begin
           if (ctx_q[i].restart) begin
-            ctx_d[i] = restart_walk(ctx_q[i]);
+            early_d[i] = restart_walk(ctx_q[i]);
           end else if (ctx_q[i].drop) begin
-            ctx_d[i] = finish_fault(ctx_q[i], EXC_ACCESS, RSN_NONE);
+            early_d[i] = finish_fault(ctx_q[i], EXC_ACCESS, RSN_NONE);
           end else if (ctx_q[i].state == CTX_DECIDE) begin
-            ctx_d[i] = decide_update(ctx_q[i]);
+            early_d[i] = decide_update(ctx_q[i]);
           end else if ((ctx_q[i].state == CTX_RESUME) && replay_load &&
                        (replay_index == CTX_W'(i))) begin
-            ctx_d[i].state = CTX_READ;
+            early_d[i].state = CTX_READ;
           end else if ((ctx_q[i].state == CTX_WRITE_PMP) && write_check_valid &&
                        (write_check_index == CTX_W'(i))) begin
-            ctx_d[i].state = CTX_WRITE_CHECK;
+            early_d[i].state = CTX_WRITE_CHECK;
           end else if ((ctx_q[i].state == CTX_AWQ) && aw_load && (aw_index == CTX_W'(i))) begin
-            ctx_d[i].state = CTX_ATOMIC;
-          end
-        end
-        CTX_WRITE_CHECK: begin
-          // A walk killed while its check is out waits for the answer, as a read check does
-          if (write_answer_valid && (write_answer_index == CTX_W'(i))) begin
-            if (ctx_q[i].restart) begin
-              ctx_d[i] = restart_walk(ctx_q[i]);
-            end else if (ctx_q[i].drop) begin
-              ctx_d[i] = finish_fault(ctx_q[i], EXC_ACCESS, RSN_NONE);
-            end else if (answer_allow) begin
-              ctx_d[i].state = CTX_AWQ;
-            end else begin
-              ctx_d[i] = fail_update(ctx_q[i], ctx_q[i].update_need,
-                                     make_fault(EXC_ACCESS, RSN_PMP, '0, 1'b0));
-            end
+            early_d[i].state = CTX_ATOMIC;
           end
         end
         CTX_ATOMIC: begin
           if (atomic_done[i]) begin
-            if (ctx_q[i].restart) ctx_d[i] = restart_walk(ctx_q[i]);
-            else if (ctx_q[i].drop) ctx_d[i] = finish_fault(ctx_q[i], EXC_ACCESS, RSN_NONE);
-            else ctx_d[i] = finish_atomic(ctx_q[i], atomic_matched[i], atomic_error[i]);
+            if (ctx_q[i].restart) early_d[i] = restart_walk(ctx_q[i]);
+            else if (ctx_q[i].drop) early_d[i] = finish_fault(ctx_q[i], EXC_ACCESS, RSN_NONE);
+            else early_d[i] = finish_atomic(ctx_q[i], atomic_matched[i], atomic_error[i]);
           end
         end
-        default: ctx_d[i].state = CTX_IDLE;
+        default: early_d[i].state = CTX_IDLE;
       endcase
-
-      // Walk a fault again without the walk caches when a cache hit led to it
-      if ((ctx_q[i].state != CTX_DONE) && (ctx_d[i].state == CTX_DONE) &&
-          (ctx_d[i].fault.exc != EXC_NONE) && ctx_d[i].cache_used && !ctx_d[i].drop) begin
-        ctx_d[i] = retry_uncached(ctx_d[i]);
+      if ((ctx_q[i].state != CTX_DONE) && retry_wanted(early_d[i])) begin
+        early_d[i] = retry_uncached(early_d[i]);
       end
 
-      // Mark kills; the state that sees the mark restarts or drops the walk
-      if (kill_hit[i] && (ctx_d[i].state != CTX_IDLE)) begin
+      // Prepare both outcomes of a PMP answer. A read check that allows, or whose walk is
+      // killed in the cycle of the answer, waits in ARQ, whose mark then restarts or drops
+      // the walk.
+      answer_pass[i] = ctx_q[i];
+      if (ctx_q[i].state == CTX_PMP) begin
+        answer_pass[i].state = CTX_ARQ;
+        answer_deny[i] = finish_fault(ctx_q[i], EXC_ACCESS, RSN_PMP);
+      end else begin
+        answer_pass[i].state = CTX_AWQ;
+        answer_deny[i] = fail_update(ctx_q[i], ctx_q[i].update_need,
+                                     make_fault(EXC_ACCESS, RSN_PMP, '0, 1'b0));
+      end
+      if (retry_wanted(answer_deny[i])) answer_deny[i] = retry_uncached(answer_deny[i]);
+      answer_allow_walk[i] = answer_allow || ((ctx_q[i].state == CTX_PMP) && kill_hit[i]);
+
+      // Let the beat, the step result and the PMP answer select last
+      ctx_d[i] = early_d[i];
+      if (beat_take[i]) ctx_d[i] = beat_next;
+      if (step_take[i]) ctx_d[i] = step_next;
+      if (answer_take[i]) ctx_d[i] = answer_allow_walk[i] ? answer_pass[i] : answer_deny[i];
+      if (ar_load && (ar_index == CTX_W'(i))) ctx_d[i].state = CTX_READ;
+
+      // Write the kill marks, the prefetch bit and the access set from their own selects.
+      // The state that sees a mark restarts or drops the walk.
+      ctx_d[i].killed = alloc_take[i] ? alloc_walk.killed : ctx_q[i].killed;
+      ctx_d[i].drop = alloc_take[i] ? alloc_walk.drop : ctx_q[i].drop;
+      if (kill_hit[i] && !ctx_leaving[i]) begin
         ctx_d[i].killed = 1'b1;
         if (ctx_q[i].prefetch) ctx_d[i].drop = 1'b1;
         else ctx_d[i].restart = 1'b1;
       end
 
+      ctx_d[i].prefetch = alloc_take[i] ? alloc_walk.prefetch : ctx_q[i].prefetch;
+      ctx_d[i].access = alloc_take[i] ? alloc_walk.access : ctx_q[i].access;
       if (promote_hit[i] && l2_ptw_promote.promote) ctx_d[i].prefetch = 1'b0;
       if (promote_hit[i]) ctx_d[i].access = ctx_d[i].access | l2_ptw_promote.access;
 
-      // Let the PMP answer and the AR grant select last, because both arrive late in the cycle
-      answer_take[i] = answer_valid && (answer_index == CTX_W'(i)) &&
-          (ctx_q[i].state == CTX_PMP) && !ctx_cancel[i] && !kill_hit[i];
-      if (answer_take[i] && answer_allow) begin
-        ctx_d[i] = ctx_q[i];
-        ctx_d[i].state = CTX_ARQ;
-        if (promote_hit[i] && l2_ptw_promote.promote) ctx_d[i].prefetch = 1'b0;
-        if (promote_hit[i]) ctx_d[i].access = ctx_q[i].access | l2_ptw_promote.access;
-      end
-      if (ar_load && (ar_index == CTX_W'(i))) ctx_d[i].state = CTX_READ;
-
-      ctx_en[i] = !ctx_idle[i] || (req_accept && (alloc_index == CTX_W'(i)));
+      ctx_en[i] = !ctx_idle[i] || alloc_take[i];
     end
   end
 

@@ -330,6 +330,12 @@ package zt_ptw_pkg;
     return next;
   endfunction
 
+  // A fault that a walk-cache hit led to is walked again, unless the walk is dropped
+  function automatic logic retry_wanted(input walk_ctx_t walk);
+    return (walk.state == CTX_DONE) && (walk.fault.exc != EXC_NONE) && walk.cache_used &&
+        !walk.drop;
+  endfunction
+
   function automatic walk_ctx_t finish_fault(input walk_ctx_t walk, input zt_exc_e exc,
                                              input zt_reason_e reason);
     walk_ctx_t next;
