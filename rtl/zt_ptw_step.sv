@@ -61,6 +61,8 @@ module zt_ptw_step
   /* verilator lint_on UNUSEDSIGNAL */
   logic pick_valid_q;
   logic [CTX_W-1:0] pick_index_q;
+  wc_vs_key_t [WALK_CTX-1:0] ctx_vs_key;
+  wc_vs_key_t pick_vs_key;
   wc_vs_key_t pick_vs_key_q;
   wc_g_key_t pick_g_key_q;
 
@@ -109,12 +111,20 @@ module zt_ptw_step
       .grant_index (pick_index)
   );
 
-  // Take the keys of the picked walk as it will be in the next cycle
+  // Take the keys of the picked walk as it will be in the next cycle. The first-stage key
+  // holds only fields that no restart or step changes, so it is formed from each context as it
+  // is now and only selected, which keeps the step result off its path.
   always_comb begin
     pick_walk = ctx_q[pick_index];
     if (alloc_valid && (alloc_index == pick_index)) pick_walk = alloc_walk;
     else if (ctx_q[pick_index].restart) pick_walk = restart_walk(ctx_q[pick_index]);
     else if (s1_valid_q && (s1_index_q == pick_index)) pick_walk = step_walk_d;
+  end
+
+  always_comb begin
+    for (int i = 0; i < WALK_CTX; i++) ctx_vs_key[i] = vs_key(ctx_q[i]);
+    pick_vs_key = ctx_vs_key[pick_index];
+    if (alloc_valid && (alloc_index == pick_index)) pick_vs_key = vs_key(alloc_walk);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -126,7 +136,7 @@ module zt_ptw_step
     end else begin
       pick_valid_q <= pick_valid;
       pick_index_q <= pick_index;
-      pick_vs_key_q <= vs_key(pick_walk);
+      pick_vs_key_q <= pick_vs_key;
       pick_g_key_q <= g_key(pick_walk);
     end
   end
