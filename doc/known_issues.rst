@@ -335,10 +335,6 @@ Weaknesses
        in single-stage Sv39, the Spike cases have no write-only PMP denial (the program's PMP
        cannot express it), and ``dir_svadu_sleep`` meets its atomic with a demand miss, so the
        drain's wait for an atomic alone is tested only in ``slice_drain_atomic`` (dv/unit/fence).
-   * - Compare mismatches of one cycle counted once
-     - The walker raises one mismatch event a cycle. Two contexts whose atomics end with a
-       mismatch in the same cycle (one taking its R beat and the other its B response in the cycle
-       before) are counted as one in counter 15. No test checks the counter under that overlap.
    * - Store flag on every DTLB port
      - The DTLB honours ``nonspec`` on any port that presents a store, while the specification
        has stores on port 2 only. No test presents a store on ports 0 and 1.

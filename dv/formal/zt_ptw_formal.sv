@@ -40,7 +40,7 @@ module zt_ptw_formal
   zt_axi_w_t        ptw_mem_w;
   logic             ptw_mem_bready;
   logic             ptw_event_atomic;
-  logic             ptw_event_atomic_mismatch;
+  logic [MISMATCH_COUNT_W-1:0] ptw_event_atomic_mismatch;
   logic             ptw_idle;
   logic             ptw_event_demand_walk;
   logic             ptw_event_prefetch_walk;

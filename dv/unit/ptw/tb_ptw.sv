@@ -6,6 +6,7 @@ module tb_ptw;
   parameter int unsigned WALK_CTX = 8;
 
   localparam int unsigned MEM_LATENCY = 40;
+  localparam int ATOMIC_HOLD_CYCLES = 1000000;
   localparam int unsigned MSHR_COUNT = 2 ** MSHR_W;
   localparam logic [PA_W-1:0] TABLE_BASE = 56'h0000_0080_0000_0000;
   localparam logic [7:0] PTE_V = 8'h01;
@@ -118,7 +119,7 @@ module tb_ptw;
   logic event_prefetch_read;
   logic event_killed;
   logic event_atomic;
-  logic event_mismatch;
+  logic [MISMATCH_COUNT_W-1:0] event_mismatch;
   logic ptw_awvalid;
   logic mem_awready;
   zt_axi_aw_t ptw_aw;
@@ -262,6 +263,8 @@ module tb_ptw;
   int atomic_mismatches;
   int event_atomics;
   int event_mismatches;
+  int event_double;
+  bit atomic_hold;
   int b_extra;
   int b_before_r;
   int kills_in_update;
@@ -1246,7 +1249,8 @@ module tb_ptw;
 
   function automatic void atomic_model();
     event_atomics += event_atomic;
-    event_mismatches += event_mismatch;
+    event_mismatches += int'(event_mismatch);
+    if (event_mismatch > 1) event_double++;
 
     // follow what the walker has seen
     if (walker_rvalid && !atomic_rvalid) id_read_open[walker_r.id] = 0;
@@ -1313,6 +1317,10 @@ module tb_ptw;
       if (((swap & ~compare) & ~64'hc0) != 0) fail("swap value changes more than A and D");
       at.r_due = cycle + MEM_LATENCY + ((jitter > 0) ? $urandom_range(jitter, 0) : 0);
       at.b_due = cycle + $urandom_range(MEM_LATENCY + jitter, 2) + b_extra;
+      if (atomic_hold) begin
+        at.r_due = cycle + ATOMIC_HOLD_CYCLES;
+        at.b_due = cycle + ATOMIC_HOLD_CYCLES;
+      end
       at.r_sent = 0;
       at.b_sent = 0;
       atomics.push_back(at);
@@ -3835,6 +3843,65 @@ module tb_ptw;
               64'(PTE_A | PTE_D));
   endtask
 
+  // Two atomics that end with a compare mismatch in one cycle. Their R and B are held, then the
+  // first atomic takes its B and the second its R, and three cycles later the first takes its
+  // R and the second its B.
+  task automatic test_ad_mismatch_pair();
+    zt_ctx_t ctx[2];
+    zt_vpn_t vpn[2];
+    logic [PA_W-1:0] leaf[2];
+    logic [PA_W-1:0] g_leaf;
+    int start;
+    int mismatches_start;
+    int doubles_start;
+    for (int n = 0; n < 2; n++) begin
+      update_page(0, PTE_RWX, 8'h0, ctx[n], vpn[n], leaf[n], g_leaf);
+      tables.change_before_atomic[leaf[n][PA_W-1:3]] = PTE_SOFT_BIT;
+    end
+    mismatches_start = atomic_mismatches;
+    doubles_start = event_double;
+
+    // Hold both atomics
+    atomic_hold = 1;
+    send_access = zt_access_one(ACC_LOAD, PRIV_S, 1'b0);
+    for (int n = 0; n < 2; n++) send(ctx[n], vpn[n], 1'b0, 1'b0, 1'b0);
+    send_access = '0;
+    start = cycle;
+    while (atomics.size() < 2 && cycle - start < 2000) @(posedge clk);
+    atomic_hold = 0;
+    if (atomics.size() < 2) begin
+      fail("two atomics not out within 2000 cycles");
+    end else begin
+      $display("[%0d] ad_mismatch_pair: atomics of IDs %0d and %0d held", cycle, atomics[0].id,
+               atomics[1].id);
+
+      // Release the responses crosswise
+      atomics[0].b_due = cycle;
+      atomics[1].r_due = cycle;
+      step_cycles(3);
+      atomics[0].r_due = cycle;
+      atomics[1].b_due = cycle;
+      $display("[%0d] ad_mismatch_pair: last R and B released", cycle);
+    end
+    drain();
+
+    // Check the mismatches and the cycle that counted two
+    $display("[%0d] ad_mismatch_pair: %0d mismatches, %0d mismatch events, %0d cycles with two",
+             cycle, atomic_mismatches - mismatches_start, event_mismatches,
+             event_double - doubles_start);
+    if (atomic_mismatches - mismatches_start != 2) begin
+      fail($sformatf("met %0d mismatches, expected 2", atomic_mismatches - mismatches_start));
+    end
+    if (event_double - doubles_start != 1) begin
+      fail($sformatf("%0d cycles counted two mismatches, expected 1",
+                     event_double - doubles_start));
+    end
+    for (int n = 0; n < 2; n++) begin
+      check_pte($sformatf("walk %0d: software bit kept and A set", n), leaf[n],
+                tables.read_word(leaf[n]) | PTE_SOFT_BIT | 64'(PTE_A));
+    end
+  endtask
+
   // A failed update faults only the accesses that needed it
   task automatic test_ad_fail();
     zt_ctx_t ctx;
@@ -4429,6 +4496,7 @@ module tb_ptw;
       end
       "ad_dirty": test_ad_dirty();
       "ad_mismatch": test_ad_mismatch();
+      "ad_mismatch_pair": test_ad_mismatch_pair();
       "ad_fail": test_ad_fail();
       "ad_fail_cached": test_ad_fail_cached();
       "ad_no_part": test_ad_no_part();
