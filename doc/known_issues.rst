@@ -293,10 +293,12 @@ Weaknesses
        test and fails when the proof fails, so a later RTL change cannot leave a stale
        equivalence in the table. Ten rows (M090 to M099) were then drawn from the lines of hardware
        A/D update. M095 survived the L2 unit tests and is caught by merge_after_alloc, written for
-       it. M096 and M099 survive every walker unit test and are waived with their reasons in the
-       table (a reset value that no context reads in the one cycle it differs, and a promotion
-       that meets another walk's PMP answer in one cycle, for which no test was written). The
-       table has 79 rows: 73 killed, 4 proved equivalent (M050, M087, M088, M089) and 2 waived.
+       it. M096 survived every walker unit test until the walker's atomic tracking got its own
+       checker, whose assertion on the R flag of a context outside ATOMIC now catches it in
+       ptw_ad_random. M099 survives every walker unit test and is waived with its reason in the
+       table (a promotion that meets another walk's PMP answer in one cycle, for which no test
+       was written). The table has 79 rows: 74 killed, 4 proved equivalent (M050, M087, M088,
+       M089) and 1 waived.
    * - Planted faults that stay out of the table
      - M038 (``demand_q[DEMAND] <= 1'b1;`` in the ITLB miss queue) does not come back, because the
        demand entry's demand bit was removed as never read, and no line does its job. M008
@@ -350,12 +352,6 @@ Weaknesses
        Spike cases have no write-only PMP denial (the program's PMP cannot express it), and
        ``dir_svadu_sleep`` meets its atomic with a demand miss, so the drain's wait for an atomic
        alone is tested only in ``slice_drain_atomic`` and ``slice_idle_atomic`` (dv/unit/fence).
-   * - Compare mismatches of one cycle counted once
-     - The walker raises one mismatch event a cycle. Two contexts whose atomics end with a
-       mismatch in the same cycle (one taking its R beat and the other its B response in the cycle
-       before) are counted as one in counter 15. Every A/D update test now compares counters 14
-       and 15 with the memory model's counts at its end, and ``dir_svadu_mismatch_overlap``
-       makes mismatches end in one cycle on purpose. It is listed as known, see Failing tests.
    * - Implicit bit not compared by the scoreboard
      - The scoreboard compares a fault's exception, reason and, for a guest-page fault, its GPA,
        but not ``implicit``. Only the directed tests that name the fault check it
