@@ -1216,6 +1216,51 @@ read, so a load that shares a walk with a store whose D update failed gets its t
 every access of the walk needed the failed update, the walk ends there. These faults are reported
 in miss responses, never at once on a lookup.
 
+The walk answer (``zt_walk_rsp_t``) and the L2 answer (``zt_l2_rsp_t``) carry the failed updates
+in ``update_failures``, a list of ``UPDATE_FAILURES`` entries (2, in ``zt_pkg``). The walker writes
+each failed update into the first unused entry, so the entries are in walk order. An entry with an
+empty access set is unused. A dropped walk answers with every entry unused, and a walk that
+restarts empties its list.
+
+.. list-table:: zt_update_failure_t
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Field
+     - Type
+     - Meaning
+   * - ``access``
+     - zt_access_set_t
+     - the accesses that needed the update, each with its privilege and, for a store, ``nonspec``
+   * - ``fault``
+     - zt_fault_t
+     - the fault of the failure, as in the table above
+
+An access needs at most one failed update, because an access whose update failed takes part in no
+later update of the walk. The sets of the entries are therefore disjoint. Each waiter on the walk,
+in the L2 and in an L1 miss queue, is answered as follows:
+
+- A waiter whose access, privilege and, for a store, ``nonspec`` are in the set of an entry takes
+  that entry's ``fault`` in place of the walk's fault and of its own check of the result, with the
+  cause of its own type (``zt_cause``). The L2 never keeps such a waiter to walk again.
+- Any other waiter is answered from the walk's fault and its own check of the result, as if no
+  update had failed.
+
+A walk has at most two failed updates. A failed update of a G-stage leaf that maps a VS page table
+was needed by every access still in the walk, so the walk ends with its fault. A failed A update
+of the VS leaf was needed by every access that the leaf grants, and the G-stage leaf of the final
+GPA is updated only for accesses that the VS leaf grants with A set, so no later update can fail.
+The G-stage leaf of the final GPA, or the leaf of a walk with one stage, is the last leaf of its
+walk. Only a failed D update of the VS leaf, which the non-speculative stores needed, is therefore
+followed by a second failed update, that of the G-stage leaf of the final GPA.
+
+For example, at V=1 a load and a non-speculative store, both in S-mode, share a walk. The VS leaf
+has A set and D clear, and the G-stage leaf of the VS leaf's table does not allow W, so entry 0
+holds the store with ``EXC_GUEST_PAGE``, ``RSN_PERMISSION``, ``implicit`` 1 and the guest-physical
+address of the VS leaf PTE. The G-stage leaf of the final GPA has A clear and the PMP/PMA check
+denies its write, so entry 1 holds the load with ``EXC_ACCESS`` and ``RSN_PMP``. The store takes a
+store guest-page fault (cause 23) and the load a load access fault (cause 5).
+
 Changing ADUE
 ~~~~~~~~~~~~~
 
