@@ -226,8 +226,7 @@ module zt_l2tlb_l3
             rsp.gpa = mshr_result[merge_id_l3].gpa;
             rsp.fault = mshr_result[merge_id_l3].fault;
             rsp.nofill = mshr_result[merge_id_l3].nofill;
-            rsp.update_failed = mshr_result[merge_id_l3].update_failed;
-            rsp.update_fault = mshr_result[merge_id_l3].update_fault;
+            rsp.update_failures = mshr_result[merge_id_l3].update_failures;
           end else begin
             rsp.valid = 1'b0;
             if (op_l3.itlb) wait_itlb_l3 = ITLB_MQ_DEPTH'(1) << op_l3.tag;
@@ -273,8 +272,7 @@ module zt_l2tlb_l3
             rsp.entry = fill_result_l3.entry;
             rsp.gpa = fill_result_l3.gpa;
             rsp.fault = fill_result_l3.fault;
-            rsp.update_failed = fill_result_l3.update_failed;
-            rsp.update_fault = fill_result_l3.update_fault;
+            rsp.update_failures = fill_result_l3.update_failures;
             rsp.nofill = fill_result_l3.nofill || mshr_nofill[op_l3.mshr] || nofill_l3;
             if (port == 0) dtlb_rsp_d = rsp;
             else itlb_rsp_d = rsp;

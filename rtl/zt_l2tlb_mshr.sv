@@ -219,7 +219,8 @@ module zt_l2tlb_mshr
         zt_update_on(ctx, virt, result.fault.exc) &&
         !zt_access_in(sent, waiter.access, waiter.priv, waiter.nonspec);
     return !waiter.hint && (settable || unsent) &&
-        !zt_access_in(result.update_failed, waiter.access, waiter.priv, waiter.nonspec);
+        !zt_access_in(zt_failed_accesses(result.update_failures), waiter.access, waiter.priv,
+                      waiter.nonspec);
   endfunction
 
   // Flag a result with A or D clear in a stage with update on

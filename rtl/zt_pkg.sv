@@ -34,6 +34,10 @@ package zt_pkg;
   localparam int unsigned APB_DATA_W = 32;
   localparam int unsigned PERF_W = 48;
 
+  // Failed A/D updates one walk can carry. Only a failed D update of the VS leaf leaves accesses
+  // that can still fail an update, at the G-stage leaf of the final GPA.
+  localparam int unsigned UPDATE_FAILURES = 2;
+
   // Parameter defaults and ranges
   localparam int unsigned CORES_DEFAULT = 4;
   localparam int unsigned CORES_MIN = 1;
@@ -163,6 +167,15 @@ package zt_pkg;
     zt_reason_e reason;
   } zt_check_t;
 
+  // One failed update: the accesses that needed it and their fault. An empty set marks an
+  // unused entry, and a walk fills the entries in order.
+  typedef struct packed {
+    zt_access_set_t access;
+    zt_fault_t fault;
+  } zt_update_failure_t;
+
+  typedef zt_update_failure_t [UPDATE_FAILURES-1:0] zt_update_failures_t;
+
   // PTE permission bits in PTE order (D A G U X W R)
   typedef struct packed {
     logic d;
@@ -252,8 +265,8 @@ package zt_pkg;
     logic nonspec;
   } zt_l2_req_t;
 
-  // L2 answer to an L1; waiters is a mask of miss-queue tags. A waiter whose access is in
-  // update_failed takes update_fault instead of the entry.
+  // L2 answer to an L1; waiters is a mask of miss-queue tags. A waiter whose access is in the set
+  // of an update failure takes that failure's fault instead of the entry.
   typedef struct packed {
     logic valid;
     logic [DTLB_MQ_DEPTH-1:0] waiters;
@@ -261,8 +274,7 @@ package zt_pkg;
     logic [GPA_W-1:0] gpa;
     zt_fault_t fault;
     logic nofill;
-    zt_access_set_t update_failed;
-    zt_fault_t update_fault;
+    zt_update_failures_t update_failures;
   } zt_l2_rsp_t;
 
   // Prefetch probe and training
@@ -306,7 +318,7 @@ package zt_pkg;
     zt_access_set_t access;
   } zt_walk_promote_t;
 
-  // A waiter whose access is in update_failed takes update_fault instead of the entry
+  // A waiter whose access is in the set of an update failure takes that failure's fault
   typedef struct packed {
     logic valid;
     zt_mshr_id_t mshr;
@@ -314,8 +326,7 @@ package zt_pkg;
     logic [GPA_W-1:0] gpa;
     zt_fault_t fault;
     logic nofill;
-    zt_access_set_t update_failed;
-    zt_fault_t update_fault;
+    zt_update_failures_t update_failures;
   } zt_walk_rsp_t;
 
   // Fences
@@ -773,6 +784,26 @@ package zt_pkg;
     return |(set & zt_access_one(access, priv, nonspec));
   endfunction
 
+  // Accesses of every failed update of a walk
+  function automatic zt_access_set_t zt_failed_accesses(input zt_update_failures_t failures);
+    zt_access_set_t set;
+    set = '0;
+    for (int i = 0; i < UPDATE_FAILURES; i++) set |= failures[i].access;
+    return set;
+  endfunction
+
+  // Fault of the failed update that an access needed, zero when it needed none
+  function automatic zt_fault_t zt_failure_fault(input zt_update_failures_t failures,
+                                                 input zt_access_e access, input zt_priv_e priv,
+                                                 input logic nonspec);
+    zt_fault_t fault;
+    fault = '0;
+    for (int i = UPDATE_FAILURES - 1; i >= 0; i--) begin
+      if (zt_access_in(failures[i].access, access, priv, nonspec)) fault = failures[i].fault;
+    end
+    return fault;
+  endfunction
+
   // Miss-queue answer of one waiting entry, checked for its own access; nonspec asks a
   // speculative store to come back non-speculative
   typedef struct packed {
@@ -812,7 +843,9 @@ package zt_pkg;
     end
 
     // a failed update faults only the accesses that needed it
-    if (zt_access_in(rsp.update_failed, access, priv, nonspec)) answer.fault = rsp.update_fault;
+    if (zt_access_in(zt_failed_accesses(rsp.update_failures), access, priv, nonspec)) begin
+      answer.fault = zt_failure_fault(rsp.update_failures, access, priv, nonspec);
+    end
 
     // a speculative store that meets D clear with update on comes back non-speculative
     if ((access == ACC_STORE) && !nonspec && (answer.fault.reason == RSN_D_CLEAR) &&

@@ -611,8 +611,7 @@ module zt_ptw
     else rsp_d.gpa = GPA_W'({rsp_walk.leaf.ppn, {OFFSET_W{1'b0}}});
     rsp_d.fault  = rsp_drop ? make_fault(EXC_ACCESS, RSN_NONE, '0, 1'b0) : rsp_walk.fault;
     rsp_d.nofill = rsp_walk.nofill || rsp_walk.killed || kill_hit[rsp_index];
-    rsp_d.update_failed = rsp_drop ? '0 : rsp_walk.update_failed;
-    rsp_d.update_fault = rsp_drop ? '0 : rsp_walk.update_fault;
+    rsp_d.update_failures = rsp_drop ? '0 : rsp_walk.update_failures;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

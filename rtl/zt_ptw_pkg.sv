@@ -92,8 +92,7 @@ package zt_ptw_pkg;
     logic [PA_W-1:0]  gleaf_addr;
     logic [PTE_W-1:0] gleaf_pte;
     zt_perm_t         gleaf_perm;
-    zt_access_set_t   update_failed;
-    zt_fault_t        update_fault;
+    zt_update_failures_t update_failures;
   } walk_ctx_t;
 
   // First-stage non-leaf entry; level is that of the pointer PTE, glob covers the whole path
@@ -318,8 +317,7 @@ package zt_ptw_pkg;
     next.atomic_r = 1'b0;
     next.atomic_b = 1'b0;
     next.gleaf_valid = 1'b0;
-    next.update_failed = '0;
-    next.update_fault = '0;
+    next.update_failures = '0;
     next.g_final = walk_vs_bare(walk);
     next.stage = walk_vs_bare(walk) ? STAGE_G : STAGE_S1;
     next.gpa = page_base(walk.vpn);
@@ -556,10 +554,6 @@ package zt_ptw_pkg;
         (!perm.a || (translation && !perm.d && (|walk.access.store)));
   endfunction
 
-  function automatic zt_fault_t first_fault(input zt_fault_t kept, input zt_fault_t fault);
-    return (kept.exc != EXC_NONE) ? kept : fault;
-  endfunction
-
   // Send the held leaf back through the PTE decode as it is now
   function automatic walk_ctx_t resume_leaf(input walk_ctx_t walk);
     walk_ctx_t next;
@@ -573,9 +567,25 @@ package zt_ptw_pkg;
   function automatic walk_ctx_t fail_update(input walk_ctx_t walk, input zt_access_set_t need,
                                             input zt_fault_t fault);
     walk_ctx_t next;
+    logic placed;
     next = resume_leaf(walk);
-    next.update_failed = walk.update_failed | need;
-    next.update_fault = first_fault(walk.update_fault, fault);
+    placed = 1'b0;
+
+    // record it in the first unused entry
+    for (int i = 0; i < UPDATE_FAILURES; i++) begin
+      if (!placed && !(|walk.update_failures[i].access)) begin
+        next.update_failures[i].access = need;
+        next.update_failures[i].fault = fault;
+        placed = 1'b1;
+      end
+    end
+
+    // A full list, which the walker checker rules out, joins the last entry so that the
+    // accesses still fault rather than take the translation
+    if (!placed) begin
+      next.update_failures[UPDATE_FAILURES-1].access =
+          walk.update_failures[UPDATE_FAILURES-1].access | need;
+    end
     return next;
   endfunction
 
@@ -592,7 +602,7 @@ package zt_ptw_pkg;
     logic need_d;
     next = walk;
     perm = zt_perm_t'(walk.pte[7:1]);
-    live = walk.access & ~walk.update_failed;
+    live = walk.access & ~zt_failed_accesses(walk.update_failures);
     part = '0;
 
     // accesses taking part

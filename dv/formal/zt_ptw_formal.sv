@@ -198,7 +198,7 @@ module zt_ptw_formal
         assert (!u_ptw.ctx_q[i].ctx.menv_adue && !u_ptw.ctx_q[i].ctx.henv_adue);
         assert ((u_ptw.ctx_q[i].access == '0) && !u_ptw.ctx_q[i].decided &&
                 !u_ptw.ctx_q[i].g_write);
-        assert ((u_ptw.ctx_q[i].update_failed == '0) && (u_ptw.ctx_q[i].update_fault == '0));
+        assert (u_ptw.ctx_q[i].update_failures == '0);
       end
       assert (!u_ptw.beat_atomic_q && !u_ptw.b_valid_q);
       assert (!u_ptw.u_issue.write_check_valid_q && !u_ptw.u_issue.write_answer_valid_q);

@@ -347,6 +347,44 @@ module zt_ptw_checker
       ptw_l2_rsp.valid && walk_killed_q[ptw_l2_rsp.mshr] |-> ptw_l2_rsp.nofill)
   else $error("fillable result of MSHR %0d after a kill", ptw_l2_rsp.mshr);
 
+  // Fill an update failure list in order, each used entry with a fault and its own accesses
+  function automatic logic failures_ordered(input zt_update_failures_t failures);
+    zt_access_set_t seen;
+    logic ordered;
+    seen = failures[0].access;
+    ordered = !(|failures[0].access) || (failures[0].fault.exc != EXC_NONE);
+    for (int k = 1; k < UPDATE_FAILURES; k++) begin
+      if (|failures[k].access) begin
+        ordered &= (|failures[k-1].access) && (failures[k].fault.exc != EXC_NONE) &&
+            !(|(seen & failures[k].access));
+      end
+      seen |= failures[k].access;
+    end
+    return ordered;
+  endfunction
+
+  a_rsp_failures_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ptw_l2_rsp.valid |-> failures_ordered(ptw_l2_rsp.update_failures));
+
+  // A failed update that finds the list full changes its last entry, so every used entry must
+  // keep its value until the list empties
+  for (genvar i = 0; i < WALK_CTX; i++) begin : g_update_failures
+    a_ctx_failures_ordered :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        !ctx_idle[i] |-> failures_ordered(ctx_q[i].update_failures))
+    else $error("walk context %0d holds a malformed update failure list", i);
+
+    for (genvar k = 0; k < UPDATE_FAILURES; k++) begin : g_entry
+      a_update_failures_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          (|ctx_q[i].update_failures[k].access) |=>
+              (ctx_q[i].update_failures[k] == $past(ctx_q[i].update_failures[k])) ||
+              (ctx_q[i].update_failures == '0))
+      else $error("walk context %0d changed update failure %0d", i, k);
+    end
+  end
+
   // Keep the kill marks of every live walk in its context, one walk to an MSHR
   for (genvar i = 0; i < WALK_CTX; i++) begin : g_kill_mark
     a_kill_marked :

@@ -1045,13 +1045,12 @@
     // Answer all three with the D update of the non-speculative S-mode store failed
     r = build_rsp(find_l2(tag_load), 1'b1);
     if (!r.waiters[tag_store] || !r.waiters[tag_spec]) fail("answer does not reach every tag");
-    r.update_failed = '0;
-    r.update_failed.store = 2'b10;
-    r.update_fault = '0;
-    r.update_fault.exc = EXC_ACCESS;
-    r.update_fault.reason = RSN_PMP;
+    r.update_failures = '0;
+    r.update_failures[0].access.store = 2'b10;
+    r.update_failures[0].fault.exc = EXC_ACCESS;
+    r.update_failures[0].fault.reason = RSN_PMP;
     foreach (waiters[tag_store][i]) begin
-      waiters[tag_store][i].fault = r.update_fault;
+      waiters[tag_store][i].fault = r.update_failures[0].fault;
       waiters[tag_store][i].ppn = '0;
       waiters[tag_store][i].pbmt = '0;
     end

@@ -435,10 +435,10 @@ module tb_l2tlb
     need_d = on && d_clear.exists(key) && (part.store != '0);
     if (!need_a && !need_d) return 1'b1;
     if (update_deny.exists(key)) begin
-      rsp.update_failed = need_a ? part : '0;
-      rsp.update_failed.store = part.store;
-      rsp.update_fault.exc = EXC_ACCESS;
-      rsp.update_fault.reason = RSN_PMP;
+      rsp.update_failures[0].access = need_a ? part : '0;
+      rsp.update_failures[0].access.store = part.store;
+      rsp.update_failures[0].fault.exc = EXC_ACCESS;
+      rsp.update_failures[0].fault.reason = RSN_PMP;
     end else begin
       updates++;
       if (need_a) a_clear.delete(key);
@@ -2414,8 +2414,8 @@ module tb_l2tlb
     wait_quiet();
     if (walk_count != walks_before + 1) fail("adue_update_failed: failed update walked again");
     if (last_rsp[0][0].waiters != 8'b0000_0011) fail("adue_update_failed: not answered together");
-    if (last_rsp[0][0].update_failed != zt_access_one(ACC_STORE, PRIV_S, 1'b1))
-      fail("adue_update_failed: update_failed not passed on");
+    if (last_rsp[0][0].update_failures[0].access != zt_access_one(ACC_STORE, PRIV_S, 1'b1))
+      fail("adue_update_failed: update failure not passed on");
     if (l1_answer(0, 0).fault.exc != EXC_NONE) fail("adue_update_failed: load faulted");
     if (l1_answer(0, 1).fault.exc != EXC_ACCESS) fail("adue_update_failed: store not faulted");
     if (!d_clear.exists(key)) fail("adue_update_failed: D set by a denied update");
@@ -2433,7 +2433,8 @@ module tb_l2tlb
     restore_walk_delay();
     failed = zt_access_one(ACC_LOAD, PRIV_S, 1'b0) | zt_access_one(ACC_STORE, PRIV_S, 1'b0);
     if (walk_count != walks_before + 1) fail("adue_update_failed: failed A update walked again");
-    if (last_rsp[0][2].update_failed != failed) fail("adue_update_failed: A update set wrong");
+    if (last_rsp[0][2].update_failures[0].access != failed)
+      fail("adue_update_failed: A update set wrong");
     if (l1_answer(0, 2).fault.exc != EXC_ACCESS || l1_answer(0, 3).fault.exc != EXC_ACCESS)
       fail("adue_update_failed: A update failure not faulted");
     expect_walk(CTX_ADUE, vpn);

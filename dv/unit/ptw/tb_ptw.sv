@@ -925,7 +925,7 @@ module tb_ptw;
     last_rsp[rsp.mshr] = rsp;
     check_update(rsp);
     walks_done++;
-    if (!t.req.ctx.menv_adue && (rsp.update_failed !== '0 || rsp.update_fault !== '0)) begin
+    if (!t.req.ctx.menv_adue && (rsp.update_failures !== '0)) begin
       fail($sformatf("MSHR %0d reports a failed update with update off", rsp.mshr));
     end
     freed_at.push_back(cycle);
@@ -3661,6 +3661,19 @@ module tb_ptw;
                              input bit virt, input zt_access_set_t access, input int reads,
                              input int atomic_count, input int mismatches,
                              input zt_access_set_t failed, input zt_fault_t fault);
+    zt_update_failures_t failures;
+    failures = '0;
+    failures[0].access = failed;
+    failures[0].fault = fault;
+    update_walk_failures(label, ctx, vpn, virt, access, reads, atomic_count, mismatches, failures);
+  endtask
+
+  // An A/D update walk with its reads, atomics and mismatches counted, against the list of
+  // failed updates that it must answer with
+  task automatic update_walk_failures(input string label, input zt_ctx_t ctx, input zt_vpn_t vpn,
+                                      input bit virt, input zt_access_set_t access,
+                                      input int reads, input int atomic_count,
+                                      input int mismatches, input zt_update_failures_t failures);
     int reads_start;
     int atomics_start;
     int mismatches_start;
@@ -3687,12 +3700,17 @@ module tb_ptw;
       fail($sformatf("%s met %0d mismatches, expected %0d", label,
                      atomic_mismatches - mismatches_start, mismatches));
     end
-    if (last_rsp[mshr].update_failed !== failed || last_rsp[mshr].update_fault !== fault) begin
-      fail($sformatf("%s: failed update %h fault %s/%s gpa %h implicit %0b, expected %h %s/%s gpa %h implicit %0b",
-                     label, last_rsp[mshr].update_failed, last_rsp[mshr].update_fault.exc.name(),
-                     last_rsp[mshr].update_fault.reason.name(), last_rsp[mshr].update_fault.gpa,
-                     last_rsp[mshr].update_fault.implicit, failed, fault.exc.name(),
-                     fault.reason.name(), fault.gpa, fault.implicit));
+    for (int k = 0; k < UPDATE_FAILURES; k++) begin
+      if (last_rsp[mshr].update_failures[k] !== failures[k]) begin
+        fail($sformatf("%s: failed update %0d %h fault %s/%s gpa %h implicit %0b, expected %h %s/%s gpa %h implicit %0b",
+                       label, k, last_rsp[mshr].update_failures[k].access,
+                       last_rsp[mshr].update_failures[k].fault.exc.name(),
+                       last_rsp[mshr].update_failures[k].fault.reason.name(),
+                       last_rsp[mshr].update_failures[k].fault.gpa,
+                       last_rsp[mshr].update_failures[k].fault.implicit, failures[k].access,
+                       failures[k].fault.exc.name(), failures[k].fault.reason.name(),
+                       failures[k].fault.gpa, failures[k].fault.implicit));
+      end
     end
   endtask
 
@@ -3902,8 +3920,7 @@ module tb_ptw;
     answer.gpa = rsp.gpa;
     answer.fault = rsp.fault;
     answer.nofill = rsp.nofill;
-    answer.update_failed = rsp.update_failed;
-    answer.update_fault = rsp.update_fault;
+    answer.update_failures = rsp.update_failures;
     return zt_mq_answer(answer, vpn, virt, access, priv, nonspec, ctx).fault;
   endfunction
 
@@ -4200,10 +4217,12 @@ module tb_ptw;
       fault = access_fault((page.failure == 1) ? RSN_PMP : RSN_BUS_ERROR);
       failed_seen++;
     end
-    if (rsp.update_failed !== expected || rsp.update_fault !== fault) begin
+    if (rsp.update_failures[0].access !== expected || rsp.update_failures[0].fault !== fault ||
+        rsp.update_failures[UPDATE_FAILURES-1:1] !== '0) begin
       fail($sformatf("MSHR %0d vpn %h: failed update %h %s/%s, expected %h %s/%s", rsp.mshr,
-                     page.vpn, rsp.update_failed, rsp.update_fault.exc.name(),
-                     rsp.update_fault.reason.name(), expected, fault.exc.name(),
+                     page.vpn, rsp.update_failures[0].access,
+                     rsp.update_failures[0].fault.exc.name(),
+                     rsp.update_failures[0].fault.reason.name(), expected, fault.exc.name(),
                      fault.reason.name()));
     end
   endfunction
