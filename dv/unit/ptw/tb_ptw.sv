@@ -1090,6 +1090,10 @@ module tb_ptw;
   bit dut_killed[MSHR_COUNT];
   bit dut_protected[MSHR_COUNT];
   int promote_mshr;
+  int race_mshr;
+  int race_promote_mshr;
+  bit race_met;
+  int event_prefetch_reads;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1128,6 +1132,7 @@ module tb_ptw;
       end
       event_walks += event_demand_walk + event_prefetch_walk;
       event_reads += event_demand_read + event_prefetch_read;
+      event_prefetch_reads += event_prefetch_read;
       event_kills += event_killed;
 
       // present the next request, never while the slice is clamped
@@ -1151,6 +1156,22 @@ module tb_ptw;
         kill_now = 0;
         kill_stage = 1;
       end
+      // Mark the cycle in which a promotion notice meets the PMP answer of the racing walk
+      if (race_mshr >= 0 && l2_ptw_promote.valid && l2_ptw_promote.promote &&
+          (l2_ptw_promote.mshr != zt_mshr_id_t'(race_mshr)) && u_dut.answer_valid &&
+          !u_dut.ctx_idle[u_dut.answer_index] &&
+          (u_dut.ctx_q[u_dut.answer_index].mshr == zt_mshr_id_t'(race_mshr)) &&
+          (u_dut.ctx_q[u_dut.answer_index].state == zt_ptw_pkg::CTX_PMP)) begin
+        race_met = 1;
+      end
+
+      // Promote one MSHR so that its notice arrives with the PMP answer of the racing walk
+      if (race_promote_mshr >= 0 && ptw_pmp_req.valid && !ptw_pmp_req.write &&
+          (owner_of(ptw_pmp_req.addr) == race_mshr)) begin
+        promote_mshr = race_promote_mshr;
+        race_promote_mshr = -1;
+      end
+
       l2_ptw_promote <= '0;
       if (promote_mshr >= 0) begin
         l2_ptw_promote.valid <= 1'b1;
@@ -4352,6 +4373,190 @@ module tb_ptw;
     if (event_kills != kills_before + 1) fail("the protected resent walk was killed");
   endtask
 
+  // Two failed updates of one nested walk with different faults. A load and a non-speculative
+  // store share the walk, and the VS leaf has D clear. In the first case the G leaf of the VS
+  // leaf's table lacks W, so the store's update fails with a guest-page fault, and the final G
+  // leaf has A clear under a PMP write denial, so the load's update fails with an access fault.
+  // In the second case the VS leaf's write is denied by the PMP and the final G leaf's atomic
+  // fails on R.
+  task automatic test_ad_two_failures();
+    zt_access_set_t load;
+    zt_access_set_t store;
+    load = zt_access_one(ACC_LOAD, PRIV_S, 1'b0);
+    store = zt_access_one(ACC_STORE, PRIV_S, 1'b1);
+    for (int how = 0; how < 2; how++) begin
+      zt_ctx_t ctx;
+      zt_vpn_t vpn;
+      logic [PA_W-1:0] leaf;
+      logic [PA_W-1:0] g_leaf;
+      logic [PA_W-1:0] table_g_leaf;
+      logic [63:0] pte;
+      logic [63:0] g_pte;
+      zt_update_failures_t failures;
+      zt_fault_t seen;
+      string label;
+      int mshr;
+      update_page(3, PTE_RWX | PTE_A, PTE_RWX | PTE_U, ctx, vpn, leaf, g_leaf);
+      failures = '0;
+      failures[0].access = store;
+      failures[1].access = load;
+
+      // set up the two failures
+      if (how == 0) begin
+        label = "store refused by the G leaf of the VS table, load denied by PMP";
+        table_g_leaf = tables.path_address(
+            ctx.hgatp.ppn, MODE_SV39,
+            zt_vpn_t'(vs_pte_gpa(ctx.vsatp.ppn, MODE_SV39, vpn, 0) >> 12), 0, 1);
+        tables.write_word(table_g_leaf, tables.read_word(table_g_leaf) & ~64'(PTE_W));
+        tables.pmp_write_deny[g_leaf[PA_W-1:12]] = 1;
+        failures[0].fault.exc = EXC_GUEST_PAGE;
+        failures[0].fault.reason = RSN_PERMISSION;
+        failures[0].fault.gpa = GPA_W'(vs_pte_gpa(ctx.vsatp.ppn, MODE_SV39, vpn, 0));
+        failures[0].fault.implicit = 1'b1;
+        failures[1].fault = access_fault(RSN_PMP);
+      end else begin
+        label = "store denied by PMP, load failed on R";
+        tables.pmp_write_deny[leaf[PA_W-1:12]] = 1;
+        tables.atomic_r_error[g_leaf[PA_W-1:3]] = AXI_RESP_SLVERR;
+        failures[0].fault = access_fault(RSN_PMP);
+        failures[1].fault = access_fault(RSN_BUS_ERROR);
+      end
+      pte = tables.read_word(leaf);
+      g_pte = tables.read_word(g_leaf);
+
+      // walk, then check both PTEs and each access's answer
+      mshr = free_mshr();
+      update_walk_failures(label, ctx, vpn, 1'b1, load | store, -1, how, 0, failures);
+      check_pte({label, ", VS leaf"}, leaf, pte);
+      check_pte({label, ", final G leaf"}, g_leaf, g_pte);
+      seen = walk_answer(last_rsp[mshr], vpn, 1'b1, ACC_STORE, PRIV_S, 1'b1, ctx);
+      check_answer({label, ", store"}, seen, failures[0].fault.exc, failures[0].fault.reason);
+      if (seen !== failures[0].fault) fail($sformatf("%s: store fault %h, expected %h", label,
+                                                    seen, failures[0].fault));
+      if (zt_cause(seen.exc, ACC_STORE) != ((how == 0) ? 5'd23 : 5'd7))
+        fail($sformatf("%s: store cause %0d", label, zt_cause(seen.exc, ACC_STORE)));
+      seen = walk_answer(last_rsp[mshr], vpn, 1'b1, ACC_LOAD, PRIV_S, 1'b0, ctx);
+      check_answer({label, ", load"}, seen, failures[1].fault.exc, failures[1].fault.reason);
+      if (seen !== failures[1].fault) fail($sformatf("%s: load fault %h, expected %h", label,
+                                                    seen, failures[1].fault));
+      if (zt_cause(seen.exc, ACC_LOAD) != 5'd5)
+        fail($sformatf("%s: load cause %0d", label, zt_cause(seen.exc, ACC_LOAD)));
+      $display("[%0d] %s: store cause %0d, load cause %0d", cycle, label,
+               zt_cause(walk_answer(last_rsp[mshr], vpn, 1'b1, ACC_STORE, PRIV_S, 1'b1,
+                                    ctx).exc, ACC_STORE), zt_cause(seen.exc, ACC_LOAD));
+    end
+  endtask
+
+  // A promotion notice for one MSHR arrives in the cycle that the PMP answer of a prefetch
+  // walk on another is taken. The prefetch walk must stay a prefetch walk: its reads count as
+  // prefetch reads, its leaf with A clear gets no atomic, and a kill drops it instead of
+  // restarting it.
+  task automatic test_promote_answer();
+    for (int round = 0; round < 2; round++) begin
+      zt_ppn_t root_promoted;
+      zt_ppn_t root_racing;
+      zt_vpn_t vpn_promoted;
+      zt_vpn_t vpn_racing;
+      zt_ctx_t ctx_promoted;
+      zt_ctx_t ctx_racing;
+      logic [PA_W-1:0] leaf;
+      logic [63:0] pte;
+      int mshr_promoted;
+      int mshr_racing;
+      int prefetch_start;
+      int order_start;
+      int expected_prefetch;
+      int atomics_start;
+      int dropped_start;
+      int wait_cycles;
+      bit kept;
+
+      // the walk to promote, and a prefetch walk to a leaf with A clear
+      root_promoted = tables.new_table();
+      vpn_promoted = tables.random_vpn(MODE_SV39);
+      void'(tables.map_page(root_promoted, MODE_SV39, vpn_promoted, 0, tables.make_pte(
+                            tables.random_ppn(0), PTE_RWXAD, 2'd0)));
+      ctx_promoted = tables.make_ctx(MODE_SV39, root_promoted, new_asid(), 1'b1);
+      ctx_promoted.menv_adue = 1'b1;
+      root_racing = tables.new_table();
+      vpn_racing = tables.random_vpn(MODE_SV39);
+      leaf = tables.map_page(root_racing, MODE_SV39, vpn_racing, 0, tables.make_pte(
+                             tables.random_ppn(0), PTE_RWX, 2'd0));
+      pte = tables.read_word(leaf);
+      ctx_racing = tables.make_ctx(MODE_SV39, root_racing, new_asid(), 1'b1);
+      ctx_racing.menv_adue = 1'b1;
+      prefetch_start = event_prefetch_reads;
+      order_start = ar_order_prefetch.size();
+      atomics_start = aw_count;
+      dropped_start = dropped_seen;
+
+      // hold AR so that both walks wait behind their first check
+      arready_percent = 0;
+      step_cycles(2);
+      mshr_promoted = free_mshr();
+      send(ctx_promoted, vpn_promoted, 1'b1, 1'b0, 1'b0);
+      step_cycles(8);
+      mshr_racing = free_mshr();
+      race_met = 0;
+      race_mshr = mshr_racing;
+      race_promote_mshr = mshr_promoted;
+      promote_access = zt_access_one(ACC_LOAD, PRIV_S, 1'b0);
+      send(ctx_racing, vpn_racing, 1'b1, 1'b0, 1'b0);
+      wait_cycles = 0;
+      while (!race_met && wait_cycles < 100) begin
+        @(posedge clk);
+        wait_cycles++;
+      end
+      step_cycles(2);
+      promote_access = '0;
+      race_promote_mshr = -1;
+      race_mshr = -1;
+      $display("[%0d] round %0d: notice for MSHR %0d met the PMP answer of MSHR %0d: %0b",
+               cycle, round, mshr_promoted, mshr_racing, race_met);
+      if (!race_met) fail("the promotion notice did not meet the PMP answer");
+
+      // the racing walk is still a prefetch walk in its context
+      kept = 0;
+      for (int i = 0; i < WALK_CTX; i++) begin
+        if (!u_dut.ctx_idle[i] && (u_dut.ctx_q[i].mshr == zt_mshr_id_t'(mshr_racing)))
+          kept = u_dut.ctx_q[i].prefetch;
+      end
+      if (!kept) fail($sformatf("round %0d: MSHR %0d lost its prefetch flag", round, mshr_racing));
+
+      // kill both in the second round: the promoted walk restarts and the prefetch is dropped
+      if (round == 1) begin
+        kill_fence = '0;
+        kill_fence.kind = FENCE_SFENCE_VMA;
+        kill_now = 1;
+        step_cycles(4);
+      end
+      arready_percent = 100;
+      drain();
+
+      expected_prefetch = 0;
+      for (int k = order_start; k < ar_order_prefetch.size(); k++) begin
+        expected_prefetch += (ar_order_prefetch[k] == 1);
+      end
+      $display("[%0d] round %0d: %0d prefetch reads, %0d expected, %0d atomics, %0d dropped",
+               cycle, round, event_prefetch_reads - prefetch_start, expected_prefetch,
+               aw_count - atomics_start, dropped_seen - dropped_start);
+      if (event_prefetch_reads - prefetch_start != expected_prefetch) begin
+        fail($sformatf("round %0d: %0d prefetch reads, expected %0d", round,
+                       event_prefetch_reads - prefetch_start, expected_prefetch));
+      end
+      if (aw_count != atomics_start) fail($sformatf("round %0d: the prefetch walk wrote", round));
+      check_pte("prefetch walk leaves A clear", leaf, pte);
+      if (round == 0) begin
+        if (last_rsp[mshr_racing].fault.reason !== RSN_A_CLEAR)
+          fail("the prefetch walk did not end on its leaf with A clear");
+        if (last_rsp[mshr_promoted].fault.exc !== EXC_NONE)
+          fail("the promoted walk did not translate");
+      end else if (dropped_seen != dropped_start + 1) begin
+        fail("the killed prefetch walk was not dropped");
+      end
+    end
+  endtask
+
   initial begin
     int walks;
     if (!$value$plusargs("test=%s", test_name)) test_name = "sizes";
@@ -4360,6 +4565,10 @@ module tb_ptw;
     arready_percent = 100;
     jitter = 0;
     promote_mshr = -1;
+    race_mshr = -1;
+    race_promote_mshr = -1;
+    race_met = 0;
+    event_prefetch_reads = 0;
     kill_now = 0;
     errors = 0;
     next_asid = 0;
@@ -4456,6 +4665,8 @@ module tb_ptw;
       "ad_prefetch": test_ad_prefetch();
       "ad_resent": test_ad_resent();
       "ad_gleaf_cache": test_ad_gleaf_cache();
+      "ad_two_failures": test_ad_two_failures();
+      "promote_answer": test_promote_answer();
       "ad_random": begin
         jitter = 24;
         arready_percent = 70;
