@@ -516,8 +516,8 @@ atomics of killed walks, two cores updating one PTE, and ADUE written while miss
        fault reached the load, which needed no write. An error on B, or a G-stage leaf without W
        under the VS leaf, did the same.
      - high
-     - A failed update faults only the accesses that needed it, through ``update_failed`` and
-       ``update_fault`` on the walk and L2 answers. The other waiters go on with the PTE as read.
+     - A failed update faults only the accesses that needed it, through ``update_failures`` on
+       the walk and L2 answers. The other waiters go on with the PTE as read.
      - dir_svadu_dr30 (dv/tb/tests): the shared walk with the D update denied by the PMP write
        check, failed with SLVERR on B and refused by a G-stage leaf without W. The load must
        translate and then hit, and the store must fault. ptw_ad_fail (dv/unit/ptw) and

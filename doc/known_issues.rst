@@ -297,14 +297,6 @@ Weaknesses
        build, because two walker states would share one code. A row that does not build leaves
        the table, and neither fault was replaced by another. M036 was caught before its line
        left.
-   * - One update fault for each walk
-     - A walk answer carries one ``update_fault`` for the accesses in ``update_failed``. When two
-       updates of one walk fail with different faults for different accesses, both groups get
-       the first fault. For example, at V=1 a load and a non-speculative store share a walk whose
-       VS leaf has D clear over a G-stage leaf without W (the store's guest-page fault), and the
-       final G-stage leaf has A clear under a PMP write denial (the load's access fault). The
-       cause of the second group's exception can then be wrong. No test makes two updates of one
-       walk fail.
    * - Late waiters kept without a limit of their own
      - The L2 keeps a waiter whose check fails only on a bit its access may set and sends the walk
        again. It has no count of its own, so a disagreement between the walker's and the L2's
