@@ -1070,6 +1070,64 @@
              tag_store, tag_load, tag_spec);
   endtask
 
+  // Two failed updates of one nested walk: the non-speculative store's VS D update was refused
+  // by the G leaf of the VS leaf's table, and the load's A update of the final G leaf was
+  // denied by the PMP. Each waiter must take the fault of its own failure.
+  task automatic test_update_failures();
+    logic [VA_W-1:0] va;
+    zt_mq_tag_t tag_load;
+    zt_mq_tag_t tag_store;
+    zt_l2_rsp_t r;
+    int unsigned responses;
+    ctx = adue_ctx(1'b1, 1'b1);
+    map_guest(4, 1'b0, 1'b1);
+    va = page_va(ADUE_GUEST + 38'd4, 12'h240);
+    l2_auto = 1'b0;
+    l2_ready_pct = 100;
+    set_req(0, va, ACC_LOAD, 1'b1, PRIV_S);
+    set_req(2, va, ACC_STORE, 1'b1, PRIV_S, 1'b1);
+    tick();
+    expect_kind(0, RSP_MISS, "load miss");
+    expect_kind(2, RSP_MISS, "non-speculative store miss");
+    tag_load = last_rsp[0].tag;
+    tag_store = last_rsp[2].tag;
+    wait_l2(tag_load);
+    wait_l2(tag_store);
+
+    // answer both with the two failures in walk order, and no fill from the A-clear leaf
+    r = build_rsp(find_l2(tag_load), 1'b1);
+    if (!r.waiters[tag_store]) fail("answer does not reach the store");
+    r.nofill = 1'b1;
+    r.update_failures = '0;
+    r.update_failures[0].access.store = 2'b10;
+    r.update_failures[0].fault.exc = EXC_GUEST_PAGE;
+    r.update_failures[0].fault.reason = RSN_PERMISSION;
+    r.update_failures[0].fault.gpa = {ADUE_GPA + 38'd4, 12'h018};
+    r.update_failures[0].fault.implicit = 1'b1;
+    r.update_failures[1].access.load = 2'b10;
+    r.update_failures[1].fault.exc = EXC_ACCESS;
+    r.update_failures[1].fault.reason = RSN_PMP;
+    foreach (waiters[tag_store][i]) begin
+      waiters[tag_store][i].fault = r.update_failures[0].fault;
+      waiters[tag_store][i].ppn = '0;
+      waiters[tag_store][i].pbmt = '0;
+    end
+    foreach (waiters[tag_load][i]) begin
+      waiters[tag_load][i].fault = r.update_failures[1].fault;
+      waiters[tag_load][i].ppn = '0;
+      waiters[tag_load][i].pbmt = '0;
+    end
+    responses = miss_responses;
+    l2_send_rsp(r);
+    l2_auto = 1'b1;
+    drain(100);
+    if (miss_responses != responses + 2) fail("expected two miss responses");
+    forget();
+    $display("update_failures: store tag %0d took cause %0d, load tag %0d took cause %0d",
+             tag_store, zt_cause(r.update_failures[0].fault.exc, ACC_STORE), tag_load,
+             zt_cause(r.update_failures[1].fault.exc, ACC_LOAD));
+  endtask
+
   // A speculative store's walk that finds D clear with update on answers nonspec on its miss
   // response, and with the stage's update off the D-clear fault
   task automatic test_answer_nonspec();
@@ -1149,6 +1207,7 @@
       "nonspec_off": test_nonspec_off();
       "nonspec_entries": test_nonspec_entries();
       "update_failed": test_update_failed();
+      "update_failures": test_update_failures();
       "answer_nonspec": test_answer_nonspec();
       "random_adue": begin
         random_adue = 1'b1;
