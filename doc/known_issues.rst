@@ -295,10 +295,9 @@ Weaknesses
        A/D update. M095 survived the L2 unit tests and is caught by merge_after_alloc, written for
        it. M096 survived every walker unit test until the walker's atomic tracking got its own
        checker, whose assertion on the R flag of a context outside ATOMIC now catches it in
-       ptw_ad_random. M099 survives every walker unit test and is waived with its reason in the
-       table (a promotion that meets another walk's PMP answer in one cycle, for which no test
-       was written). The table has 79 rows: 74 killed, 4 proved equivalent (M050, M087, M088,
-       M089) and 1 waived.
+       ptw_ad_random. M099 (a promotion that meets another walk's PMP answer in one cycle)
+       survived every walker unit test and is caught by ptw_promote_answer, written for it. The
+       table has 79 rows: 75 killed and 4 proved equivalent (M050, M087, M088, M089).
    * - Planted faults that stay out of the table
      - M038 (``demand_q[DEMAND] <= 1'b1;`` in the ITLB miss queue) does not come back, because the
        demand entry's demand bit was removed as never read, and no line does its job. M008
@@ -310,16 +309,6 @@ Weaknesses
        build, because two walker states would share one code. A row that does not build leaves
        the table, and neither fault was replaced by another. M036 was caught before its line
        left.
-   * - One update fault for each walk
-     - A walk answer carries one ``update_fault`` for the accesses in ``update_failed``. When two
-       updates of one walk fail with different faults for different accesses, both groups get
-       the first fault. For example, at V=1 a load and a non-speculative store share a walk whose
-       VS leaf has D clear over a G-stage leaf without W (the store's guest-page fault), and the
-       final G-stage leaf has A clear under a PMP write denial (the load's access fault). The
-       cause of the second group's exception can then be wrong. ``dir_svadu_two_faults`` and its
-       ``_fetch`` and ``_both`` variants (dv/tb/tests) make this walk and expect exception code 23
-       for the store and 5 for the load (1 for the fetch). They are listed as known, see Failing
-       tests.
    * - Late waiters kept without a limit of their own
      - The L2 keeps a waiter whose check fails only on a bit its access may set and sends the walk
        again. It has no count of its own, so in the design a disagreement between the walker's
