@@ -1108,6 +1108,9 @@ stage.
 4. The G-stage leaf of the final GPA gets A for the accesses that the VS leaf grants as it stands
    after its update, and D when a non-speculative store is among them. A store to a VS page without
    W, or a speculative store that found D clear in the VS leaf, sets nothing in that G-stage leaf.
+   Every access is still answered from the walk's result with its own check, so a speculative
+   store that shares the walk with a non-speculative store whose updates set D in both leaves
+   gets the translation.
 
 The walk keeps the address and value of the G-stage leaf that it read last. When that leaf maps
 the VS leaf's table, its D update needs no second G-stage walk. A G-stage leaf cache hit is used
