@@ -59,7 +59,6 @@ module zt_dtlb_mq
   mq_key_t [DEPTH-1:0] key_q;
   mq_key_t [DEPTH-1:0] entry_key;
   mq_key_t [PORTS-1:0] staged_key_q;
-  logic [PORTS-1:0][DEPTH-1:0] staged_slot_q;
   zt_ctx_t [DEPTH-1:0] ctx_q;
   zt_mq_answer_t [DEPTH-1:0] answer_q;
 
@@ -97,23 +96,29 @@ module zt_dtlb_mq
   logic [DEPTH-1:0] fence_covered;
   logic [DEPTH-1:0] open_entries;
   logic [DEPTH-1:0] busy_entries;
+  logic [PORTS-1:0] staged_miss_q;
+  logic [PORTS-1:0][PLANS-1:0][DEPTH-1:0] plan_slot;
+  logic [PORTS-1:0][PLANS-1:0][DEPTH-1:0] plan_slot_q;
+  logic [MISS_SETS-1:0][COUNT_W-1:0] count_plan_q;
+  logic [PORTS-1:0][DEPTH-1:0] staged_slot;
+  logic [DEPTH-1:0] staged_any;
+  logic [COUNT_W-1:0] staged_count;
+  logic [DEPTH-1:0] entry_valid;
+  logic [DEPTH-1:0] entry_sent;
+  logic [DEPTH-1:0] entry_answered;
+  logic [DEPTH-1:0] entry_open;
+  logic [DEPTH-1:0] entry_nofill;
   free_slots_t free_slot;
   zt_mq_tag_t [PORTS-1:0] free_tag;
   logic [PORTS-1:0] free_found;
   free_slots_t [PORTS:0] free_next;
   free_slots_t [PORTS:0] free_next_q;
-  logic [PORTS-1:0][DEPTH-1:0] alloc_slot;
-  logic [PORTS-1:0] alloc;
-  logic [COUNT_W-1:0] alloc_count;
-  logic [COUNT_W-1:0] alloc_count_q;
-  logic [DEPTH-1:0] alloc_any;
   logic [PORTS-1:0][DEPTH-1:0] hit_entries;
   logic [PORTS-1:0] hit_any;
   zt_mq_tag_t [PORTS-1:0] hit_tag;
   logic [PORTS-1:0][PORTS-1:0] same_key;
   port_plan_t [PORTS-1:0][PLANS-1:0] plan;
   logic [MISS_SETS-1:0][COUNT_W-1:0] count_plan;
-  logic [MISS_SETS-1:0][DEPTH-1:0] any_plan;
 
   zt_l2_req_t req_q;
   logic [MQ_TAG_W-1:0] req_ptr_q;
@@ -139,6 +144,26 @@ module zt_dtlb_mq
     else ctx_prev_q <= ctx;
   end
 
+  // Pick the last cycle's new entries from its registered miss flags and plans, and lay their
+  // fresh state over the entry flops for this cycle. Allocation is written to the flops one
+  // cycle late, so the array's hit result never reaches the slot or state flops.
+  always_comb begin
+    staged_any = '0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      logic [PLANS-1:0] earlier;
+      earlier = PLANS'(staged_miss_q) & PLANS'((1 << p) - 1);
+      staged_slot[p] = staged_miss_q[p] ? plan_slot_q[p][earlier] : '0;
+      staged_any |= staged_slot[p];
+    end
+  end
+
+  assign staged_count = count_plan_q[staged_miss_q];
+  assign entry_valid = valid_q | staged_any;
+  assign entry_sent = sent_q & ~staged_any;
+  assign entry_answered = answered_q & ~staged_any;
+  assign entry_open = open_q | staged_any;
+  assign entry_nofill = nofill_q & ~staged_any;
+
   // Close entries answered now or covered by a starting fence
   assign rsp_waiters = l2_rsp.valid ? l2_rsp.waiters[DEPTH-1:0] : '0;
 
@@ -159,7 +184,7 @@ module zt_dtlb_mq
       equal = stored_equal[e];
       virt  = key_q[e].virt;
       for (int unsigned s = 0; s < PORTS; s++) begin
-        if (staged_slot_q[s][e]) begin
+        if (staged_slot[s][e]) begin
           equal = staged_equal[s];
           virt  = staged_key_q[s].virt;
         end
@@ -170,11 +195,11 @@ module zt_dtlb_mq
         ) && (!zt_fence_va_filter(fence) ||
               zt_levels_same_page(equal, zt_ctx_root_size(ctx_q[e], v[0])));
       end
-      fence_covered[e] = fence_start && valid_q[e] && hits[virt];
+      fence_covered[e] = fence_start && entry_valid[e] && hits[virt];
     end
   end
 
-  assign open_entries = open_q & ~rsp_waiters & ~fence_covered & {DEPTH{ctx_stable}};
+  assign open_entries = entry_open & ~rsp_waiters & ~fence_covered & {DEPTH{ctx_stable}};
 
   // Compare each port's key with the stored and staged keys apart, and with the earlier ports.
   // Only stores are keyed by the non-speculative flag, and only while menvcfg.ADUE lets some
@@ -194,7 +219,7 @@ module zt_dtlb_mq
         logic key_equal;
         key_equal = (key_q[e] == port_key[p]);
         for (int unsigned s = 0; s < PORTS; s++) begin
-          if (staged_slot_q[s][e]) key_equal = (staged_key_q[s] == port_key[p]);
+          if (staged_slot[s][e]) key_equal = (staged_key_q[s] == port_key[p]);
         end
         hit_entries[p][e] = open_entries[e] && key_equal;
       end
@@ -274,43 +299,43 @@ module zt_dtlb_mq
   // Select each port's plan by the misses of the earlier ports
   always_comb begin
     for (int unsigned p = 0; p < PORTS; p++) begin
-      port_plan_t chosen;
-      chosen = plan[p][PLANS'(miss_valid) & PLANS'((1 << p) - 1)];
-      miss_tag[p] = chosen.tag;
-      miss_retry[p] = miss_valid[p] && chosen.retry;
-      alloc[p] = miss_valid[p] && chosen.alloc;
-      alloc_slot[p] = chosen.slot;
+      logic [PLANS-1:0] earlier;
+      earlier = PLANS'(miss_valid) & PLANS'((1 << p) - 1);
+      miss_tag[p] = plan[p][earlier].tag;
+      miss_retry[p] = miss_valid[p] && plan[p][earlier].retry;
+    end
+  end
+
+  // Keep the slot of each plan that allocates, for the next cycle to pick
+  always_comb begin
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      for (int unsigned c = 0; c < PLANS; c++) begin
+        plan_slot[p][c] = plan[p][c].alloc ? plan[p][c].slot : '0;
+      end
     end
   end
 
   // Count the new entries of every set of misses. Allocations take the free list in order, so
-  // the count alone gives the entries taken, and the real misses only select among the sets.
+  // the count alone gives the entries taken.
   always_comb begin
     for (int unsigned c = 0; c < MISS_SETS; c++) begin
       count_plan[c] = '0;
       for (int unsigned p = 0; p < PORTS; p++) begin
         if (c[p]) count_plan[c] += COUNT_W'(plan[p][c & ((1 << p) - 1)].alloc);
       end
-      any_plan[c] = '0;
-      for (int unsigned k = 0; k < PORTS; k++) begin
-        if (COUNT_W'(k) < count_plan[c]) any_plan[c] |= free_slot[k];
-      end
     end
   end
 
-  assign alloc_count = count_plan[miss_valid];
-  assign alloc_any = any_plan[miss_valid];
-
-  // List the next cycle's free entries for each count of allocations now, and let the
-  // registered count pick the list in that cycle. This keeps the late misses off the wide list.
+  // List the next cycle's free entries for each count of allocations now, and let the count
+  // picked in that cycle choose the list. This keeps the late misses off the wide list.
   // Entries held now and those allocated now are busy then, and an entry drained now cools
   // down. A drained entry is answered and so held, which keeps the drain search off this path.
-  assign busy_entries = valid_q | cooldown_q;
+  assign busy_entries = entry_valid | cooldown_q;
 
   always_comb begin
     for (int unsigned t = 0; t <= PORTS; t++) begin
       logic [DEPTH-1:0] taken;
-      taken = valid_q;
+      taken = entry_valid;
       for (int unsigned k = 0; k < PORTS; k++) begin
         if (k < t) taken |= free_slot[k];
       end
@@ -319,19 +344,14 @@ module zt_dtlb_mq
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_next_q   <= {(PORTS + 1) {first_free('0)}};
-      alloc_count_q <= '0;
-    end else begin
-      free_next_q   <= free_next;
-      alloc_count_q <= alloc_count;
-    end
+    if (!rst_n) free_next_q <= {(PORTS + 1) {first_free('0)}};
+    else free_next_q <= free_next;
   end
 
-  assign free_slot = free_next_q[alloc_count_q];
+  assign free_slot = free_next_q[staged_count];
 
   // Pick the next entry to send, round-robin
-  assign send_pending = valid_q & ~sent_q;
+  assign send_pending = entry_valid & ~entry_sent;
   assign req_load = !req_q.valid || l2_ready;
 
   always_comb begin
@@ -362,7 +382,7 @@ module zt_dtlb_mq
         req_q.virt <= entry_key[send_tag].virt;
         req_q.ctx <= ctx_q[send_tag];
         req_q.nonspec <= entry_key[send_tag].nonspec;
-        req_q.nofill <= nofill_q[send_tag] || fence_covered[send_tag];
+        req_q.nofill <= entry_nofill[send_tag] || fence_covered[send_tag];
         req_ptr_q <= send_tag + 1'b1;
       end
     end else if (fence_covered[req_q.tag]) begin
@@ -389,7 +409,7 @@ module zt_dtlb_mq
 
   // Fill only translations that no fence has touched
   assign rsp_fill = l2_rsp.valid && !l2_rsp.nofill && (l2_rsp.fault.exc == EXC_NONE) &&
-      !(|(rsp_waiters & (nofill_q | fence_covered)));
+      !(|(rsp_waiters & (entry_nofill | fence_covered)));
 
   // Pick the next answered entry to return, round-robin
   always_comb begin
@@ -398,7 +418,7 @@ module zt_dtlb_mq
     for (int unsigned i = 0; i < DEPTH; i++) begin
       zt_mq_tag_t index;
       index = zt_mq_tag_t'(drain_ptr_q + MQ_TAG_W'(i));
-      if (!drain_found && answered_q[index]) begin
+      if (!drain_found && entry_answered[index]) begin
         drain_found = 1'b1;
         drain_tag   = index;
       end
@@ -435,39 +455,35 @@ module zt_dtlb_mq
       nofill_q <= '0;
       cooldown_q <= '0;
     end else begin
-      cooldown_q <= '0;
+      valid_q <= entry_valid;
+      sent_q <= entry_sent;
+      answered_q <= entry_answered | (rsp_waiters & entry_valid);
       open_q <= open_entries;
-      nofill_q <= nofill_q | fence_covered;
-      answered_q <= answered_q | (rsp_waiters & valid_q);
+      nofill_q <= entry_nofill | fence_covered;
+      cooldown_q <= '0;
       if (req_load && send_found) sent_q[send_tag] <= 1'b1;
       if (drain_found) begin
         valid_q[drain_tag] <= 1'b0;
         answered_q[drain_tag] <= 1'b0;
         cooldown_q[drain_tag] <= 1'b1;
       end
-      for (int unsigned e = 0; e < DEPTH; e++) begin
-        if (alloc_any[e]) begin
-          valid_q[e] <= 1'b1;
-          sent_q[e] <= 1'b0;
-          answered_q[e] <= 1'b0;
-          open_q[e] <= 1'b1;
-          nofill_q[e] <= 1'b0;
-        end
-      end
     end
   end
 
-  // Store keys one cycle after allocation, and read a new entry's key from the staging
-  // flops meanwhile. This keeps the late allocation decision off the wide key write.
+  // Register the port keys, the miss flags and the plans of every set of misses. A new entry's
+  // key is read from the staging flops in the next cycle and stored one cycle later, which
+  // keeps the late allocation decision off the wide key write.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       staged_key_q  <= '0;
-      staged_slot_q <= '0;
+      staged_miss_q <= '0;
+      plan_slot_q   <= '0;
+      count_plan_q  <= '0;
     end else begin
-      staged_key_q <= port_key;
-      for (int unsigned p = 0; p < PORTS; p++) begin
-        staged_slot_q[p] <= alloc[p] ? alloc_slot[p] : '0;
-      end
+      staged_key_q  <= port_key;
+      staged_miss_q <= miss_valid;
+      plan_slot_q   <= plan_slot;
+      count_plan_q  <= count_plan;
     end
   end
 
@@ -475,7 +491,7 @@ module zt_dtlb_mq
     entry_key = key_q;
     for (int unsigned e = 0; e < DEPTH; e++) begin
       for (int unsigned p = 0; p < PORTS; p++) begin
-        if (staged_slot_q[p][e]) entry_key[e] = staged_key_q[p];
+        if (staged_slot[p][e]) entry_key[e] = staged_key_q[p];
       end
     end
   end
@@ -494,12 +510,13 @@ module zt_dtlb_mq
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) answer_q[e] <= '0;
-      else if (rsp_waiters[e] && valid_q[e]) answer_q[e] <= answer_d[e];
+      else if (rsp_waiters[e] && entry_valid[e]) answer_q[e] <= answer_d[e];
     end
   end
 
-  // Spread simultaneous allocations over one event pulse each, from the registered count,
-  // because the count is decided at the end of the lookup path. The pulses come one cycle later.
+  // Spread simultaneous allocations over one event pulse each. The count is picked in the cycle
+  // after the lookup, because it is decided at the end of the lookup path, so the pulses come one
+  // cycle later.
   always_comb begin
     for (int unsigned k = 0; k <= PORTS; k++) begin
       event_next[k] = event_count_q + EVENT_W'(k) - EVENT_W'((event_count_q != '0) || (k != 0));
@@ -511,12 +528,12 @@ module zt_dtlb_mq
       event_count_q <= '0;
       event_miss_q  <= 1'b0;
     end else begin
-      event_miss_q  <= (event_count_q != '0) || (alloc_count_q != '0);
-      event_count_q <= event_next[alloc_count_q];
+      event_miss_q  <= (event_count_q != '0) || (staged_count != '0);
+      event_count_q <= event_next[staged_count];
     end
   end
 
   assign event_miss = event_miss_q;
-  assign idle = !(|valid_q) && !miss_rsp_q.valid;
+  assign idle = !(|entry_valid) && !miss_rsp_q.valid;
 
 endmodule

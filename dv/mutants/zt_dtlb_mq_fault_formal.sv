@@ -140,11 +140,12 @@ module zt_dtlb_mq_fault_formal
       assert (u_fault.cooldown_q == u_ref.cooldown_q);
       assert (u_fault.key_q == u_ref.key_q);
       assert (u_fault.staged_key_q == u_ref.staged_key_q);
-      assert (u_fault.staged_slot_q == u_ref.staged_slot_q);
+      assert (u_fault.staged_miss_q == u_ref.staged_miss_q);
+      assert (u_fault.plan_slot_q == u_ref.plan_slot_q);
+      assert (u_fault.count_plan_q == u_ref.count_plan_q);
       assert (u_fault.ctx_q == u_ref.ctx_q);
       assert (u_fault.answer_q == u_ref.answer_q);
       assert (u_fault.free_next_q == u_ref.free_next_q);
-      assert (u_fault.alloc_count_q == u_ref.alloc_count_q);
       assert (u_fault.req_q == u_ref.req_q);
       assert (u_fault.req_ptr_q == u_ref.req_ptr_q);
       assert (u_fault.drain_ptr_q == u_ref.drain_ptr_q);
@@ -154,18 +155,20 @@ module zt_dtlb_mq_fault_formal
     end
   end
 
-  // Keep open, answered and taken entries held, and the request on the channel waiting
+  // Keep open, answered and taken entries held, the request on the channel waiting, and the
+  // entries staged from the last cycle free before it
   always_comb begin
     if (started_q && rst_n) begin
-      assert ((u_ref.open_q & ~(u_ref.valid_q & ~u_ref.answered_q)) == '0);
-      assert ((u_ref.answered_q & ~(u_ref.valid_q & u_ref.sent_q)) == '0);
-      assert ((taken_q & ~(u_ref.valid_q & u_ref.sent_q & ~u_ref.answered_q)) == '0);
+      assert ((u_ref.entry_open & ~(u_ref.entry_valid & ~u_ref.entry_answered)) == '0);
+      assert ((u_ref.entry_answered & ~(u_ref.entry_valid & u_ref.entry_sent)) == '0);
+      assert ((taken_q & ~(u_ref.entry_valid & u_ref.entry_sent & ~u_ref.entry_answered)) == '0);
+      assert ((u_ref.staged_any & (u_ref.valid_q | u_ref.cooldown_q)) == '0);
       for (int unsigned k = 0; k < PORTS; k++) begin
-        assert ((u_ref.free_slot[k] & (u_ref.valid_q | u_ref.cooldown_q)) == '0);
+        assert ((u_ref.free_slot[k] & (u_ref.entry_valid | u_ref.cooldown_q)) == '0);
       end
       if (ref_l2_req.valid) begin
-        assert (u_ref.valid_q[ref_l2_req.tag] && u_ref.sent_q[ref_l2_req.tag]);
-        assert (!u_ref.answered_q[ref_l2_req.tag] && !taken_q[ref_l2_req.tag]);
+        assert (u_ref.entry_valid[ref_l2_req.tag] && u_ref.entry_sent[ref_l2_req.tag]);
+        assert (!u_ref.entry_answered[ref_l2_req.tag] && !taken_q[ref_l2_req.tag]);
       end
     end
   end

@@ -30,25 +30,24 @@ module zt_dtlb_checker
     input logic [PORTS-1:0] miss_valid,
     input logic [PORTS-1:0] miss_retry,
     input zt_mq_tag_t [PORTS-1:0] miss_tag,
-    input logic [PORTS-1:0] alloc,
-    input logic [PORTS-1:0][DEPTH-1:0] alloc_slot,
-    input logic [DEPTH-1:0] alloc_any,
-    input logic [DEPTH-1:0] mq_valid_q,
-    input logic [DEPTH-1:0] mq_sent_q,
-    input logic [DEPTH-1:0] mq_answered_q,
+    input logic [PORTS-1:0][DEPTH-1:0] staged_slot,
+    input logic [DEPTH-1:0] staged_any,
+    input logic [$clog2(PORTS+1)-1:0] staged_count,
+    input logic [DEPTH-1:0] mq_valid,
+    input logic [DEPTH-1:0] mq_sent,
+    input logic [DEPTH-1:0] mq_answered,
     input logic [DEPTH-1:0] mq_cooldown_q,
     input logic [DEPTH-1:0] rsp_waiters,
     input logic [3:0] event_count_q,
     input logic fence_start,
     input zt_fence_t fence,
-    input logic [DEPTH-1:0] mq_nofill_q,
+    input logic [DEPTH-1:0] mq_nofill,
     input zt_ctx_t [DEPTH-1:0] mq_ctx_q,
     input logic [DEPTH-1:0][KEY_W-1:0] mq_key,
     input logic [PORTS-1:0][KEY_W-1:0] port_key,
     input logic [PORTS-1:0][DEPTH-1:0] hit_entries,
-    input logic [DEPTH-1:0] mq_open_q,
+    input logic [DEPTH-1:0] mq_open,
     input logic [PORTS-1:0][DEPTH-1:0] free_slot,
-    input logic [PORTS-1:0][DEPTH-1:0] staged_slot_q,
     input zt_ctx_t ctx_prev_q,
     input logic req_load,
     input logic send_found,
@@ -119,17 +118,32 @@ module zt_dtlb_checker
       else $error("port %0d merged into entry %0d of another context", p, e);
     end
 
-    // Never merge into an entry that is answered, answered now or free
+    // Never merge into an entry that is answered, answered now or free. A tag that is not
+    // merged into must be one that the next cycle stages.
+    logic merge_open;
+    zt_mq_tag_t tag_q;
+
+    assign merge_open = mq_valid[miss_tag[p]] && !mq_answered[miss_tag[p]] &&
+        !rsp_waiters[miss_tag[p]];
+
+    always_ff @(posedge clk) tag_q <= miss_tag[p];
+
     a_merge_open :
     assert property (@(posedge clk) disable iff (!rst_n || !armed)
-        (miss_valid[p] && !miss_retry[p] && !alloc[p] && !alloc_any[miss_tag[p]]) |->
-        (mq_valid_q[miss_tag[p]] && !mq_answered_q[miss_tag[p]] && !rsp_waiters[miss_tag[p]]))
-    else $error("port %0d merged into closed tag %0d", p, miss_tag[p]);
+        (miss_valid[p] && !miss_retry[p]) |=> (staged_any[tag_q] || $past(merge_open)))
+    else $error("port %0d merged into closed tag %0d", p, tag_q);
+
+    // Stage only the tag of a port that missed without a retry
+    a_staged_tag :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        (staged_slot[p] != '0) |-> ($past(miss_valid[p] && !miss_retry[p]) &&
+        (staged_slot[p] == (DEPTH'(1) << tag_q))))
+    else $error("port %0d staged slot %b for tag %0d", p, staged_slot[p], tag_q);
 
     // Retry only with every tag busy
     a_retry_full :
     assert property (@(posedge clk) disable iff (!rst_n || !armed)
-        miss_retry[p] |-> ((mq_valid_q | mq_cooldown_q | alloc_any) == '1))
+        miss_retry[p] |=> (($past(mq_valid | mq_cooldown_q) | staged_any) == '1))
     else $error("port %0d retried with a free tag", p);
 
     // Find a key in at most one open entry
@@ -147,20 +161,23 @@ module zt_dtlb_checker
     end
   end
 
-  // Take exactly the slots of the allocating ports
-  logic [DEPTH-1:0] alloc_expect;
+  // Stage one free slot for each allocating port, and count them for the free list
+  logic [PORTS-1:0] staged_ports;
 
   always_comb begin
-    alloc_expect = '0;
-    for (int unsigned p = 0; p < PORTS; p++) begin
-      if (alloc[p]) alloc_expect |= alloc_slot[p];
-    end
+    for (int unsigned p = 0; p < PORTS; p++) staged_ports[p] = (staged_slot[p] != '0);
   end
 
   a_alloc_slots :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      (alloc_any == alloc_expect) && ($countones(alloc_any) == $countones(alloc)))
-  else $error("allocated entries %b, ports %b", alloc_any, alloc);
+      ($countones(staged_any) == $countones(staged_ports)) &&
+      (32'(staged_count) == $countones(staged_ports)))
+  else $error("staged entries %b, ports %b, count %0d", staged_any, staged_ports, staged_count);
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      1'b1 |=> ((staged_any & $past(mq_valid)) == '0))
+  else $error("staged entries %b were held", staged_any);
 
   // Keep the registered free list equal to the first free entries of the held state
   logic [PORTS-1:0][DEPTH-1:0] free_expect;
@@ -168,7 +185,7 @@ module zt_dtlb_checker
 
   always_comb begin
     logic [DEPTH-1:0] taken;
-    taken = mq_valid_q | mq_cooldown_q;
+    taken = mq_valid | mq_cooldown_q;
     free_expect = '0;
     found_expect = '0;
     for (int unsigned k = 0; k < PORTS; k++) begin
@@ -192,20 +209,13 @@ module zt_dtlb_checker
   // the last cycle's context
   a_answered_held :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      (mq_answered_q & ~mq_valid_q) == '0)
-  else $error("answered entries %b not held", mq_answered_q);
+      (mq_answered & ~mq_valid) == '0)
+  else $error("answered entries %b not held", mq_answered);
 
   a_open_held :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      (mq_open_q & ~(mq_valid_q & ~mq_answered_q)) == '0)
-  else $error("open entries %b not held or answered", mq_open_q);
-
-  logic [DEPTH-1:0] staged_any;
-
-  always_comb begin
-    staged_any = '0;
-    for (int unsigned s = 0; s < PORTS; s++) staged_any |= staged_slot_q[s];
-  end
+      (mq_open & ~(mq_valid & ~mq_answered)) == '0)
+  else $error("open entries %b not held or answered", mq_open);
 
   for (genvar e = 0; e < DEPTH; e++) begin : g_staged
     a_staged_ctx :
@@ -242,21 +252,22 @@ module zt_dtlb_checker
 
   a_req_once :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      l2_req.valid |-> (mq_valid_q[l2_req.tag] && !mq_answered_q[l2_req.tag]))
+      l2_req.valid |-> (mq_valid[l2_req.tag] && !mq_answered[l2_req.tag]))
   else $error("L2 request for tag %0d that is not waiting", l2_req.tag);
 
   a_rsp_waiters :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      (rsp_waiters & ~(mq_valid_q & mq_sent_q & ~mq_answered_q)) == '0)
+      (rsp_waiters & ~(mq_valid & mq_sent & ~mq_answered)) == '0)
   else $error("L2 response for tags %b not waiting", rsp_waiters);
 
   a_tag_rest :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) (alloc_any & mq_cooldown_q) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      1'b1 |=> ((staged_any & $past(mq_cooldown_q)) == '0))
   else $error("tag reused in the cycle after it was freed");
 
   logic [DEPTH-1:0] answered_prev_q;
 
-  always_ff @(posedge clk) answered_prev_q <= mq_valid_q & mq_answered_q;
+  always_ff @(posedge clk) answered_prev_q <= mq_valid & mq_answered;
 
   a_miss_rsp_tag :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -290,8 +301,8 @@ module zt_dtlb_checker
 
   a_named_held :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      ((named_q | named_now) & ~mq_valid_q & ~answered_now) == '0)
-  else $error("tags %b freed without a miss response", (named_q | named_now) & ~mq_valid_q);
+      ((named_q | named_now) & ~mq_valid & ~answered_now) == '0)
+  else $error("tags %b freed without a miss response", (named_q | named_now) & ~mq_valid);
 
   // Give nonspec only to a speculative store of a context with update on, with no page
   localparam int unsigned PRIV_W = $bits(zt_priv_e);
@@ -324,6 +335,8 @@ module zt_dtlb_checker
     for (int unsigned e = 0; e < DEPTH; e++) mark_key[e] = mq_key[e][KEY_W-1:1];
   end
 
+  // Clear the marks of free entries, because an allocation shows only as a held entry in the
+  // cycle after it
   zt_l1_mark_track #(
       .DEPTH(DEPTH)
   ) u_mark_track (
@@ -331,8 +344,8 @@ module zt_dtlb_checker
       .rst_n        (rst_n),
       .fence_start  (fence_start),
       .fence        (fence),
-      .valid_q      (mq_valid_q),
-      .alloc        (alloc_any),
+      .valid_q      (mq_valid),
+      .alloc        (~mq_valid),
       .key          (mark_key),
       .ctx_q        (mq_ctx_q),
       .l2_req       (l2_req),
@@ -349,7 +362,7 @@ module zt_dtlb_checker
 
   a_mq_marked :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      (mq_valid_q & mq_marked_q & ~mq_nofill_q) == '0)
+      (mq_valid & mq_marked_q & ~mq_nofill) == '0)
   else $error("miss queue entry covered by a fence start is not marked nofill");
 
   a_req_marked :
@@ -389,25 +402,24 @@ bind zt_dtlb zt_dtlb_checker #(
     .miss_valid   (miss_valid),
     .miss_retry   (miss_retry),
     .miss_tag     (miss_tag),
-    .alloc        (u_mq.alloc),
-    .alloc_slot   (u_mq.alloc_slot),
-    .alloc_any    (u_mq.alloc_any),
-    .mq_valid_q   (u_mq.valid_q),
-    .mq_sent_q    (u_mq.sent_q),
-    .mq_answered_q(u_mq.answered_q),
+    .staged_slot  (u_mq.staged_slot),
+    .staged_any   (u_mq.staged_any),
+    .staged_count (u_mq.staged_count),
+    .mq_valid     (u_mq.entry_valid),
+    .mq_sent      (u_mq.entry_sent),
+    .mq_answered  (u_mq.entry_answered),
     .mq_cooldown_q(u_mq.cooldown_q),
     .rsp_waiters  (u_mq.rsp_waiters),
     .event_count_q(u_mq.event_count_q),
     .fence_start  (fence_dtlb_req.start),
     .fence        (fence_dtlb_req.fence),
-    .mq_nofill_q  (u_mq.nofill_q),
+    .mq_nofill    (u_mq.entry_nofill),
     .mq_ctx_q     (u_mq.ctx_q),
     .mq_key       (u_mq.entry_key),
     .port_key     (u_mq.port_key),
     .hit_entries  (u_mq.hit_entries),
-    .mq_open_q    (u_mq.open_q),
+    .mq_open      (u_mq.entry_open),
     .free_slot    (u_mq.free_slot),
-    .staged_slot_q(u_mq.staged_slot_q),
     .ctx_prev_q   (u_mq.ctx_prev_q),
     .req_load     (u_mq.req_load),
     .send_found   (u_mq.send_found),

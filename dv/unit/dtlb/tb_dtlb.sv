@@ -390,9 +390,9 @@ module tb_dtlb
     if (cycle > WATCHDOG) $fatal(1, "watchdog: cycle limit reached");
     check();
     if (debug_from != 0 && cycle >= debug_from && cycle < debug_from + 12) begin
-      $display("debug %0d: valid %b sent %b answered %b stable %b alloc %b", cycle,
-               u_dut.u_mq.valid_q, u_dut.u_mq.sent_q, u_dut.u_mq.answered_q,
-               u_dut.u_mq.ctx_stable, u_dut.u_mq.alloc_any);
+      $display("debug %0d: valid %b sent %b answered %b stable %b staged %b", cycle,
+               u_dut.u_mq.entry_valid, u_dut.u_mq.entry_sent, u_dut.u_mq.entry_answered,
+               u_dut.u_mq.ctx_stable, u_dut.u_mq.staged_any);
       for (int unsigned p = 0; p < PORTS; p++) begin
         $display("debug   port %0d req %0b va %h acc %0d virt %0d priv %0d -> rsp kind %0d tag %0d",
                  p, req_now[p].valid, req_now[p].va, req_now[p].access, req_now[p].virt,
