@@ -77,6 +77,17 @@ module zt_dtlb_checker
   always @(posedge clk or negedge rst_n) armed <= rst_seen && rst_n;
   always @(posedge clk or negedge ret_rst_n) ret_armed <= ret_rst_seen && ret_rst_n;
 
+  // Keep the last cycle's held and cooling entries for the checks of the staged ones
+  logic [DEPTH-1:0] held_q;
+  logic [DEPTH-1:0] busy_q;
+  logic [DEPTH-1:0] cooling_q;
+
+  always_ff @(posedge clk) begin
+    held_q    <= mq_valid;
+    busy_q    <= mq_valid | mq_cooldown_q;
+    cooling_q <= mq_cooldown_q;
+  end
+
   // Hit select and array contents
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     a_one_hit :
@@ -120,30 +131,33 @@ module zt_dtlb_checker
 
     // Never merge into an entry that is answered, answered now or free. A tag that is not
     // merged into must be one that the next cycle stages.
-    logic merge_open;
+    logic tagged_q;
+    logic closed_q;
+    logic retry_q;
     zt_mq_tag_t tag_q;
 
-    assign merge_open = mq_valid[miss_tag[p]] && !mq_answered[miss_tag[p]] &&
-        !rsp_waiters[miss_tag[p]];
-
-    always_ff @(posedge clk) tag_q <= miss_tag[p];
+    always_ff @(posedge clk) begin
+      tagged_q <= miss_valid[p] && !miss_retry[p];
+      closed_q <= !mq_valid[miss_tag[p]] || mq_answered[miss_tag[p]] || rsp_waiters[miss_tag[p]];
+      retry_q  <= miss_retry[p];
+      tag_q    <= miss_tag[p];
+    end
 
     a_merge_open :
     assert property (@(posedge clk) disable iff (!rst_n || !armed)
-        (miss_valid[p] && !miss_retry[p]) |=> (staged_any[tag_q] || $past(merge_open)))
+        (tagged_q && closed_q) |-> staged_any[tag_q])
     else $error("port %0d merged into closed tag %0d", p, tag_q);
 
     // Stage only the tag of a port that missed without a retry
     a_staged_tag :
     assert property (@(posedge clk) disable iff (!rst_n || !armed)
-        (staged_slot[p] != '0) |-> ($past(miss_valid[p] && !miss_retry[p]) &&
-        (staged_slot[p] == (DEPTH'(1) << tag_q))))
+        (staged_slot[p] != '0) |-> (tagged_q && (staged_slot[p] == (DEPTH'(1) << tag_q))))
     else $error("port %0d staged slot %b for tag %0d", p, staged_slot[p], tag_q);
 
     // Retry only with every tag busy
     a_retry_full :
     assert property (@(posedge clk) disable iff (!rst_n || !armed)
-        miss_retry[p] |=> (($past(mq_valid | mq_cooldown_q) | staged_any) == '1))
+        retry_q |-> ((busy_q | staged_any) == '1))
     else $error("port %0d retried with a free tag", p);
 
     // Find a key in at most one open entry
@@ -175,8 +189,7 @@ module zt_dtlb_checker
   else $error("staged entries %b, ports %b, count %0d", staged_any, staged_ports, staged_count);
 
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      1'b1 |=> ((staged_any & $past(mq_valid)) == '0))
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (staged_any & held_q) == '0)
   else $error("staged entries %b were held", staged_any);
 
   // Keep the registered free list equal to the first free entries of the held state
@@ -261,8 +274,7 @@ module zt_dtlb_checker
   else $error("L2 response for tags %b not waiting", rsp_waiters);
 
   a_tag_rest :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      1'b1 |=> ((staged_any & $past(mq_cooldown_q)) == '0))
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (staged_any & cooling_q) == '0)
   else $error("tag reused in the cycle after it was freed");
 
   logic [DEPTH-1:0] answered_prev_q;
