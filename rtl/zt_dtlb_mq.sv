@@ -105,7 +105,6 @@ module zt_dtlb_mq
   logic [COUNT_W-1:0] staged_count;
   logic [DEPTH-1:0] entry_valid;
   logic [DEPTH-1:0] entry_sent;
-  logic [DEPTH-1:0] entry_answered;
   logic [DEPTH-1:0] entry_open;
   logic [DEPTH-1:0] entry_nofill;
   free_slots_t free_slot;
@@ -146,7 +145,9 @@ module zt_dtlb_mq
 
   // Pick the last cycle's new entries from its registered miss flags and plans, and lay their
   // fresh state over the entry flops for this cycle. Allocation is written to the flops one
-  // cycle late, so the array's hit result never reaches the slot or state flops.
+  // cycle late, so the array's hit result never reaches the slot or state flops. The drain
+  // clears a freed entry's answered flag, so that flag needs no staged view and the drain
+  // search reads its flops.
   always_comb begin
     staged_any = '0;
     for (int unsigned p = 0; p < PORTS; p++) begin
@@ -160,7 +161,6 @@ module zt_dtlb_mq
   assign staged_count = count_plan_q[staged_miss_q];
   assign entry_valid = valid_q | staged_any;
   assign entry_sent = sent_q & ~staged_any;
-  assign entry_answered = answered_q & ~staged_any;
   assign entry_open = open_q | staged_any;
   assign entry_nofill = nofill_q & ~staged_any;
 
@@ -418,7 +418,7 @@ module zt_dtlb_mq
     for (int unsigned i = 0; i < DEPTH; i++) begin
       zt_mq_tag_t index;
       index = zt_mq_tag_t'(drain_ptr_q + MQ_TAG_W'(i));
-      if (!drain_found && entry_answered[index]) begin
+      if (!drain_found && answered_q[index]) begin
         drain_found = 1'b1;
         drain_tag   = index;
       end
@@ -457,7 +457,7 @@ module zt_dtlb_mq
     end else begin
       valid_q <= entry_valid;
       sent_q <= entry_sent;
-      answered_q <= entry_answered | (rsp_waiters & entry_valid);
+      answered_q <= answered_q | (rsp_waiters & entry_valid);
       open_q <= open_entries;
       nofill_q <= entry_nofill | fence_covered;
       cooldown_q <= '0;

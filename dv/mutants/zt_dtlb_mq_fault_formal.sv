@@ -159,16 +159,16 @@ module zt_dtlb_mq_fault_formal
   // entries staged from the last cycle free before it
   always_comb begin
     if (started_q && rst_n) begin
-      assert ((u_ref.entry_open & ~(u_ref.entry_valid & ~u_ref.entry_answered)) == '0);
-      assert ((u_ref.entry_answered & ~(u_ref.entry_valid & u_ref.entry_sent)) == '0);
-      assert ((taken_q & ~(u_ref.entry_valid & u_ref.entry_sent & ~u_ref.entry_answered)) == '0);
-      assert ((u_ref.staged_any & (u_ref.valid_q | u_ref.cooldown_q)) == '0);
+      assert ((u_ref.entry_open & ~(u_ref.entry_valid & ~u_ref.answered_q)) == '0);
+      assert ((u_ref.answered_q & ~(u_ref.entry_valid & u_ref.entry_sent)) == '0);
+      assert ((taken_q & ~(u_ref.entry_valid & u_ref.entry_sent & ~u_ref.answered_q)) == '0);
+      assert ((u_ref.staged_any & (u_ref.valid_q | u_ref.cooldown_q | u_ref.answered_q)) == '0);
       for (int unsigned k = 0; k < PORTS; k++) begin
         assert ((u_ref.free_slot[k] & (u_ref.entry_valid | u_ref.cooldown_q)) == '0);
       end
       if (ref_l2_req.valid) begin
         assert (u_ref.entry_valid[ref_l2_req.tag] && u_ref.entry_sent[ref_l2_req.tag]);
-        assert (!u_ref.entry_answered[ref_l2_req.tag] && !taken_q[ref_l2_req.tag]);
+        assert (!u_ref.answered_q[ref_l2_req.tag] && !taken_q[ref_l2_req.tag]);
       end
     end
   end

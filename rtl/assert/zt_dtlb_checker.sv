@@ -222,8 +222,8 @@ module zt_dtlb_checker
   // the last cycle's context
   a_answered_held :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      (mq_answered & ~mq_valid) == '0)
-  else $error("answered entries %b not held", mq_answered);
+      (mq_answered & (~mq_valid | staged_any)) == '0)
+  else $error("answered entries %b not held or staged", mq_answered);
 
   a_open_held :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -419,7 +419,7 @@ bind zt_dtlb zt_dtlb_checker #(
     .staged_count (u_mq.staged_count),
     .mq_valid     (u_mq.entry_valid),
     .mq_sent      (u_mq.entry_sent),
-    .mq_answered  (u_mq.entry_answered),
+    .mq_answered  (u_mq.answered_q),
     .mq_cooldown_q(u_mq.cooldown_q),
     .rsp_waiters  (u_mq.rsp_waiters),
     .event_count_q(u_mq.event_count_q),

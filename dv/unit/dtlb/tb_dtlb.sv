@@ -391,7 +391,7 @@ module tb_dtlb
     check();
     if (debug_from != 0 && cycle >= debug_from && cycle < debug_from + 12) begin
       $display("debug %0d: valid %b sent %b answered %b stable %b staged %b", cycle,
-               u_dut.u_mq.entry_valid, u_dut.u_mq.entry_sent, u_dut.u_mq.entry_answered,
+               u_dut.u_mq.entry_valid, u_dut.u_mq.entry_sent, u_dut.u_mq.answered_q,
                u_dut.u_mq.ctx_stable, u_dut.u_mq.staged_any);
       for (int unsigned p = 0; p < PORTS; p++) begin
         $display("debug   port %0d req %0b va %h acc %0d virt %0d priv %0d -> rsp kind %0d tag %0d",
