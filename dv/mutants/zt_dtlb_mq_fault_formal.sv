@@ -155,17 +155,37 @@ module zt_dtlb_mq_fault_formal
     end
   end
 
-  // Keep open, answered and taken entries held, the request on the channel waiting, and the
-  // entries staged from the last cycle free before it
+  // List the first free entries of the held and cooling ones, as the DTLB checker does. The
+  // staged slots come from the plans and the free list from the count, so the induction needs
+  // the list in this order.
+  logic [PORTS-1:0][DEPTH-1:0] free_expect;
+
+  always_comb begin
+    logic [DEPTH-1:0] busy;
+    busy = u_ref.entry_valid | u_ref.cooldown_q;
+    free_expect = '0;
+    for (int unsigned k = 0; k < PORTS; k++) begin
+      logic found;
+      found = 1'b0;
+      for (int unsigned e = 0; e < DEPTH; e++) begin
+        if (!found && !busy[e]) begin
+          free_expect[k][e] = 1'b1;
+          found = 1'b1;
+        end
+      end
+      busy |= free_expect[k];
+    end
+  end
+
+  // Keep open, answered and taken entries held, the request on the channel waiting, the
+  // entries staged from the last cycle free before it, and the free list in order
   always_comb begin
     if (started_q && rst_n) begin
       assert ((u_ref.entry_open & ~(u_ref.entry_valid & ~u_ref.answered_q)) == '0);
       assert ((u_ref.answered_q & ~(u_ref.entry_valid & u_ref.entry_sent)) == '0);
       assert ((taken_q & ~(u_ref.entry_valid & u_ref.entry_sent & ~u_ref.answered_q)) == '0);
       assert ((u_ref.staged_any & (u_ref.valid_q | u_ref.cooldown_q | u_ref.answered_q)) == '0);
-      for (int unsigned k = 0; k < PORTS; k++) begin
-        assert ((u_ref.free_slot[k] & (u_ref.entry_valid | u_ref.cooldown_q)) == '0);
-      end
+      assert (u_ref.free_slot == free_expect);
       if (ref_l2_req.valid) begin
         assert (u_ref.entry_valid[ref_l2_req.tag] && u_ref.entry_sent[ref_l2_req.tag]);
         assert (!u_ref.answered_q[ref_l2_req.tag] && !taken_q[ref_l2_req.tag]);
