@@ -371,31 +371,10 @@ under Instruction-set simulator cross-check.
 Failing tests
 -------------
 
-The tests below fail and are listed with status ``known``. Each ran once on its seed in
-``make test TESTS='svadu' JOBS=2``, which passed the other 20 tests of hardware A/D update,
-``dir_svadu_two_faults_cores`` among them.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Failure
-   * - ``dir_svadu_two_faults``, ``dir_svadu_two_faults_fetch``, ``dir_svadu_two_faults_both``
-     - The store gets its guest-page fault (code 23), but the load and the fetch get the same
-       guest-page fault with the store's GPA and ``implicit`` 1 (codes 21 and 20) in place of
-       their access fault with reason PMP (codes 5 and 1). The walk is shared (one demand walk),
-       no atomic is sent and every PTE keeps its value, as the model predicts. This is One
-       update fault for each walk, under Weaknesses.
-   * - ``dir_svadu_mismatch_overlap``
-     - Of 128 compare mismatches on core 0, 8 ended at the port in a cycle shared with another,
-       and ``ATOMIC_MISMATCHES`` reads 124. This is Compare mismatches of one cycle
-       counted once, under Weaknesses.
-   * - ``random_svadu_3``
-     - ``ATOMIC_MISMATCHES`` reads 4 on core 0 and 6 on core 2, where the memory model found 5
-       and 7, since the test compares counters 14 and 15 at its end. In a run with ``+trace``
-       the five mismatches of core 0 are walks of core 0 and core 2 racing for one G-stage leaf,
-       and two of them end in cycle 263 (the R of ID 5 and the B of ID 4), the same weakness.
+No test is listed with status ``known``. The two-failure tests (``dir_svadu_two_faults`` and its
+``_fetch`` and ``_both`` variants), ``dir_svadu_mismatch_overlap`` and ``random_svadu_3`` failed
+when they were written and pass since every failed update of a walk carries its own fault and
+the counter bank adds every compare mismatch of a cycle.
 
 The ``rst_pulse_*`` tests (dv/tb/tests) first failed on a ``core_rst_n`` pulse 3 to 5 edges after
 an earlier reset ended, which the slice missed while it left that reset. They pass since the reset sequencer holds such a pulse and runs the slice
