@@ -26,15 +26,26 @@ define check
 	if [ $$result = pass ]; then echo pass > $(CHECKS)/$(1); else echo fail > $(CHECKS)/$(1); exit 1; fi
 endef
 
-.PHONY: all ci ci-checks lint test test-largest elab mutants mutant-proof mutants-model iss coverage coverage-report formal formal-early model synth clean
+.PHONY: all ci ci-rest ci-checks lint lint-rest test test-largest elab mutants mutant-proof mutants-model iss coverage coverage-report formal formal-early model synth clean
 
 all: ci
 
-# Start the longest checks first, because make -j takes prerequisites in this order. The
-# proofs of FORMAL_LATE run alone once the others are done. l1_fill is kept there although it
-# now proves by k-induction in about three minutes, because its earlier engine ran past half an
-# hour on a loaded machine and its run time under load has not been measured since.
-ci: test mutants four-state iss formal-early coverage lint elab
+# Give the longest checks (CI_FIRST) a make of their own at normal priority from the start, and
+# run every other check beside them at nice CI_NICE. Without it the test and mutant builds,
+# which start dozens of compiles, left each long proof about a quarter of a core. The niced make
+# takes its prerequisites in order, so the longest of them start first, and runs the proofs of
+# FORMAL_LATE once its other checks are done. l1_fill is kept there although it now proves by
+# k-induction in about three minutes, because its earlier engine ran past half an hour on a
+# loaded machine and its run time under load has not been measured since.
+CI_FIRST := formal-walk_kill formal-walk_reach lint-verilator-large
+CI_NICE ?= 10
+ci:
+	@$(MAKE) --no-print-directory -k -j$(words $(CI_FIRST)) $(CI_FIRST) & first=$$!; \
+	  nice -n $(CI_NICE) $(MAKE) --no-print-directory -k ci-rest; rest=$$?; \
+	  wait $$first; first_status=$$?; \
+	  test $$rest -eq 0 && test $$first_status -eq 0
+
+ci-rest: test mutants four-state iss formal-early coverage lint-rest elab
 	$(MAKE) --no-print-directory $(addprefix formal-,$(FORMAL_LATE))
 
 # Names of the checks that lint and elab record
@@ -44,6 +55,7 @@ ci-checks:
 
 # Lint each shipped build with both linters
 lint: $(foreach set,$(PARAM_SETS),lint-verilator-$(set) lint-slang-$(set))
+lint-rest: $(filter-out $(CI_FIRST),$(foreach set,$(PARAM_SETS),lint-verilator-$(set) lint-slang-$(set)))
 
 lint-verilator-%:
 	$(call check,lint-verilator-$*,verilator --lint-only -Wall --top-module zt_cluster \
@@ -112,7 +124,7 @@ iss:
 FORMAL_PROOFS := hub replay replay_overflow walk_kill walk_reach l2_fill l2_mark l1_fill
 FORMAL_LATE := l1_fill
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
-formal-early: $(addprefix formal-,$(filter-out $(FORMAL_LATE),$(FORMAL_PROOFS)))
+formal-early: $(filter-out $(CI_FIRST),$(addprefix formal-,$(filter-out $(FORMAL_LATE),$(FORMAL_PROOFS))))
 
 formal-%:
 	$(call check,formal-$*,{ command -v sby >/dev/null || { echo "sby is not installed"; false; }; } && test -f dv/formal/$*.sby && \
