@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 16
 
 [engines]
-proof: smtbmc yices
+proof: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
