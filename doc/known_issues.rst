@@ -282,10 +282,12 @@ Weaknesses
        test and fails when the proof fails, so a later RTL change cannot leave a stale
        equivalence in the table. Ten rows (M090 to M099) were then drawn from the lines of hardware
        A/D update. M095 survived the L2 unit tests and is caught by merge_after_alloc, written for
-       it. M096 and M099 survive every walker unit test and are waived with their reasons in the
-       table (a reset value that no context reads in the one cycle it differs, and a promotion
-       that meets another walk's PMP answer in one cycle, for which no test was written). The
-       table has 79 rows: 73 killed, 4 proved equivalent (M050, M087, M088, M089) and 2 waived.
+       it. M096 and M099 survive every walker unit test. ``make mutant-proof ID=M096`` proves
+       M096 equivalent in a miter of the walker's atomic unit, because the reset value it changes
+       is read by no context in the one cycle it differs. M099 is waived with its reason in the
+       table (a promotion that meets another walk's PMP answer in one cycle, for which no test was
+       written). The table has 79 rows: 73 killed, 5 proved equivalent (M050, M087, M088, M089,
+       M096) and 1 waived.
    * - Planted faults that stay out of the table
      - M038 (``demand_q[DEMAND] <= 1'b1;`` in the ITLB miss queue) does not come back, because the
        demand entry's demand bit was removed as never read, and no line does its job. M008
