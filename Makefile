@@ -31,12 +31,13 @@ endef
 all: ci
 
 # Give the longest checks (CI_FIRST) a make of their own at normal priority from the start, and
-# run every other check beside them at nice CI_NICE. Without it the test and mutant builds,
-# which start dozens of compiles, left each long proof about a quarter of a core. The niced make
-# takes its prerequisites in order, so the longest of them start first, and runs the proofs of
-# FORMAL_LATE once its other checks are done. l1_fill is kept there although it now proves by
-# k-induction in about three minutes, because its earlier engine ran past half an hour on a
-# loaded machine and its run time under load has not been measured since.
+# run every other check beside them at nice CI_NICE, because the test and planted-fault builds
+# start dozens of compiles at once and otherwise leave these checks a small share of each core
+# for the whole run. The niced make takes its prerequisites in order, so the longest of them
+# start first, and runs the proofs of FORMAL_LATE once its other checks are done. l1_fill is
+# kept there although it now proves by k-induction in about three minutes, because its earlier
+# engine ran past half an hour on a loaded machine and its run time under load has not been
+# measured since.
 CI_FIRST := formal-walk_kill formal-walk_reach lint-verilator-large
 CI_NICE ?= 10
 ci:
