@@ -144,6 +144,20 @@ traffic, 14.2 s) and pwr_random_largest (5,000 cycles with random power cycling,
 took 3,292 s. On the same machine and load, and at normal priority, the default cluster build of
 the same commit took about 2,330 s. Neither was timed on an idle machine.
 
+`make ci` starts the two longest proofs (walk_kill and walk_reach) and the Verilator lint of the
+largest set in a make of their own at normal priority, and runs every other check beside them at
+nice 10 (`CI_NICE`). In the clean-clone run of `.ci/run` that took 2,551 s on 8 cores (466
+passed, none failed), the test and planted-fault builds held the machine, and these proofs took
+about 2,020 s each and that lint 1,130 s. The walk-kill proof now runs on Bitwuzla, which took a
+quarter of the processor time of yices (dv/README.rst, Formal proofs). Without a CI run beside
+them, on the shared build machine at a load average of 9 to 20, `make formal-walk_kill` took
+243 s (93 s of processor time), `make formal-walk_reach` 498 s (367 s) and
+`make lint-verilator-large` 209 s (95 s). Verilator's lint-only run goes through its whole
+optimization of the flattened eight-core design (1.4 GB), which sets that lint's length. With its
+DFG optimization off (`-fno-dfg`) it took 51 s of processor time but reported two SYNCASYNCNET
+warnings that the lint does not report, so the option is not used. The whole of `.ci/run` was not
+run after these changes, so whether it now ends within half an hour is not measured.
+
 ## Layout
 
 The layout and its proofs were made on the RTL before hardware A/D update, which this section
