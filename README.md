@@ -114,8 +114,8 @@ walks that the fence covers are in flight.
 ## Running
 
 You need Verilator 5.052, slang, make and python3, the synthesis tool named in
-tools/README.rst for `make elab` and `make synth`, SymbiYosys with Yosys's `read_slang` for
-`make formal`, and the simulator named there for `make four-state`. `make iss` also needs the Debian packages
+tools/README.rst for `make elab` and `make synth`, SymbiYosys with Yosys's `read_slang` and the
+yices and Bitwuzla solvers for `make formal`, and the simulator named there for `make four-state`. `make iss` also needs the Debian packages
 gcc-riscv64-unknown-elf and device-tree-compiler, and installs Spike from the Python package
 `spike` on first use (dv/README.rst).
 
