@@ -150,9 +150,10 @@ nice 10 (`CI_NICE`). In the clean-clone run of `.ci/run` that took 2,551 s on 8 
 passed, none failed), the test and planted-fault builds held the machine, and these proofs took
 about 2,020 s each and that lint 1,130 s. The walk-kill proof now runs on Bitwuzla, which took a
 quarter of the processor time of yices (dv/README.rst, Formal proofs). Without a CI run beside
-them, on the shared build machine at a load average of 9 to 20, `make formal-walk_kill` took
-243 s (93 s of processor time), `make formal-walk_reach` 498 s (367 s) and
-`make lint-verilator-large` 209 s (95 s). Verilator's lint-only run goes through its whole
+them, on the shared build machine at a load average of 2 to 12, `make formal-walk_kill` took
+68 s (71 s of processor time), `make formal-walk_reach` 221 s (198 s) and
+`make lint-verilator-large` 69 s (69 s). At a load average of 9 to 20 they took 243 s (93 s),
+498 s (367 s) and 209 s (95 s). Verilator's lint-only run goes through its whole
 optimization of the flattened eight-core design (1.4 GB), which sets that lint's length. With its
 DFG optimization off (`-fno-dfg`) it took 51 s of processor time but reported two SYNCASYNCNET
 warnings that the lint does not report, so the option is not used. The whole of `.ci/run` was not
