@@ -295,9 +295,11 @@ Weaknesses
        A/D update. M095 survived the L2 unit tests and is caught by merge_after_alloc, written for
        it. M096 survived every walker unit test until the walker's atomic tracking got its own
        checker, whose assertion on the R flag of a context outside ATOMIC now catches it in
-       ptw_ad_random. M099 (a promotion that meets another walk's PMP answer in one cycle)
-       survived every walker unit test and is caught by ptw_promote_answer, written for it. The
-       table has 79 rows: 75 killed and 4 proved equivalent (M050, M087, M088, M089).
+       ptw_ad_random. ``make mutant-proof ID=M096`` also proves, in a miter of the walker's
+       atomic unit, that the fault does not change that unit's outputs, so the kill comes from
+       the assertion on its state alone. M099 (a promotion that meets another walk's PMP answer
+       in one cycle) survived every walker unit test and is caught by ptw_promote_answer, written
+       for it. The table has 79 rows: 75 killed and 4 proved equivalent (M050, M087, M088, M089).
    * - Planted faults that stay out of the table
      - M038 (``demand_q[DEMAND] <= 1'b1;`` in the ITLB miss queue) does not come back, because the
        demand entry's demand bit was removed as never read, and no line does its job. M008
