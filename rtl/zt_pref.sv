@@ -190,7 +190,10 @@ module zt_pref
   logic [STREAMS-1:0] train_free;
   logic [STREAM_W-1:0] train_victim;
   logic [STREAMS-1:0] kill_hit;
+  logic [STREAMS-1:0] kill_hit_q;
+  logic [STREAMS-1:0] kill_hit_d;
   logic train_killed;
+  logic train_seen;
 
   // Issue
   logic [AHEAD_W-1:0] degree;
@@ -270,7 +273,8 @@ module zt_pref
   always_comb begin
     train_killed = fence_ptw_kill.valid &&
         zt_fence_hits_ctx(fence_ptw_kill.fence, report_q.virt, report_q.vmid, report_q.asid);
-    train_valid = report_valid_q && !train_killed && !halt;
+    train_seen = report_valid_q && !halt;
+    train_valid = train_seen && !train_killed;
 
     // classify both distances
     stream_zero = delta_q.high_zero && (delta_q.low == '0);
@@ -299,7 +303,7 @@ module zt_pref
           (streams_q[i].vmid == report_q.vmid) && (streams_q[i].asid == report_q.asid);
       kill_hit[i] = stream_valid_q[i] && fence_ptw_kill.valid && zt_fence_hits_ctx(
           fence_ptw_kill.fence, streams_q[i].virt, streams_q[i].vmid, streams_q[i].asid);
-      train_free[i] = !stream_valid_q[i] || kill_hit[i];
+      train_free[i] = !stream_valid_q[i] || kill_hit[i] || kill_hit_q[i];
     end
     train_hit = |train_match;
     train_victim = alloc_turn_q;
@@ -309,10 +313,12 @@ module zt_pref
   end
 
   // Pick the next stream with prefetches left at the current degree, round-robin
+  // No stream is picked in a fence's start cycle, because the fence's match reaches each stream
+  // only in the next cycle, and a stream that it covers is left out there.
   always_comb begin
     for (int i = 0; i < STREAMS; i++) begin
       issue_ready[i] = stream_valid_q[i] && (streams_q[i].confidence != '0) &&
-          (streams_q[i].ahead < degree) && !kill_hit[i] && !(train_valid && train_match[i]) &&
+          (streams_q[i].ahead < degree) && !kill_hit_q[i] && !(train_seen && train_match[i]) &&
           context_match_q[i] && step_ready_q[i];
       issue_upper[i] = issue_ready[i] && (STREAM_W'(i) >= issue_turn_q);
     end
@@ -321,7 +327,7 @@ module zt_pref
     for (int i = STREAMS - 1; i >= 0; i--) begin
       if (issue_pick[i]) issue_index = STREAM_W'(i);
     end
-    issue_valid = (|issue_ready) && !halt && PROBE_ENABLE;
+    issue_valid = (|issue_ready) && !halt && !fence_ptw_kill.valid && PROBE_ENABLE;
   end
 
   // Step each stream's next VPN into a register over the two cycles after the stream moves
@@ -377,11 +383,22 @@ module zt_pref
     end
   end
 
+  // Register each stream's fence match, to drop the stream in the next cycle
+  // A slot that a new stream takes in the start cycle is left alone, because the fence covers
+  // no stream that opens then.
+  always_comb begin
+    for (int i = 0; i < STREAMS; i++) begin
+      kill_hit_d[i] = kill_hit[i] && !(allocate && train_victim == STREAM_W'(i));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       context_match_q <= '0;
+      kill_hit_q <= '0;
     end else begin
       context_match_q <= context_match;
+      kill_hit_q <= kill_hit_d;
     end
   end
 
@@ -490,9 +507,10 @@ module zt_pref
       end
     end
 
-    // drop streams and the request of a fenced context, or everything on drain or disable
+    // drop the streams a fence matched a cycle ago and the request it covers now, or everything
+    // on drain or disable
     for (int i = 0; i < STREAMS; i++) begin
-      if (kill_hit[i] || halt) stream_valid_d[i] = 1'b0;
+      if (kill_hit_q[i] || halt) stream_valid_d[i] = 1'b0;
     end
     if (request_killed || halt) request_valid_d = 1'b0;
 

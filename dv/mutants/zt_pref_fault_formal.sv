@@ -89,6 +89,7 @@ module zt_pref_fault_formal
       (u_fault.previous_vpn_q == u_ref.previous_vpn_q) &&
       (u_fault.context_q == u_ref.context_q) &&
       (u_fault.context_match_q == u_ref.context_match_q) &&
+      (u_fault.kill_hit_q == u_ref.kill_hit_q) &&
       (u_fault.step_low_q == u_ref.step_low_q) &&
       (u_fault.step_up_q == u_ref.step_up_q) &&
       (u_fault.step_down_q == u_ref.step_down_q) &&

@@ -24,7 +24,14 @@ module zt_pref_checker
     input logic           [                   7:0][15:0] stream_stride,
     input zt_vpn_t        [                   7:0]       step_q,
     input logic           [                   7:0]       step_ready_q,
-    input logic           [                   7:0]       stream_valid_q
+    input logic           [                   7:0]       stream_valid_q,
+    input logic           [                   7:0]       kill_hit,
+    input logic           [                   7:0]       kill_hit_q,
+    input logic                                          allocate,
+    input logic           [                   2:0]       train_victim,
+    input logic                                          issue_valid,
+    input logic                                          issue_load,
+    input logic           [                   2:0]       issue_index
 );
 
   logic reset_seen;
@@ -61,6 +68,33 @@ module zt_pref_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       l2_pref_ready |-> pref_l2_req.valid)
   else $error("zt_pref: L2 took a prefetch that was not offered");
+
+  // Pick no stream in a fence's start cycle, and no covered stream in the next one, after which
+  // the covered stream is gone unless a new stream took its slot
+  a_no_pick_at_fence :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      fence_ptw_kill.valid |-> !issue_valid)
+  else $error("zt_pref: prefetch picked in a fence's start cycle");
+
+  for (genvar stream = 0; stream < 8; stream++) begin : g_kill
+    logic reopened;
+    assign reopened = allocate && (train_victim == 3'(stream));
+
+    a_kill_registered :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        kill_hit[stream] && !reopened |=> kill_hit_q[stream])
+    else $error("zt_pref: fence match of stream %0d not registered", stream);
+
+    a_killed_not_picked :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        kill_hit_q[stream] |-> !(issue_valid && issue_load && (issue_index == 3'(stream))))
+    else $error("zt_pref: stream %0d picked after a fence covered it", stream);
+
+    a_killed_dropped :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        kill_hit_q[stream] && !reopened |=> !stream_valid_q[stream])
+    else $error("zt_pref: stream %0d kept after a fence covered it", stream);
+  end
 
   // A request waits unchanged until the L2 takes it, unless it is cancelled
   a_request_held :
