@@ -640,6 +640,115 @@ module tb_pref #(
     if (covered_held == 0) fail("no fence started while a request was held");
   endtask
 
+  // A fence that covers a stream's context, of a kind chosen by round
+  function automatic zt_fence_t covering_fence(input int context_index, input int round);
+    zt_fence_t fence;
+    fence = '0;
+    fence.has_addr = 1'(round % 2);
+    fence.addr = 64'($urandom) << 12;
+    fence.asid = contexts[context_index].asid;
+    fence.vmid = contexts[context_index].vmid;
+    unique case (round % 3)
+      0: begin
+        fence.kind = contexts[context_index].virt ? FENCE_HFENCE_VVMA : FENCE_SFENCE_VMA;
+        fence.has_asid = 1'b1;
+      end
+      1: begin
+        fence.kind = contexts[context_index].virt ? FENCE_HFENCE_GVMA : FENCE_SFENCE_VMA;
+        fence.has_vmid = 1'b1;
+      end
+      default: fence.kind = FENCE_FLUSH_ALL;
+    endcase
+    return fence;
+  endfunction
+
+  // Slot of the valid stream of a context, or -1
+  function automatic int dut_slot(input int context_index);
+    int slot;
+    slot = -1;
+    for (int i = 0; i < STREAMS; i++) begin
+      if (u_dut.stream_valid_q[i] && u_dut.streams_q[i].virt == contexts[context_index].virt &&
+          u_dut.streams_q[i].vmid == contexts[context_index].vmid &&
+          u_dut.streams_q[i].asid == contexts[context_index].asid) slot = i;
+    end
+    return slot;
+  endfunction
+
+  function automatic bit request_of(input int context_index);
+    zt_asid_t asid;
+    zt_vmid_t vmid;
+    asid = pref_l2_req.virt ? pref_l2_req.ctx.vsatp.asid : pref_l2_req.ctx.satp.asid;
+    vmid = pref_l2_req.virt ? pref_l2_req.ctx.hgatp.vmid : '0;
+    return pref_l2_req.valid && pref_l2_req.virt == contexts[context_index].virt &&
+        vmid == contexts[context_index].vmid && asid == contexts[context_index].asid;
+  endfunction
+
+  // A covering fence starts at every cycle around a confident stream's prefetches, so that in
+  // some rounds the stream is ready to issue in the start cycle. No prefetch may be loaded in the
+  // start cycle, the stream must not be picked in the next cycle, where the registered match
+  // applies, none of its prefetches may be offered from the start cycle on, and the stream must
+  // be gone two cycles after the start.
+  task automatic test_fence_issue();
+    int races;
+    int rounds;
+    ready_rate = 100;
+    reach_level(3);
+    races = 0;
+    rounds = 0;
+    for (int offset = 0; offset < 18; offset++) begin
+      $display("[%0d] fence_issue: fences %0d cycles after the third miss, %0d races so far", cycle,
+               offset, races);
+      for (int kind = 0; kind < 3; kind++) begin
+        int c;
+        int slot;
+        zt_fence_t fence;
+        c = (offset + kind) % 6;
+        fence = covering_fence(c, kind);
+        select_context(c);
+        for (int n = 0; n < 3; n++) begin
+          train(1'b1, c, contexts[c].vpn + vpn_t'(n * contexts[c].stride));
+        end
+        contexts[c].vpn = contexts[c].vpn + vpn_t'(64 * contexts[c].stride);
+        repeat (offset) @(negedge clk);
+
+        // start the fence and look at the stream in the start cycle
+        fence_ptw_kill = '{valid: 1'b1, fence: fence};
+        #2;
+        slot = dut_slot(c);
+        rounds++;
+        if (slot < 0) begin
+          fail($sformatf("fence_issue: no stream of context %0d at offset %0d", c, offset));
+        end else if (u_dut.streams_q[slot].confidence != '0 &&
+                     u_dut.streams_q[slot].ahead < u_dut.degree && u_dut.step_ready_q[slot] &&
+                     u_dut.context_match_q[slot] && u_dut.issue_load) begin
+          races++;
+        end
+        if (u_dut.issue_valid) fail("fence_issue: a prefetch was picked in the fence's start cycle");
+        if (request_of(c)) fail("fence_issue: a covered prefetch was offered in the start cycle");
+
+        // the registered match applies in the next cycle
+        @(negedge clk);
+        fence_ptw_kill = '0;
+        #2;
+        if (slot >= 0 && u_dut.issue_valid && u_dut.issue_index == 3'(slot)) begin
+          fail($sformatf("fence_issue: stream %0d picked in the cycle after the start", slot));
+        end
+        if (request_of(c)) fail("fence_issue: a covered prefetch was offered after the start");
+        @(negedge clk);
+        #2;
+        if (dut_slot(c) >= 0) fail("fence_issue: the covered stream outlived the fence");
+        repeat (12) begin
+          if (request_of(c)) fail("fence_issue: a covered prefetch was offered after the start");
+          @(negedge clk);
+          #2;
+        end
+      end
+    end
+    $display("fence_issue: %0d rounds, %0d with the stream ready to issue in the start cycle",
+             rounds, races);
+    if (races < 4) fail($sformatf("fence_issue: only %0d rounds met a ready stream", races));
+  endtask
+
   // Reports of one or two contexts in consecutive cycles
   task automatic test_burst();
     reach_level(3);
@@ -1126,6 +1235,7 @@ module tb_pref #(
     if (test_name == "train") test_train();
     else if (test_name == "degree") test_degree();
     else if (test_name == "fence") test_fence();
+    else if (test_name == "fence_issue") test_fence_issue();
     else if (test_name == "throttle") test_throttle();
     else if (test_name == "enable") test_enable();
     else if (test_name == "random") test_random();
