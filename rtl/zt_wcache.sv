@@ -142,6 +142,9 @@ module zt_wcache
   logic            [   VS_INDEX_W-1:0]                    vs_victim;
   logic            [GNODE_INDEX_W-1:0]                    gnode_victim;
   logic            [GLEAF_INDEX_W-1:0]                    gleaf_victim;
+  logic            [GLEAF_INDEX_W-1:0]                    gleaf_victim_q;
+  logic                                                   gleaf_victim_taken;
+  logic            [              2:0][GLEAF_ENTRIES-1:0] gleaf_plru_touch;
   logic            [              1:0][   VS_ENTRIES-1:0] vs_touch_q;
   logic            [              1:0][GNODE_ENTRIES-1:0] gnode_touch_q;
   logic            [              1:0][GLEAF_ENTRIES-1:0] gleaf_touch_q;
@@ -313,7 +316,7 @@ module zt_wcache
       .fill_entry(gleaf_fill_entry_q),
       .overlap   (gleaf_overlap),
       .valid     (gleaf_valid_q),
-      .victim    (gleaf_victim),
+      .victim    (gleaf_victim_q),
       .write     (gleaf_write),
       .entry_q   (gleaf_entry_q)
   );
@@ -388,15 +391,33 @@ module zt_wcache
       .victim   (gnode_victim)
   );
 
+  // Register the G leaf victim, so that a fill never waits on this cycle's touch
+  // The victim that a fill takes is touched at once, so a fill in the next cycle takes another
+  // one. An entry that a fill wrote as a match or a free slot reaches the tree a cycle later, and
+  // a fill in the next cycle can take it as the victim, which loses that entry and nothing more.
+  assign gleaf_victim_taken = gleaf_fill_q && !fill_cancel && !(|gleaf_overlap) &&
+      (&gleaf_valid_q);
+
+  always_comb begin
+    gleaf_plru_touch = '0;
+    gleaf_plru_touch[1:0] = gleaf_touch_q;
+    gleaf_plru_touch[2][gleaf_victim_q] = gleaf_victim_taken;
+  end
+
   zt_l1_plru #(
       .ENTRIES(GLEAF_ENTRIES),
-      .TOUCHES(2)
+      .TOUCHES(3)
   ) u_gleaf_plru (
       .clk      (clk),
       .ret_rst_n(rst_n),
       .ret_hold (1'b0),
-      .touch    (gleaf_touch_q),
+      .touch    (gleaf_plru_touch),
       .victim   (gleaf_victim)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gleaf_victim_q <= '0;
+    else gleaf_victim_q <= gleaf_victim;
+  end
 
 endmodule
