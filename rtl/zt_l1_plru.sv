@@ -11,6 +11,8 @@ module zt_l1_plru
     input  logic                            ret_rst_n,
     input  logic                            ret_hold,
     input  logic [TOUCHES-1:0][ENTRIES-1:0] touch,
+    input  logic [ENTRIES-1:0]              late_touch,
+    input  logic                            late_valid,
     output logic [INDEX_W-1:0]              victim
 );
 
@@ -24,6 +26,9 @@ module zt_l1_plru
 
   logic [NODES-1:0] tree_q;
   logic [NODES-1:0] tree_d;
+  logic [NODES-1:0] tree_late;
+  logic [INDEX_W-1:0] victim_early;
+  logic [INDEX_W-1:0] victim_late;
   logic [NODES-1:0][ENTRIES-1:0] left_leaves;
   logic [NODES-1:0][ENTRIES-1:0] right_leaves;
   logic [NODES-1:0] right_used;
@@ -45,20 +50,36 @@ module zt_l1_plru
     end
   end
 
-  always_ff @(posedge clk or negedge ret_rst_n) begin
-    if (!ret_rst_n) tree_q <= '0;
-    else if (!ret_hold && (|touch)) tree_q <= tree_d;
+  // Apply the late touch last
+  always_comb begin
+    tree_late = tree_d;
+    for (int unsigned n = 0; n < NODES; n++) begin
+      if (|(late_touch & left_leaves[n])) tree_late[n] = 1'b1;
+      else if (|(late_touch & right_leaves[n])) tree_late[n] = 1'b0;
+    end
   end
 
-  // Follow the tree, never into a half with no entries. The walk reads the next state,
-  // so that a fill touched last cycle is never chosen again although touches arrive late.
-  always_comb begin
-    int unsigned node;
-    node = 0;
-    for (int unsigned l = 0; l < LEVELS; l++) begin
-      node = 2 * node + 1 + ((tree_d[node] && right_used[node]) ? 1 : 0);
-    end
-    victim = INDEX_W'(node - NODES);
+  always_ff @(posedge clk or negedge ret_rst_n) begin
+    if (!ret_rst_n) tree_q <= '0;
+    else if (!ret_hold && ((|touch) || late_valid)) tree_q <= late_valid ? tree_late : tree_d;
   end
+
+  // Follow both next trees, never into a half with no entries. The walks read the next state,
+  // so that a fill touched last cycle is never chosen again although touches arrive late. The
+  // late touch only selects between the two walks, because it is known late in the cycle.
+  always_comb begin
+    int unsigned node_early;
+    int unsigned node_late;
+    node_early = 0;
+    node_late  = 0;
+    for (int unsigned l = 0; l < LEVELS; l++) begin
+      node_early = 2 * node_early + 1 + ((tree_d[node_early] && right_used[node_early]) ? 1 : 0);
+      node_late  = 2 * node_late + 1 + ((tree_late[node_late] && right_used[node_late]) ? 1 : 0);
+    end
+    victim_early = INDEX_W'(node_early - NODES);
+    victim_late  = INDEX_W'(node_late - NODES);
+  end
+
+  assign victim = late_valid ? victim_late : victim_early;
 
 endmodule

@@ -144,7 +144,7 @@ module zt_wcache
   logic            [GLEAF_INDEX_W-1:0]                    gleaf_victim;
   logic            [GLEAF_INDEX_W-1:0]                    gleaf_victim_q;
   logic                                                   gleaf_victim_taken;
-  logic            [              2:0][GLEAF_ENTRIES-1:0] gleaf_plru_touch;
+  logic            [GLEAF_ENTRIES-1:0]                    gleaf_victim_touch;
   logic            [              1:0][   VS_ENTRIES-1:0] vs_touch_q;
   logic            [              1:0][GNODE_ENTRIES-1:0] gnode_touch_q;
   logic            [              1:0][GLEAF_ENTRIES-1:0] gleaf_touch_q;
@@ -373,46 +373,52 @@ module zt_wcache
       .ENTRIES(VS_ENTRIES),
       .TOUCHES(2)
   ) u_vs_plru (
-      .clk      (clk),
-      .ret_rst_n(rst_n),
-      .ret_hold (1'b0),
-      .touch    (vs_touch_q),
-      .victim   (vs_victim)
+      .clk       (clk),
+      .ret_rst_n (rst_n),
+      .ret_hold  (1'b0),
+      .touch     (vs_touch_q),
+      .late_touch('0),
+      .late_valid(1'b0),
+      .victim    (vs_victim)
   );
 
   zt_l1_plru #(
       .ENTRIES(GNODE_ENTRIES),
       .TOUCHES(2)
   ) u_gnode_plru (
-      .clk      (clk),
-      .ret_rst_n(rst_n),
-      .ret_hold (1'b0),
-      .touch    (gnode_touch_q),
-      .victim   (gnode_victim)
+      .clk       (clk),
+      .ret_rst_n (rst_n),
+      .ret_hold  (1'b0),
+      .touch     (gnode_touch_q),
+      .late_touch('0),
+      .late_valid(1'b0),
+      .victim    (gnode_victim)
   );
 
   // Register the G leaf victim, so that a fill never waits on this cycle's touch
-  // The victim that a fill takes is touched at once, so a fill in the next cycle takes another
-  // one. An entry that a fill wrote as a match or a free slot reaches the tree a cycle later, and
-  // a fill in the next cycle can take it as the victim, which loses that entry and nothing more.
+  // The victim that a fill takes is touched in the same cycle, so a fill in the next cycle takes
+  // another one. An entry that a fill wrote as a match or a free slot reaches the tree a cycle
+  // later, and a fill in the next cycle can take it as the victim, which loses that entry and
+  // nothing more.
   assign gleaf_victim_taken = gleaf_fill_q && !fill_cancel && !(|gleaf_overlap) &&
       (&gleaf_valid_q);
 
   always_comb begin
-    gleaf_plru_touch = '0;
-    gleaf_plru_touch[1:0] = gleaf_touch_q;
-    gleaf_plru_touch[2][gleaf_victim_q] = gleaf_victim_taken;
+    gleaf_victim_touch = '0;
+    gleaf_victim_touch[gleaf_victim_q] = 1'b1;
   end
 
   zt_l1_plru #(
       .ENTRIES(GLEAF_ENTRIES),
-      .TOUCHES(3)
+      .TOUCHES(2)
   ) u_gleaf_plru (
-      .clk      (clk),
-      .ret_rst_n(rst_n),
-      .ret_hold (1'b0),
-      .touch    (gleaf_plru_touch),
-      .victim   (gleaf_victim)
+      .clk       (clk),
+      .ret_rst_n (rst_n),
+      .ret_hold  (1'b0),
+      .touch     (gleaf_touch_q),
+      .late_touch(gleaf_victim_touch),
+      .late_valid(gleaf_victim_taken),
+      .victim    (gleaf_victim)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
