@@ -11,7 +11,7 @@ module zt_l1_plru
     input  logic                            ret_rst_n,
     input  logic                            ret_hold,
     input  logic [TOUCHES-1:0][ENTRIES-1:0] touch,
-    input  logic [ENTRIES-1:0]              late_touch,
+    input  logic [INDEX_W-1:0]              late_index,
     input  logic                            late_valid,
     output logic [INDEX_W-1:0]              victim
 );
@@ -27,6 +27,9 @@ module zt_l1_plru
   logic [NODES-1:0] tree_q;
   logic [NODES-1:0] tree_d;
   logic [NODES-1:0] tree_late;
+  logic [ENTRIES-1:0] late_touch;
+  logic [INDEX_W-1:0] victim_left;
+  logic [INDEX_W-1:0] victim_right;
   logic [INDEX_W-1:0] victim_early;
   logic [INDEX_W-1:0] victim_late;
   logic [NODES-1:0][ENTRIES-1:0] left_leaves;
@@ -52,6 +55,8 @@ module zt_l1_plru
 
   // Apply the late touch last
   always_comb begin
+    late_touch = '0;
+    late_touch[late_index] = 1'b1;
     tree_late = tree_d;
     for (int unsigned n = 0; n < NODES; n++) begin
       if (|(late_touch & left_leaves[n])) tree_late[n] = 1'b1;
@@ -64,22 +69,26 @@ module zt_l1_plru
     else if (!ret_hold && ((|touch) || late_valid)) tree_q <= late_valid ? tree_late : tree_d;
   end
 
-  // Follow both next trees, never into a half with no entries. The walks read the next state,
-  // so that a fill touched last cycle is never chosen again although touches arrive late. The
-  // late touch only selects between the two walks, because it is known late in the cycle.
+  // Walk each half of the next tree, never into a half with no entries. The walks read the next
+  // state, so that a fill touched last cycle is never chosen again although touches arrive late.
+  // The late touch points the root away from its own half and changes nothing in the other half,
+  // so its victim is the walk of that other half. It is taken from the two walks by the touch's top
+  // index bit, because a walk of the touched tree missed the clock.
   always_comb begin
-    int unsigned node_early;
-    int unsigned node_late;
-    node_early = 0;
-    node_late  = 0;
-    for (int unsigned l = 0; l < LEVELS; l++) begin
-      node_early = 2 * node_early + 1 + ((tree_d[node_early] && right_used[node_early]) ? 1 : 0);
-      node_late  = 2 * node_late + 1 + ((tree_late[node_late] && right_used[node_late]) ? 1 : 0);
+    int unsigned node_left;
+    int unsigned node_right;
+    node_left  = 1;
+    node_right = 2;
+    for (int unsigned l = 1; l < LEVELS; l++) begin
+      node_left  = 2 * node_left + 1 + ((tree_d[node_left] && right_used[node_left]) ? 1 : 0);
+      node_right = 2 * node_right + 1 + ((tree_d[node_right] && right_used[node_right]) ? 1 : 0);
     end
-    victim_early = INDEX_W'(node_early - NODES);
-    victim_late  = INDEX_W'(node_late - NODES);
+    victim_left  = INDEX_W'(node_left - NODES);
+    victim_right = INDEX_W'(node_right - NODES);
   end
 
+  assign victim_early = (tree_d[0] && right_used[0]) ? victim_right : victim_left;
+  assign victim_late = late_index[INDEX_W-1] ? victim_left : victim_right;
   assign victim = late_valid ? victim_late : victim_early;
 
 endmodule

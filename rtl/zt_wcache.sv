@@ -144,7 +144,6 @@ module zt_wcache
   logic            [GLEAF_INDEX_W-1:0]                    gleaf_victim;
   logic            [GLEAF_INDEX_W-1:0]                    gleaf_victim_q;
   logic                                                   gleaf_victim_taken;
-  logic            [GLEAF_ENTRIES-1:0]                    gleaf_victim_touch;
   logic            [              1:0][   VS_ENTRIES-1:0] vs_touch_q;
   logic            [              1:0][GNODE_ENTRIES-1:0] gnode_touch_q;
   logic            [              1:0][GLEAF_ENTRIES-1:0] gleaf_touch_q;
@@ -377,7 +376,7 @@ module zt_wcache
       .ret_rst_n (rst_n),
       .ret_hold  (1'b0),
       .touch     (vs_touch_q),
-      .late_touch('0),
+      .late_index('0),
       .late_valid(1'b0),
       .victim    (vs_victim)
   );
@@ -390,7 +389,7 @@ module zt_wcache
       .ret_rst_n (rst_n),
       .ret_hold  (1'b0),
       .touch     (gnode_touch_q),
-      .late_touch('0),
+      .late_index('0),
       .late_valid(1'b0),
       .victim    (gnode_victim)
   );
@@ -403,11 +402,6 @@ module zt_wcache
   assign gleaf_victim_taken = gleaf_fill_q && !fill_cancel && !(|gleaf_overlap) &&
       (&gleaf_valid_q);
 
-  always_comb begin
-    gleaf_victim_touch = '0;
-    gleaf_victim_touch[gleaf_victim_q] = 1'b1;
-  end
-
   zt_l1_plru #(
       .ENTRIES(GLEAF_ENTRIES),
       .TOUCHES(2)
@@ -416,7 +410,7 @@ module zt_wcache
       .ret_rst_n (rst_n),
       .ret_hold  (1'b0),
       .touch     (gleaf_touch_q),
-      .late_touch(gleaf_victim_touch),
+      .late_index(gleaf_victim_q),
       .late_valid(gleaf_victim_taken),
       .victim    (gleaf_victim)
   );

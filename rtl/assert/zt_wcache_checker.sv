@@ -29,7 +29,9 @@ module zt_wcache_checker
     input logic          [GLEAF_ENTRIES-1:0]                    gleaf_valid_q,
     input logic          [   VS_ENTRIES-1:0]                    vs_write,
     input logic          [GNODE_ENTRIES-1:0]                    gnode_write,
-    input logic          [GLEAF_ENTRIES-1:0]                    gleaf_write
+    input logic          [GLEAF_ENTRIES-1:0]                    gleaf_write,
+    input logic                                                 gleaf_victim_taken,
+    input logic          [$clog2(GLEAF_ENTRIES)-1:0]            gleaf_victim_q
 );
 
   // Random start values mean nothing until a reset has been seen
@@ -104,6 +106,15 @@ module zt_wcache_checker
       gleaf_write
   ));
 
+  // A fill that takes the G leaf victim moves the victim elsewhere for the next cycle
+  a_gleaf_victim_moves :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      gleaf_victim_taken |=> gleaf_victim_q != $past(gleaf_victim_q));
+
+  a_gleaf_victim_written :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      gleaf_victim_taken |-> gleaf_write[gleaf_victim_q]);
+
   a_one_write :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
       vs_write
@@ -141,5 +152,7 @@ bind zt_wcache zt_wcache_checker #(
     .gleaf_valid_q   (gleaf_valid_q),
     .vs_write        (vs_write),
     .gnode_write     (gnode_write),
-    .gleaf_write     (gleaf_write)
+    .gleaf_write     (gleaf_write),
+    .gleaf_victim_taken(gleaf_victim_taken),
+    .gleaf_victim_q  (gleaf_victim_q)
 );
