@@ -1961,11 +1961,12 @@ Cancellation
 ~~~~~~~~~~~~
 
 A fence start (step 1 of `Fences`_) drops every stream whose context the fence covers, by the
-context rule of walk kills and whatever the fence's address. In the start cycle the waiting prefetch is not offered to the L2 if the fence
-covers its context, and it is discarded. No stream prepares a prefetch in the start cycle, whatever
-its context, so the next prefetch of a stream that the fence leaves comes a cycle later. A training event of a covered context is ignored if the
-fence starts in the cycle the L2 reports the event or in the next cycle. A flush-all fence drops
-every stream, and a slice reset empties them. While the power agent drains the slice, and while
+context rule of walk kills and whatever the fence's address. In the start cycle the waiting
+prefetch is not offered to the L2 if the fence covers its context, and it is discarded. No stream
+prepares a prefetch in the start cycle, whatever its context, so the next prefetch of a stream that
+the fence leaves comes a cycle later. A training event of a covered context is ignored if the fence
+starts in the cycle the L2 reports the event or in the next cycle. A flush-all fence drops every
+stream, and a slice reset empties them. While the power agent drains the slice, and while
 ``PREF_ENABLE`` is 0, no prefetch is offered and every stream is dropped. A training event is also
 ignored if either of its two cycles falls in such a time. Prefetches already taken by the L2 are
 cancelled there by the fence rules of the L2 and the walker, and by a drain (see `Power states`_).
