@@ -521,7 +521,10 @@ atomics of killed walks, two cores updating one PTE, and ADUE written while miss
      - dir_svadu_dr30 (dv/tb/tests): the shared walk with the D update denied by the PMP write
        check, failed with SLVERR on B and refused by a G-stage leaf without W. The load must
        translate and then hit, and the store must fault. ptw_ad_fail (dv/unit/ptw) and
-       dtlb_update_failed (dv/unit/dtlb) check the same split in their units.
+       dtlb_update_failed (dv/unit/dtlb) check the same split in their units. The two-failure
+       tests (dir_svadu_two_faults and its _fetch and _both variants, dv/tb/tests) and
+       ptw_ad_two_failures (dv/unit/ptw) fail two updates of one walk with different faults and
+       check that each access takes the fault of its own update.
    * - DR-31
      - A page with A clear and D set was first touched by a speculative store. The access set held
        nothing for it, A was never set, and the store took an A-clear page fault on a valid
@@ -553,7 +556,8 @@ atomics of killed walks, two cores updating one PTE, and ADUE written while miss
        leaf's D needs no second walk, and a walk reads at most 24 PTEs and sends at most 7
        atomics.
      - dir_svadu_dr33 (dv/tb/tests): a store kept and walked again, then two covering fences,
-       within three walks plus the fences, and DR-1 with the walk sent again. dir_svadu_worst
+       within three walks plus the fences, and DR-1 with the walk sent again. The L2 checker's
+       a_keep_once fails any test in which a waiter is kept a second time. dir_svadu_worst
        and ptw_ad_worst (dv/unit/ptw) count 24 reads and 7 atomics on the worst nested walk.
        adue_fence_resend (dv/unit/l2tlb) checks that the walk sent again fills nothing.
    * - DR-34
@@ -568,3 +572,5 @@ atomics of killed walks, two cores updating one PTE, and ADUE written while miss
        a speculative store merged late gets its retry answer with no walk sent again, and a load
        that promotes a prefetch walk before its leaf is decoded has A set by that walk.
        adue_late_off and adue_promote (dv/unit/l2tlb) check the same in the L2.
+       ptw_promote_answer (dv/unit/ptw) meets a promotion notice with another walk's PMP answer
+       and checks that the other walk stays a prefetch walk.
