@@ -370,7 +370,7 @@ module tb_ref_model;
     end else if (words[0] == "ok" && words.size() == 6) begin
       want = $sformatf("pa=%h pbmt=%s size=%s vs_size=%s glob=%s", parse_value(words[1]),
                        words[2], words[3], words[4], words[5]);
-      match = !result.bare && result.fault.exc == EXC_NONE &&
+      match = !result.bare && result.fault.exc == EXC_NONE && !result.nonspec &&
           result.pa == PA_W'(parse_value(words[1])) &&
           result.pbmt == 2'(parse_hex(words[2])) &&
           result.entry.tag.size == parse_size(words[3]) &&

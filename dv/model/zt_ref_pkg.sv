@@ -428,9 +428,15 @@ package zt_ref_pkg;
     zt_pte_update_t updates[$];
     logic [63:0] shadow[bit [PA_W-4:0]];
 
+    // Check an access against the PTEs as a shared walk left them (the shadow), making no
+    // update. An update the access still needs then is one the walk did not make, so only
+    // its PMP and bus checks are applied.
+    bit from_walk;
+
     function new(zt_mem_image mem);
       this.mem = mem;
       final_g_first = 1'b0;
+      from_walk = 1'b0;
       first_stage_version = -1;
       gstage_version = -1;
     endfunction
@@ -548,6 +554,7 @@ package zt_ref_pkg;
                                     logic [63:0] old_pte, logic [63:0] new_pte);
       if (!mem.pmp_allow(pa, 1'b1)) return RSN_PMP;
       if (mem.atomic_fails(pa)) return RSN_BUS_ERROR;
+      if (from_walk) return RSN_NONE;
       updates.push_back('{gstage: gstage, level: level[1:0], pa: pa, old_pte: old_pte,
                           new_pte: new_pte});
       shadow[pa[PA_W-1:3]] = new_pte;
@@ -609,8 +616,10 @@ package zt_ref_pkg;
 
       result = '0;
       walk_reads.delete();
-      updates.delete();
-      shadow.delete();
+      if (!from_walk) begin
+        updates.delete();
+        shadow.delete();
+      end
       last_g = '0;
       s1_host_pa = '0;
       s1_gpa = '0;
@@ -898,10 +907,13 @@ package zt_ref_pkg;
     // translation of the tables as the walk read them, which stops at the first failed update
     // that access needed, so accesses whose updates fail for different reasons get different
     // faults. A PTE gets one atomic with the bits of every access whose update of it succeeded,
-    // and updates then holds these atomics in walk order.
+    // and updates then holds these atomics in walk order. A speculative store sent back for D
+    // is then checked again against the leaves as the walk left them, because a
+    // non-speculative store of the same walk may have set D in both.
     function void translate_walk(zt_ctx_t ctx, logic virt, logic [63:0] va,
                                  zt_ref_access_t accesses[$], output zt_ref_result_t results[$]);
       zt_pte_update_t merged[$];
+      zt_pte_read_t reads[$];
       int found[$];
       results.delete();
       foreach (accesses[i]) begin
@@ -916,6 +928,16 @@ package zt_ref_pkg;
       updates = merged;
       shadow.delete();
       foreach (merged[u]) shadow[merged[u].pa[PA_W-1:3]] = merged[u].new_pte;
+
+      // answer speculative stores from the walk's result
+      reads = walk_reads;
+      from_walk = 1'b1;
+      foreach (accesses[i])
+        if (results[i].nonspec)
+          results[i] = translate(ctx, virt, accesses[i].priv, accesses[i].access, va,
+                                 accesses[i].nonspec);
+      from_walk = 1'b0;
+      walk_reads = reads;
     endfunction
 
     // Value a PTE holds once the atomics of the last translation have been written
