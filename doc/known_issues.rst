@@ -346,14 +346,14 @@ Weaknesses
        but not ``implicit``. Only the directed tests that name the fault check it
        (``dir_svadu_dr30`` and the ``dir_svadu_two_faults`` tests).
    * - A speculative store in a walk that sets D
-     - The model's ``translate_walk`` answers every access of a shared walk from the tables as the
-       walk read them. For a speculative store that shares a walk with a non-speculative store
-       whose update sets D in the VS leaf, the specification reads two ways: Nested walks says
-       that a speculative store that found D clear sets nothing in the final G-stage leaf, which
-       is granted to the accesses that the VS leaf grants after its update, and Speculative
-       stores says that a walked speculative store gets the translation when the result grants
-       it. The model answers retry once non-speculative, no model case checks it, and the
-       scoreboard accepts either answer because it judges against the tables after the update.
+     - The scoreboard accepts either the translation or retry once non-speculative for a
+       speculative store that shares a walk with a non-speculative store whose updates set D,
+       because it judges against the tables before and after the update. Only
+       ``dir_svadu_spec_shared`` and ``dir_svadu_spec_denied`` check the exact answer. Where the
+       final G-stage leaf has A clear and the walk's atomic for it fails, the model gives the
+       speculative store the access fault of that atomic, because it needed A there. The
+       specification does not say whether that store is answered with the fault or with retry
+       once non-speculative, and no test covers the case.
    * - Store flag on every DTLB port
      - The DTLB honours ``nonspec`` on any port that presents a store, while the specification
        has stores on port 2 only. No test presents a store on ports 0 and 1.
