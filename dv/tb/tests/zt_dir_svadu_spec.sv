@@ -220,6 +220,7 @@ package zt_dir_svadu_spec;
       int unsigned walks_expected;
       logic [PA_W-1:0] vs_pte;
       zt_ref_result_t again;
+      string expected_text;
 
       stores[0] = make_store(index, !speculative_first, 0);
       stores[1] = make_store(index, speculative_first, 1);
@@ -244,11 +245,12 @@ package zt_dir_svadu_spec;
 
       // answers of the shared walk, and of the store presented again
       foreach (stores[i]) begin
-        zt_info($sformatf("%s: %s, expected %s%s", store_name(stores[i]),
-                          answer_text(stores[i].answer),
-                          stores[i].expect_retry ? "a miss response with nonspec 1, then " : "",
-                          denied ? fault_text(stores[i].expected) :
-                          $sformatf("ppn=%h", SPEC_HOST + PPN_W'(index))));
+        if (denied) expected_text = fault_text(stores[i].expected);
+        else expected_text = $sformatf("ppn=%h", SPEC_HOST + PPN_W'(index));
+        if (stores[i].expect_retry)
+          expected_text = {"a miss response with nonspec 1, then ", expected_text};
+        zt_info($sformatf("%s: %s, expected %s", store_name(stores[i]),
+                          answer_text(stores[i].answer), expected_text));
         if (stores[i].expect_retry)
           require(stores[i].answer.nonspec_by_miss,
                   $sformatf("%s was not sent back by a miss response with nonspec 1: %s",
