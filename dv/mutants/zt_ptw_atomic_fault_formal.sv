@@ -42,7 +42,10 @@ module zt_ptw_atomic_fault_formal
 
   atomic_outputs_t ref_out;
   atomic_outputs_t fault_out;
+  atomic_outputs_t ref_seen;
+  atomic_outputs_t fault_seen;
   logic            same_state;
+  logic            same_flags;
   logic            atomic_waiting;
   logic            started_q = 1'b0;
   logic            settled_q = 1'b0;
@@ -119,12 +122,13 @@ module zt_ptw_atomic_fault_formal
     settled_q <= started_q;
   end
 
-  // Compare every register but the beat flag
+  // Compare every register but the beat flag, and the second-beat flag only while a W beat is
+  // valid, since every atomic's load clears it before its first beat
   assign same_state =
       (u_fault.awvalid_q == u_ref.awvalid_q) &&
       (u_fault.aw_q == u_ref.aw_q) &&
       (u_fault.wvalid_q == u_ref.wvalid_q) &&
-      (u_fault.w_second_q == u_ref.w_second_q) &&
+      (!u_ref.wvalid_q || (u_fault.w_second_q == u_ref.w_second_q)) &&
       (u_fault.w_compare_q == u_ref.w_compare_q) &&
       (u_fault.w_swap_q == u_ref.w_swap_q) &&
       (u_fault.b_valid_q == u_ref.b_valid_q) &&
@@ -146,9 +150,17 @@ module zt_ptw_atomic_fault_formal
     if (started_q && !settled_q) assume (!atomic_waiting);
   end
 
+  // Blank the W payload while no beat is valid, because the memory ignores it then
+  always_comb begin
+    ref_seen = ref_out;
+    fault_seen = fault_out;
+    if (!ref_out.ptw_mem_wvalid) ref_seen.ptw_mem_w = '0;
+    if (!fault_out.ptw_mem_wvalid) fault_seen.ptw_mem_w = '0;
+  end
+
   // Give the same outputs from both copies. Every other input is free.
   always_comb begin
-    if (started_q && rst_n) assert (fault_out == ref_out);
+    if (started_q && rst_n) assert (fault_seen == ref_seen);
   end
 
   // Hold equal state, and the same beat flag from the second cycle after reset. These make the
@@ -160,9 +172,12 @@ module zt_ptw_atomic_fault_formal
     end
   end
 
-  // Reach the cycle that the flag differs in, so the miter is not vacuous
+  assign same_flags = (u_fault.beat_atomic_q == u_ref.beat_atomic_q) &&
+      (u_fault.w_second_q == u_ref.w_second_q);
+
+  // Reach a cycle that a flag differs in, so the miter is not vacuous
   always_comb begin
-    if (started_q && rst_n) cover (u_fault.beat_atomic_q && !u_ref.beat_atomic_q);
+    if (started_q && rst_n) cover (!same_flags);
   end
 
 endmodule

@@ -338,6 +338,11 @@ module tb_dtlb
       end
     end
 
+    // Check that the DTLB never reports idle while a miss waits for its answer
+    for (int unsigned t = 0; t < DEPTH; t++) begin
+      if (waiters[t].size() != 0 && idle) fail($sformatf("idle while tag %0d waits", t));
+    end
+
     // Miss responses
     last_miss_rsp = miss_rsp;
     if (miss_rsp.valid) begin
