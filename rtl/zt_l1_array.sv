@@ -269,14 +269,15 @@ module zt_l1_array
       .ENTRIES(ENTRIES),
       .TOUCHES(PORTS)
   ) u_repl (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .ret_rst_n(ret_rst_n),
-      .ret_hold (ret_hold),
-      .touch    (touch_q),
-      .valid    (valid_q),
-      .fill     (fill_write),
-      .slot_q   (slot_q)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ret_rst_n (ret_rst_n),
+      .ret_hold  (ret_hold),
+      .touch     (touch_q),
+      .valid     (valid_q),
+      .fill      (fill_write),
+      .fill_touch(fill_arrive),
+      .slot_q    (slot_q)
   );
 
 endmodule

@@ -14,6 +14,7 @@ module zt_l1_repl
     input  logic [TOUCHES-1:0][ENTRIES-1:0] touch,
     input  logic [ENTRIES-1:0]              valid,
     input  logic                            fill,
+    input  logic                            fill_touch,
     output logic [ENTRIES-1:0]              slot_q
 );
 
@@ -61,9 +62,11 @@ module zt_l1_repl
     end
   end
 
+  // Touch the fill slot on every answer that may fill. The fill itself is known late, from the
+  // fence marks, and a dropped fill that still moves the tree changes only the replacement order.
   always_ff @(posedge clk or negedge ret_rst_n) begin
     if (!ret_rst_n) tree_q <= '0;
-    else if (!ret_hold && ((|touch) || fill)) tree_q <= fill ? tree_fill : tree_hit;
+    else if (!ret_hold && ((|touch) || fill_touch)) tree_q <= fill_touch ? tree_fill : tree_hit;
   end
 
   // Walk both next trees, never into a half with no entries
