@@ -1215,7 +1215,9 @@ Failed updates
 A fault of a failed update goes only to the accesses that needed that update, with the cause of
 each access's own type, so a load whose A update was denied takes a load access fault. An access
 stops at the first failed update it needed. The other accesses of the walk go on with the PTE as
-read, so a load that shares a walk with a store whose D update failed gets its translation. When
+read, so a load that shares a walk with a store whose D update failed gets its translation. A
+speculative store needs the A update of a leaf with A clear as a load does, so it takes that
+update's fault when it fails, and is never answered retry once non-speculative for it. When
 every access of the walk needed the failed update, the walk ends there. These faults are reported
 in miss responses, never at once on a lookup.
 

@@ -352,10 +352,9 @@ Weaknesses
        speculative store that shares a walk with a non-speculative store whose updates set D,
        because it judges against the tables before and after the update. Only
        ``dir_svadu_spec_shared`` and ``dir_svadu_spec_denied`` check the exact answer. Where the
-       final G-stage leaf has A clear and the walk's atomic for it fails, the model gives the
-       speculative store the access fault of that atomic, because it needed A there. The
-       specification does not say whether that store is answered with the fault or with retry
-       once non-speculative, and no test covers the case.
+       final G-stage leaf has A clear and the walk's atomic for it fails, the specification and
+       the model give the speculative store the fault of that atomic, because it needed A there,
+       but no test covers the case.
    * - Store flag on every DTLB port
      - The DTLB honours ``nonspec`` on any port that presents a store, while the specification
        has stores on port 2 only. No test presents a store on ports 0 and 1.
