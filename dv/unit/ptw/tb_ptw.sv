@@ -4624,6 +4624,139 @@ module tb_ptw;
     end
   endtask
 
+  // Kills that meet the finished walk of finish_mshr, split by whether its answer is granted
+  int finish_mshr = -1;
+  int finish_cycle;
+  int finish_reads;
+  int finish_kill_waiting;
+  int finish_kill_granted;
+
+  always @(negedge clk) begin
+    if (rst_n && (finish_mshr >= 0)) begin
+      for (int i = 0; i < WALK_CTX; i++) begin
+        if ((u_dut.ctx_q[i].state == zt_ptw_pkg::CTX_DONE) &&
+            (u_dut.ctx_q[i].mshr == zt_mshr_id_t'(finish_mshr))) begin
+          if (finish_cycle < 0) begin
+            finish_cycle = cycle;
+            finish_reads = ar_count;
+          end
+          if (u_dut.kill_hit[i]) begin
+            if (u_dut.rsp_grant_valid && (int'(u_dut.rsp_index) == i)) finish_kill_granted++;
+            else finish_kill_waiting++;
+          end
+        end
+      end
+    end
+  end
+
+  // Walk one 4 KiB page in a fresh table and ASID. Four walks of another ASID that fault at
+  // once are sent others_offset cycles after it is accepted, so that their answers can take
+  // the port while it waits, and a fence of its ASID probes probe_offset cycles after it is
+  // accepted. A negative offset leaves either out.
+  task automatic finished_walk(input bit prefetch, input int others_offset, input int probe_offset,
+                               output int mshr, output int finished);
+    zt_ppn_t root;
+    zt_ctx_t ctx;
+    zt_ctx_t other_ctx;
+    zt_vpn_t vpn;
+    int accept;
+
+    // Map the page and send the walk
+    root = tables.new_table();
+    ctx = tables.make_ctx(MODE_SV39, root, new_asid(), 1'b1);
+    other_ctx = tables.make_ctx(MODE_SV39, root, new_asid(), 1'b1);
+    vpn = tables.random_vpn(MODE_SV39);
+    void'(tables.map_page(
+        root, MODE_SV39, vpn, 0, tables.make_pte(tables.random_ppn(0), PTE_RWXAD, 2'd0)
+    ));
+    send(ctx, vpn, prefetch, 1'b0, 1'b0);
+    mshr = pending[pending.size()-1].mshr;
+    finish_cycle = -1;
+    finish_kill_waiting = 0;
+    finish_kill_granted = 0;
+    finish_mshr = mshr;
+    while (pending.size() > 0) @(posedge clk);
+    accept = track[mshr].accept_cycle;
+
+    // Send the faulting walks and the fence
+    fork
+      if (others_offset >= 0) begin
+        while (cycle < accept + others_offset) @(negedge clk);
+        for (int count = 0; count < 4; count++) begin
+          zt_vpn_t other_vpn;
+          other_vpn = tables.random_vpn(MODE_SV39);
+          other_vpn[30] = !other_vpn[26];
+          send(other_ctx, other_vpn, 1'b0, 1'b0, 1'b0);
+        end
+      end
+      if (probe_offset >= 0) begin
+        zt_fence_t fence;
+        fence = make_fence(FENCE_SFENCE_VMA, ctx.satp.asid, '0, 1'b0, '0);
+        fence_at(accept + probe_offset, fence);
+      end
+    join
+    while (kill_stage != 0 || kill_now) @(posedge clk);
+    drain();
+    finish_mshr = -1;
+    finished = finish_cycle - accept;
+  endtask
+
+  // A covering fence that reaches a finished walk while its answer waits for the port, or in
+  // the cycle the answer is granted, leaves its result: one answer, no further read, no fill.
+  // A finished prefetch walk is dropped.
+  task automatic test_kill_finished();
+    for (int prefetch = 0; prefetch < 2; prefetch++) begin
+      int mshr;
+      int finish_offset;
+      int finished;
+      int waiting;
+      int granted;
+      string kind;
+      kind = prefetch ? "prefetch" : "demand";
+
+      // Find when the walk finishes without a fence
+      finished_walk(prefetch, -1, -1, mshr, finish_offset);
+      $display("[%0d] %s walk finishes %0d cycles after it is accepted", cycle, kind,
+               finish_offset);
+
+      // Sweep the faulting walks and the kill over the cycles around the finish
+      waiting = 0;
+      granted = 0;
+      for (int others = finish_offset - 5; others < finish_offset; others++) begin
+        for (int probe = finish_offset - 4; probe <= finish_offset + 3; probe++) begin
+          int dropped_before;
+          dropped_before = dropped_seen;
+          finished_walk(prefetch, others, probe, mshr, finished);
+          if (finish_kill_waiting + finish_kill_granted == 0) continue;
+          waiting += finish_kill_waiting;
+          granted += finish_kill_granted;
+          if (track[mshr].active) begin
+            fail($sformatf("finished %s walk of MSHR %0d not answered", kind, mshr));
+          end
+          if (ar_count != finish_reads) begin
+            fail($sformatf(
+                 "%0d reads after the %s walk of MSHR %0d finished",
+                 ar_count - finish_reads,
+                 kind,
+                 mshr
+                 ));
+          end
+          if (prefetch && (dropped_seen != dropped_before + 1)) begin
+            fail($sformatf("finished prefetch walk of MSHR %0d not dropped", mshr));
+          end
+          if (!prefetch && (!last_rsp[mshr].nofill || (last_rsp[mshr].fault.exc != EXC_NONE))) begin
+            fail($sformatf(
+                 "finished demand walk of MSHR %0d lost its result or its no-fill mark", mshr));
+          end
+        end
+      end
+      $display("[%0d] %s: %0d kills while the answer waited, %0d in the grant cycle", cycle, kind,
+               waiting, granted);
+      if (waiting == 0) fail($sformatf("no kill met a waiting %s answer", kind));
+      if (granted == 0) fail($sformatf("no kill met a granted %s answer", kind));
+    end
+  endtask
+
   initial begin
     int walks;
     if (!$value$plusargs("test=%s", test_name)) test_name = "sizes";
@@ -4735,6 +4868,7 @@ module tb_ptw;
       "ad_gleaf_cache": test_ad_gleaf_cache();
       "ad_two_failures": test_ad_two_failures();
       "promote_answer": test_promote_answer();
+      "kill_finished": test_kill_finished();
       "ad_random": begin
         jitter = 24;
         arready_percent = 70;
