@@ -15,27 +15,22 @@ Rules and figures not met
    * - Item
      - Reason
    * - Clock of the full-size design
-     - ``make synth`` of the final RTL misses 320 MHz at the slow corner at all three draws:
-       -97.0 ps at draw 0 (total -652.8 ps), -21.5 ps at draw 1 (total -24.0 ps) and -111.7 ps at
-       draw 2 (total -3,547.2 ps), with 1,691,083 to 1,693,519 cells and 326,861 µm² at draw 0
-       (``SYNTH_SEED=0``, ``1`` and ``2``, 2 threads each). The failing paths differ by draw: at
-       draw 0 the DTLB miss queue's staged slot registers from the lookup port input, at draw 1
-       the walk caches' G-stage leaf match registers, and at draw 2 the prefetcher's stream
-       registers from the fence unit's kill register (also seen at -91.8 ps in a one-core run of
-       the RTL before hardware A/D update), with two walker context and G-stage leaf store
-       endpoints behind them. These are the first runs of ``make synth`` with the port delays
-       applied. Until now the delays referred to a pin inside the always-on reset synchronizer,
-       which synthesis flattened, so the pin was not found and ``make synth`` reported its
-       constraints as not applied. The figures given before for the RTL before the update
-       (-27.7 ps, -52.7 ps and +100.2 ps at draws 0 to 2) came from such runs and are not valid
-       figures of the target, and neither is the +24.8 ps of ``make synth-large``, which is of the
-       same kind. The synchronizer is now always kept as a module. Two runs of draw 0 during
-       the integration of the update, with 3 threads, gave -15.8 ps and -6.1 ps on the walker's
-       context registers, so a draw's result also moves with the run. ``make synth-large`` was
-       not run on this RTL. The next steps are the path from the lookup ports into the miss
-       queue's staged slot, which now carries its port delay, a registered kill for the
-       prefetcher's streams, a registered victim for the G-stage leaf cache, and a shorter next
-       state select of the walker's contexts.
+     - ``make synth`` of the final RTL meets 320 MHz at the slow corner at draws 0 and 2 (+52.1 ps
+       and +8.9 ps) and misses it at draw 1 by -20.3 ps (total -121.7 ps), where the walker's
+       context registers fail from themselves, with 1,727,375 to 1,729,229 cells and 332,266 to
+       332,476 µm² (``SYNTH_SEED=0``, ``1`` and ``2``, 2 threads each, runs 36 to 38 of
+       tools/synth_timing_log.rst). These are the second attempt with the port delays applied.
+       The first, before the L1 replacement tree's early touch, missed by -133.5 ps and -64.4 ps at
+       draws 0 and 2 on the DTLB's replacement tree, from the miss queue's staged miss flags, and
+       met at draw 1 (+103.4 ps). The paths named before, the DTLB miss queue's staged slot from
+       the lookup ports, the prefetcher's streams from the fence's kill register and the G-stage
+       leaf match from the leaf replacement's touch, no longer fail at any draw. The next paths are
+       the walker's context update (-20.3 ps at draw 1 and +8.9 ps at draw 2) and the
+       prefetcher's training compare into its streams (-44.9 ps in the first attempt at draw 0,
+       +52.1 ps in the second). ``make synth-large`` was not
+       run to its end on the final RTL: its run beside the three draws was stopped after about
+       35 minutes because the machine ran out of memory, so the largest set has no figure with
+       the port delays.
    * - Hold at the fast corner of the layout
      - The layout was last made on the RTL before hardware A/D update, called the final RTL
        here. ``make pnr`` on it routed every net with no router DRC violation and met setup at
@@ -49,13 +44,6 @@ Rules and figures not met
        The reset-from-X run and the netlist test (steps 5 and 6 of ``make pnr``) ran on the
        earlier netlist only. The routed netlist of the final RTL was proved module by module by
        hand (README, Layout).
-   * - Cover points of hardware A/D update not checked in a full run
-     - The five covergroups of the update (``cg_svadu_update``, ``cg_svadu_mismatch``,
-       ``cg_svadu_fail``, ``cg_svadu_nonspec`` and ``cg_svadu_resend``, 34 bins) were checked
-       only on a run of the 24 A/D update tests (``make test TESTS=svadu``, then ``make
-       coverage-report``), where every one of their bins was hit. That check fails as a whole,
-       because the tests it did not run left no data. ``make coverage`` was not run on the whole
-       suite since the covergroups were added.
    * - Layout of the RTL with hardware A/D update
      - ``make pnr`` (layout, its reports, the routed-netlist proofs, the reset-from-X run and the
        netlist test) was not run on the RTL with the update, which adds about 167,000 cells to the
@@ -185,13 +173,14 @@ Weaknesses
      - An SFENCE.VMA or HFENCE.VVMA with an address invalidates every first-stage non-leaf entry
        of the contexts it covers, so fence-heavy code walks cold more often.
    * - Walker timing margin
-     - The walker's registers (the G-stage leaf match and, in runs during integration, the
-       context registers) fail or stand near the worst paths of ``make synth`` (see Clock of the
-       full-size design). The PMP/PMA answer
-       only selects between prepared outcomes at the walker's context registers and AR request,
-       and the path from the AXI read register through the PTE decode into the context registers
-       no longer fails since the R beat's context is registered. The 40-cell search for the first
-       overlapped entry in the walk-cache store is the next path behind the leaf match.
+     - The walker's context registers are the only group that fails ``make synth`` of the final
+       RTL (-20.3 ps at draw 1) and stand within 10 ps of the clock at draw 2 (see Clock of the
+       full-size design). Their next state is formed in ``rtl/zt_ptw.sv`` with the step result,
+       the PMP answer and the R beat selecting last, and the paths run from one context's fields
+       through the walk-cache answers back into the contexts. rtl/zt_ptw.sv holds about 700 lines
+       that are not blank or comment, above the house limit of about 600 lines of logic, because
+       the shortened context update took back most of what moving the atomic's issue and tracking
+       into rtl/zt_ptw_atomic.sv removed.
    * - Demand misses that merge into a hint
      - A fetch that misses on the page of a next-page hint whose request has already left for the
        ITLB waits on the hint, and a DTLB miss on that page merges into the hint's MSHR. Like every
@@ -299,7 +288,7 @@ Weaknesses
        atomic unit, that the fault does not change that unit's outputs, so the kill comes from
        the assertion on its state alone. M099 (a promotion that meets another walk's PMP answer
        in one cycle) survived every walker unit test and is caught by ptw_promote_answer, written
-       for it. The table has 79 rows: 75 killed and 4 proved equivalent (M050, M087, M088, M089).
+       for it.
    * - Planted faults that stay out of the table
      - M038 (``demand_q[DEMAND] <= 1'b1;`` in the ITLB miss queue) does not come back, because the
        demand entry's demand bit was removed as never read, and no line does its job. M008
@@ -311,6 +300,26 @@ Weaknesses
        build, because two walker states would share one code. A row that does not build leaves
        the table, and neither fault was replaced by another. M036 was caught before its line
        left.
+   * - Planted faults of the timing and A/D update changes
+     - Twelve rows (M100 to M111) were drawn from the lines added by the timing changes, the
+       list of failed updates, the mismatch count and the idle status, and their tests were
+       chosen, before any run. Seven survived their first tests. M103 and M105 are caught by
+       other tests of their units (``ptw_pmp_kill`` and ``dtlb_random``), and M101 by a check
+       added to the DTLB testbench that the DTLB never reports idle while a miss waits. ``make
+       equiv-mutant ID=M106`` proves M106 equivalent (two constant bits of the tree that are
+       equal for every entry count), and ``make mutant-proof ID=M110`` proves M110 in the atomic
+       unit's miter, which now compares the second-beat flag and the W payload only while a beat
+       is valid. M109 (the G-stage leaf victim's late touch) and M100 (a kill mark on a walk
+       whose answer leaves in the kill's cycle) are waived with their reasons, which come from
+       reading the RTL and not from a proof. ``ptw_kill_finished`` was written for M100 and
+       reaches that cycle, but the marks it leaves are never read. The table has 91 rows: 83
+       killed, 6 proved equivalent (M050, M087, M088, M089, M106, M110) and 2 waived, the most
+       that the rules allow.
+   * - Unreachable term in the walker
+     - ``ctx_leaving`` and ``free_next`` in rtl/zt_ptw.sv also test ``state > CTX_LAST``, which no
+       context state reaches, because a finished walk waits in ``CTX_DONE``, below
+       ``CTX_LAST``. The term is constant false and synthesis removes it, but it is dead text that
+       suggests a leaving state that does not exist. Found while writing ``ptw_kill_finished``.
    * - Late waiters kept without a limit of their own
      - The L2 keeps a waiter whose check fails only on a bit its access may set and sends the walk
        again. It has no count of its own, so in the design a disagreement between the walker's
