@@ -430,7 +430,8 @@ def main():
     summary = out / "summary.txt"
     summary.unlink(missing_ok=True)
     roots = [Path(root).resolve() for root in (args.search or [str(REPO / "dv")])]
-    os.environ.setdefault("CCACHE_DIR", str(CCACHE_DIR))
+    if not os.environ.get("CCACHE_DIR"):
+        os.environ["CCACHE_DIR"] = str(CCACHE_DIR)
     os.environ.setdefault("CCACHE_MAXSIZE", "4G")
 
     # Read every list and pick the tests
