@@ -101,14 +101,14 @@ walks that the fence covers are in flight.
 | Branch coverage of the same RTL | 90% | 98.2% (1,173 of 1,194 arms) | make coverage |
 | Cover points of the test plan | every bin hit | 211 of 211 bins before the five covergroups of hardware A/D update were added. Their 34 bins were all hit by the 24 A/D update tests alone, and the whole suite was not run with them (doc/known_issues.rst) | make coverage (make test TESTS=svadu, make coverage-report) |
 | CI run time (.ci/run on a clean clone, 8 cores) | half an hour | 1,735 s, 466 checks passed and none failed | .ci/run |
-| Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met at any of three draws of the final RTL, the first runs with the port delays applied: -97.0 ps at draw 0 (total -652.8 ps, the DTLB miss queue's staged slot from the lookup port input), -21.5 ps at draw 1 (total -24.0 ps, the G-stage leaf match registers) and -111.7 ps at draw 2 (total -3,547.2 ps, the prefetcher's streams from the fence's kill register). 1,691,083 to 1,693,519 cells, 326,861 µm² at draw 0 | make synth (SYNTH_SEED=0, 1 and 2) |
-| The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | no valid figure: the run on the RTL before hardware A/D update gave +24.8 ps at draw 0 (3,274,696 cells), but its port reference pin was not found, so the port delays were not applied. Not run on this RTL | make synth-large |
-| Layout of the small build (1 core, 16 DTLB entries, 2 contexts, depth 4) at 320 MHz, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | not run on the RTL with hardware A/D update. On the RTL before it, not met: hold -2.8 ps at BC (one endpoint, doc/known_issues.rst). Worst setup slack +709.9 ps (WC) and +1,580.6 ps (BC), worst hold slack +24.4 ps (WC), 374,879 signal nets all routed, 0 router DRC violations, 372,587 cells and 12 macros, 70,839 µm², 42.0% of the core. On the RTL before the DTLB and walker timing changes every criterion was met: setup +699.8 ps (WC) and +1,550.7 ps (BC), hold +38.9 ps (WC) and +9.9 ps (BC), 369,802 cells, 70,731 µm² | make pnr (pnr-layout, pnr-report) |
-| Hold buffers of the layout | none set | 2,515 in the routed netlist of the RTL before the timing changes: 164 at the clock tree (46 failing ends, worst -9.3 ps) and 2,351 after global routing (156 ends, worst -21.9 ps). With the fixed port clock latency they were 13,794 (9,137 at the clock tree, 4,657 after global routing) | make pnr (pnr-layout) |
-| Run time of the layout | none | 536 s on the RTL before hardware A/D update and 804 s on the RTL before the timing changes, each on 4 threads of a lightly loaded machine, with a peak of 5.72 GB in detailed routing. Synthesis of the small build takes about 40 s | make pnr (pnr-layout) |
-| Synthesized small build leaves reset from X | every control output known | on the RTL before the timing changes, with the units kept: all 19 control outputs known in each of the 200 cycles after reset | make pnr-reset-x |
-| One cluster test on the synthesized netlist | passes | on the same netlist: pwr_drain (seed 23) passes in 7,246 cycles | make pnr-netlist-test |
-| Routed netlist equal to the RTL | proved | proved: all 21 modules of the routed netlist, for the RTL before hardware A/D update and for the RTL before the timing changes, with the checker's guard against pulses on clocks and clears on in every one (see Layout) | make pnr-equiv |
+| Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met at one of three draws of the final RTL, with the port delays applied: +52.1 ps at draw 0, -20.3 ps at draw 1 (total -121.7 ps, the walker's context registers) and +8.9 ps at draw 2. 1,727,375 to 1,729,229 cells, 332,476 µm² at draw 0 (doc/known_issues.rst) | make synth (SYNTH_SEED=0, 1 and 2) |
+| The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | no figure with the port delays: its run on the final RTL was stopped when the machine ran out of memory (doc/known_issues.rst) | make synth-large |
+| Layout of the small build (1 core, 16 DTLB entries, 2 contexts, depth 4) at 320 MHz, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | not met: hold -2.43 ps at BC (total -3.22 ps) on a port net that the layout keeps whole (see Layout). Worst setup slack +780.9 ps (WC) and +1,611.2 ps (BC), worst hold slack +36.7 ps (WC), 402,681 signal nets all routed, 0 router DRC violations, 400,381 cells and 12 macros, 74,875 µm², 42.1% of the core. The RTL with hardware A/D update before the timing changes met every criterion with the same settings: setup +719.8 ps (WC) and +1,573.3 ps (BC), hold +35.7 ps (WC) and +7.2 ps (BC), 392,798 cells | make pnr (pnr-layout, pnr-report) |
+| Hold buffers of the layout | none set | 3,744 inserted for the final RTL: 994 at the clock tree and 2,750 after global routing, each repair aiming at a 15 ps margin | make pnr (pnr-layout) |
+| Run time of the layout | none | 1,162 s on the final RTL on 2 threads, beside three full-size synthesis runs. Synthesis of the small build takes about 40 s | make pnr (pnr-layout) |
+| Synthesized small build leaves reset from X | every control output known | on the final RTL, with the units kept: all 22 control outputs known in each of the 200 cycles after reset | make pnr-reset-x |
+| One cluster test on the synthesized netlist | passes | on the same netlist: pwr_drain (seed 23) passes in 7,253 cycles | make pnr-netlist-test |
+| Routed netlist equal to the RTL | proved | proved: all 22 modules of the routed netlist of the final RTL, with the checker's guard against pulses on clocks and clears on in every one (see Layout) | make pnr-equiv |
 | Replay ordering and the walk-kill rule, two cores, queue depth 4 | SymbiYosys proofs | proved without a bound by k-induction at depth 3 (replay 58 s and walk_kill 1,278 s in the CI run, beside the other checks) | make formal (formal-replay, formal-walk_kill) |
 
 ## Running
@@ -161,9 +161,6 @@ run after these changes, so whether it now ends within half an hour is not measu
 
 ## Layout
 
-The layout and its proofs were made on the RTL before hardware A/D update, which this section
-calls the final RTL. `make pnr` was not run on the RTL with the update.
-
 `make pnr` lays out the small build (1 core, 16 DTLB entries, 2 walker contexts, queue depth 4)
 on ASAP7 with OpenROAD-flow-scripts, from the settings in syn/config.mk and the constraints in
 syn/zt_cluster.sdc. The full-size design has about 1.5 million cells, and even the small build has
@@ -193,14 +190,16 @@ The port delays in syn/zt_cluster.sdc count from the clock as it reaches the las
 always-on reset synchronizer (`-reference_pin`), because the flops outside that drive and read
 the ports sit on the same clock tree. Before the tree is built the clock is ideal, so synthesis
 and placement time the ports from the clock itself. After it the ports follow the tree at each
-corner, which reached that flop at 491.7 ps at WC and 287.9 ps at BC in the layout of the RTL
-before the timing changes.
+corner, which reached that flop at 491.7 ps at WC and 287.9 ps at BC in the layout of an
+earlier RTL.
 
 At these parameters some bits at the units' borders are read by no unit. All of them are fields
 of structs that several units share, such as fence requests, walk contexts, L2 answers, the
 prefetcher's training record and the AXI R beat. The flow's removal of dead logic and its
 buffering would leave them without a source, so the floorplan hook (syn/floorplan.tcl) keeps the
-net of each one. Its log lists them (1,489 in the layout of the earlier RTL).
+net of each one. Its log lists them (3,630 in the layout of the final RTL). Such a net is also
+closed to hold repair, which is what leaves the one hold failure at BC of the final layout (see
+below).
 
 The target runs these steps in order and stops at the first failure:
 
@@ -218,37 +217,43 @@ The target runs these steps in order and stops at the first failure:
    fails.
 5. dv/gate/tb_reset_x.sv on the synthesized netlist in the four-state simulator. Every register
    starts unknown and every input but the clock is unknown during reset. After reset the
-   testbench reads the 19 control outputs it lists (ready, valid, done, accept, deny, PREADY and
+   testbench reads the 22 control outputs it lists (ready, valid, done, accept, deny, PREADY and
    PSLVERR) for 200 cycles and fails on any unknown bit.
 6. The cluster test `pwr_drain` (seed 23) on the synthesized netlist in the same simulator.
 
-On the final RTL the layout stopped at step 3 on a hold slack of -2.8 ps at BC, so steps 5 and 6
-were not run on it. Step 4 was run on its routed netlist by hand (`make pnr-equiv`). The table
-gives the equivalence results by module for both routed netlists, two proofs at once, each on 3
-threads. Every proof ran with the checker's guard against pulses on clocks and clears on.
+On the final RTL step 3 failed on hold at BC, with a worst slack of -2.43 ps and a total of
+-3.22 ps. The worst path runs from the input port `core_tlb_ctx[58]` to the DTLB miss queue's
+`ctx_prev_q[58]`. The repair after global routing, which aims at a 15 ps margin
+(`HOLD_SLACK_MARGIN` in syn/config.mk), left that endpoint at its first value through every
+iteration. Its net is one that the floorplan hook keeps whole, because the prefetcher, which it
+also reaches, does not read that bit (`core_pref_ctx[58]` in the hook's log), so no buffer can be
+put on it. Steps 4 to 6 were run afterwards by hand and pass. The
+table gives the equivalence results of step 4 by module, two proofs at once, each on 2 threads,
+every one with the checker's guard against pulses on clocks and clears on.
 
-| Module | Earlier RTL | Time (s) | Final RTL | Time (s) |
-|---|---|---|---|---|
-| zt_axi_guard | proved | 2 | proved | 1 |
-| zt_dtlb | proved | 16 | proved | 20 |
-| zt_fence | proved | 1 | proved | 1 |
-| zt_hub | proved | 1 | proved | 1 |
-| zt_itlb | proved | 12 | proved | 9 |
-| zt_l2tlb | proved | 1,072 | proved | 201 |
-| zt_perf | proved | 2 | proved | 1 |
-| zt_pref | proved | 1 | proved | 1 |
-| zt_ptw (parts as boxes) | proved | 3 | proved | 2 |
-| zt_ptw_beat | proved | 1 | proved | 1 |
-| zt_ptw_issue | proved | 1 | proved | 0 |
-| zt_ptw_pte_decode | proved | 0 | proved | 1 |
-| zt_ptw_step | proved | 2 | proved | 2 |
-| zt_pwr | proved | 1 | proved | 0 |
-| zt_rst_sync (u_hold_core) | proved | 1 | proved | 1 |
-| zt_rst_sync, copy for u_aon_rst_sync | proved | 0 | proved | 1 |
-| zt_rst_sync, copy for u_hold_ret | proved | 1 | proved | 1 |
-| zt_slice (units as boxes) | proved | 1 | proved | 1 |
-| zt_slice_rst | proved | 1 | proved | 0 |
-| zt_wcache | proved | 30 | proved | 24 |
-| zt_cluster (units as boxes) | proved | 3 | proved | 1 |
+| Module | Result | Time (s) |
+|---|---|---|
+| zt_axi_guard | proved | 1 |
+| zt_dtlb | proved | 8 |
+| zt_fence | proved | 1 |
+| zt_hub | proved | 0 |
+| zt_itlb | proved | 9 |
+| zt_l2tlb | proved | 134 |
+| zt_perf | proved | 2 |
+| zt_pref | proved | 1 |
+| zt_ptw (parts as boxes) | proved | 4 |
+| zt_ptw_atomic | proved | 1 |
+| zt_ptw_beat | proved | 1 |
+| zt_ptw_issue | proved | 1 |
+| zt_ptw_pte_decode | proved | 0 |
+| zt_ptw_step | proved | 2 |
+| zt_pwr | proved | 0 |
+| zt_rst_sync (u_hold_core) | proved | 1 |
+| zt_rst_sync, copy for u_aon_rst_sync | proved | 1 |
+| zt_rst_sync, copy for u_hold_ret | proved | 0 |
+| zt_slice (units as boxes) | proved | 1 |
+| zt_slice_rst | proved | 1 |
+| zt_wcache | proved | 23 |
+| zt_cluster (units as boxes) | proved | 1 |
 
 The tools behind each step and their versions are in tools/README.rst.
