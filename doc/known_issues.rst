@@ -32,22 +32,20 @@ Rules and figures not met
        35 minutes because the machine ran out of memory, so the largest set has no figure with
        the port delays.
    * - Hold at the fast corner of the layout
-     - The layout was last made on the RTL before hardware A/D update, called the final RTL
-       here. ``make pnr`` on it routed every net with no router DRC violation and met setup at
-       both corners and hold at WC (+24.4 ps), but missed hold at BC by -2.8 ps (total -2.8 ps,
-       one endpoint), so it stopped at ``pnr-report`` (536 s for the layout). The same flow on the
-       RTL before the DTLB and walker timing changes met every criterion, with hold +38.9 ps (WC)
-       and +9.9 ps (BC), and its routed netlist was proved equal to its RTL module by module. The
-       port delays now follow the clock tree at each corner (README, Layout), which took the hold
-       buffers from 13,794 to 2,515 and the worst BC hold from -50.7 ps to the few picoseconds
-       left. No second layout of the final RTL was made, because it was merged late in the work.
-       The reset-from-X run and the netlist test (steps 5 and 6 of ``make pnr``) ran on the
-       earlier netlist only. The routed netlist of the final RTL was proved module by module by
-       hand (README, Layout).
-   * - Layout of the RTL with hardware A/D update
-     - ``make pnr`` (layout, its reports, the routed-netlist proofs, the reset-from-X run and the
-       netlist test) was not run on the RTL with the update, which adds about 167,000 cells to the
-       full-size design. Every layout figure in the README is of the RTL before it.
+     - ``make pnr`` of the final RTL routed every net with no router DRC violation and met setup
+       at both corners and hold at WC (+36.7 ps), but missed hold at BC with a worst slack of
+       -2.43 ps and a total of -3.22 ps, so it stopped at ``pnr-report`` (1,162 s for the layout).
+       The worst path runs from the input port ``core_tlb_ctx[58]`` to the DTLB miss queue's
+       ``ctx_prev_q[58]``. The floorplan hook keeps that net whole because the prefetcher, which
+       it also reaches, does not read the bit, and hold repair does not buffer a net that is kept,
+       so the endpoint kept its first slack through every repair iteration. This was the second
+       attempt: the first, on the RTL before hardware A/D update, missed by -2.8 ps with no hold
+       margin, and this one repaired to a 15 ps margin (``HOLD_SLACK_MARGIN`` in syn/config.mk),
+       with which the RTL with the update but before the timing changes met every criterion
+       (BC hold +7.2 ps). The next step is to keep an unread bit with a buffer of its own at the
+       unit's pin, in place of keeping the whole net, so that the repair can reach the other
+       loads. The routed-netlist proofs, the reset-from-X run and the netlist test were run on
+       this layout by hand and pass (README, Layout).
    * - Proofs under assumptions
      - ``make formal`` proves every property of dv/formal/ without a bound, replay ordering and
        the walk-kill rule by k-induction with invariants that the checkers also assert

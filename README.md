@@ -71,11 +71,12 @@ each core's power handshake, guards each slice's AXI master and sequences each s
 The identification register reads 0x5A54_0102 (major 1, minor 2), the minor version that adds
 hardware A/D update to 0x5A54_0101 (64 KiB pages), which added to release 1.0 (0x5A54_0100). This
 version has every feature listed above, and no data corruption or hang is known in it, but it is
-not a release. The 320 MHz clock after synthesis is missed by 21.5 to 111.7 ps (`make synth`),
-`make coverage` was not run on the whole suite with the cover points of hardware A/D update, and
-the layout was not redone on this RTL. These and the other targets and checks it does not meet are listed in
-doc/known_issues.rst with their best figures and reasons, among them the 40-cycle broadcast while
-walks that the fence covers are in flight.
+not a release. The 320 MHz clock after synthesis is met at two of three draws and missed by
+20.3 ps at the third (`make synth`), the largest set has no synthesis figure with the port delays,
+and the layout misses hold at the fast corner by 2.43 ps on one port net (`make pnr`). These and
+the other targets and checks it does not meet are listed in doc/known_issues.rst with their best
+figures and reasons, among them the 40-cycle broadcast while walks that the fence covers are in
+flight.
 
 ## Measured results
 
