@@ -23,3 +23,7 @@ lint_off -rule SYNCASYNCNET -file "*rtl/zt_cluster.sv"
 // The prefetcher registers the whole training report for its second stage, which reads the page,
 // context and miss fields. Its valid, hit and accuracy bits are handled in the first stage.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_pref.sv" -match "*'report_q'*"
+
+// The atomic unit takes the whole AXI ID of an R beat and reads only the bits that name a walker
+// context, which are fewer than the ID's bits in builds with fewer than eight contexts
+lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_ptw_atomic.sv" -match "*'arrive_id'*"
