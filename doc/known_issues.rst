@@ -28,9 +28,10 @@ Rules and figures not met
        the walker's context update (-20.3 ps at draw 1 and +8.9 ps at draw 2) and the
        prefetcher's training compare into its streams (-44.9 ps in the first attempt at draw 0,
        +52.1 ps in the second). ``make synth-large`` was not
-       run to its end on the final RTL: its run beside the three draws was stopped after about
-       35 minutes because the machine ran out of memory, so the largest set has no figure with
-       the port delays.
+       run to its end on the final RTL. One run beside the three draws was stopped after about
+       35 minutes because the machine ran out of memory, and a second, on 3 threads, after about
+       40 minutes while still mapping, to leave the machine to the CI run, so the largest set has
+       no figure with the port delays.
    * - Hold at the fast corner of the layout
      - ``make pnr`` of the final RTL routed every net with no router DRC violation and met setup
        at both corners and hold at WC (+36.7 ps), but missed hold at BC with a worst slack of
