@@ -47,6 +47,16 @@ Rules and figures not met
        unit's pin, in place of keeping the whole net, so that the repair can reach the other
        loads. The routed-netlist proofs, the reset-from-X run and the netlist test were run on
        this layout by hand and pass (README, Layout).
+   * - CI run time
+     - The last clean-clone run of ``.ci/run`` took 2,363 s on 8 cores (485 checks passed, none
+       failed), over the half-hour aim. A synthesis run of the largest set on 3 threads ran beside
+       it for its first 30 minutes (load average 16 at its start). The planted-fault table took
+       2,340 s, the walk_reach proof 2,119 s and the Verilator lint of the default set 1,922 s, the
+       last two at nice 10 beside the test builds. This was the first run with the long proofs
+       and the largest set's lint started first at normal priority, and no run was made alone on
+       the machine, so whether the scheduling brings the run within half an hour is not measured.
+       The next steps are to give the planted-fault table and every Verilator lint the same early
+       start as the proofs, and to measure the run on an idle machine.
    * - Proofs under assumptions
      - ``make formal`` proves every property of dv/formal/ without a bound, replay ordering and
        the walk-kill rule by k-induction with invariants that the checkers also assert

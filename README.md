@@ -98,10 +98,10 @@ flight.
 | Prefetch cost in demand walk throughput, random stream | at most 5% | none (8.20 to 8.41 walks per 100 cycles off, 8.41 to 8.55 on) | make test (pref_random_rate) |
 | Cycles added by the walker to each read | at most 7 | 7 | make test (ptw_latency) |
 | L2 hit latency at one lookup a cycle | 4 cycles | 4 | make test (hit_latency) |
-| Line coverage of the RTL in rtl/ and rtl/lib/, checkers and macro models left out | 90% | 99.4% (3,215 of 3,236 lines) | make coverage |
-| Branch coverage of the same RTL | 90% | 98.2% (1,173 of 1,194 arms) | make coverage |
-| Cover points of the test plan | every bin hit | 211 of 211 bins before the five covergroups of hardware A/D update were added. Their 34 bins were all hit by the 24 A/D update tests alone, and the whole suite was not run with them (doc/known_issues.rst) | make coverage (make test TESTS=svadu, make coverage-report) |
-| CI run time (.ci/run on a clean clone, 8 cores) | half an hour | 1,735 s, 466 checks passed and none failed | .ci/run |
+| Line coverage of the RTL in rtl/ and rtl/lib/, checkers and macro models left out | 90% | 99.3% (3,253 of 3,276 lines) | make coverage |
+| Branch coverage of the same RTL | 90% | 98.2% (1,198 of 1,220 arms) | make coverage |
+| Cover points of the test plan | every bin hit | 245 of 245 bins, the 34 of the five covergroups of hardware A/D update among them | make coverage |
+| CI run time (.ci/run on a clean clone, 8 cores) | half an hour | not met: 2,363 s, 485 checks passed and none failed, with a synthesis run of the largest set on 3 threads beside it for its first 30 minutes (doc/known_issues.rst) | .ci/run |
 | Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met at one of three draws of the final RTL, with the port delays applied: +52.1 ps at draw 0, -20.3 ps at draw 1 (total -121.7 ps, the walker's context registers) and +8.9 ps at draw 2. 1,727,375 to 1,729,229 cells, 332,476 µm² at draw 0 (doc/known_issues.rst) | make synth (SYNTH_SEED=0, 1 and 2) |
 | The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | no figure with the port delays: two runs on the final RTL were stopped before their end, one when the machine ran out of memory and one to leave the machine to the CI run (doc/known_issues.rst) | make synth-large |
 | Layout of the small build (1 core, 16 DTLB entries, 2 contexts, depth 4) at 320 MHz, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | not met: hold -2.43 ps at BC (total -3.22 ps) on a port net that the layout keeps whole (see Layout). Worst setup slack +780.9 ps (WC) and +1,611.2 ps (BC), worst hold slack +36.7 ps (WC), 402,681 signal nets all routed, 0 router DRC violations, 400,381 cells and 12 macros, 74,875 µm², 42.1% of the core. The RTL with hardware A/D update before the timing changes met every criterion with the same settings: setup +719.8 ps (WC) and +1,573.3 ps (BC), hold +35.7 ps (WC) and +7.2 ps (BC), 392,798 cells | make pnr (pnr-layout, pnr-report) |
@@ -110,7 +110,7 @@ flight.
 | Synthesized small build leaves reset from X | every control output known | on the final RTL, with the units kept: all 22 control outputs known in each of the 200 cycles after reset | make pnr-reset-x |
 | One cluster test on the synthesized netlist | passes | on the same netlist: pwr_drain (seed 23) passes in 7,253 cycles | make pnr-netlist-test |
 | Routed netlist equal to the RTL | proved | proved: all 22 modules of the routed netlist of the final RTL, with the checker's guard against pulses on clocks and clears on in every one (see Layout) | make pnr-equiv |
-| Replay ordering and the walk-kill rule, two cores, queue depth 4 | SymbiYosys proofs | proved without a bound by k-induction at depth 3 (replay 58 s and walk_kill 1,278 s in the CI run, beside the other checks) | make formal (formal-replay, formal-walk_kill) |
+| Replay ordering and the walk-kill rule, two cores, queue depth 4 | SymbiYosys proofs | proved without a bound by k-induction at depth 3 (replay 135 s and walk_kill 914 s in the last CI run, beside the other checks) | make formal (formal-replay, formal-walk_kill) |
 
 ## Running
 
@@ -147,18 +147,14 @@ the same commit took about 2,330 s. Neither was timed on an idle machine.
 
 `make ci` starts the two longest proofs (walk_kill and walk_reach) and the Verilator lint of the
 largest set in a make of their own at normal priority, and runs every other check beside them at
-nice 10 (`CI_NICE`). In the clean-clone run of `.ci/run` that took 2,551 s on 8 cores (466
-passed, none failed), the test and planted-fault builds held the machine, and these proofs took
-about 2,020 s each and that lint 1,130 s. The walk-kill proof now runs on Bitwuzla, which took a
-quarter of the processor time of yices (dv/README.rst, Formal proofs). Without a CI run beside
-them, on the shared build machine at a load average of 2 to 12, `make formal-walk_kill` took
-68 s (71 s of processor time), `make formal-walk_reach` 221 s (198 s) and
-`make lint-verilator-large` 69 s (69 s). At a load average of 9 to 20 they took 243 s (93 s),
-498 s (367 s) and 209 s (95 s). Verilator's lint-only run goes through its whole
-optimization of the flattened eight-core design (1.4 GB), which sets that lint's length. With its
-DFG optimization off (`-fno-dfg`) it took 51 s of processor time but reported two SYNCASYNCNET
-warnings that the lint does not report, so the option is not used. The whole of `.ci/run` was not
-run after these changes, so whether it now ends within half an hour is not measured.
+nice 10 (`CI_NICE`). The walk-kill proof runs on Bitwuzla, which took a quarter of the processor
+time of yices (dv/README.rst, Formal proofs). The last clean-clone run of `.ci/run` took 2,363 s
+on 8 cores, with a load average of 16 at its start from a synthesis run of the largest set on 3
+threads, which was stopped after its first 30 minutes. In that run the planted-fault table took
+2,340 s, walk_reach 2,119 s, the Verilator lint of the default set 1,922 s and walk_kill 914 s.
+Without a CI run beside them, at a load average of 2 to 12, `make formal-walk_kill` took 68 s,
+`make formal-walk_reach` 221 s and `make lint-verilator-large` 69 s. Verilator's lint-only run
+goes through its whole optimization of the flattened design, which sets the lint's length.
 
 ## Layout
 
