@@ -51,8 +51,8 @@ Rules and figures not met
      - The last clean-clone run of ``.ci/run`` took 2,363 s on 8 cores (485 checks passed, none
        failed), over the half-hour aim. A synthesis run of the largest set on 3 threads ran beside
        it for its first 30 minutes (load average 16 at its start). The planted-fault table took
-       2,340 s, the walk_reach proof 2,119 s and the Verilator lint of the default set 1,922 s, the
-       last two at nice 10 beside the test builds. This was the first run with the long proofs
+       2,340 s and the Verilator lint of the default set 1,922 s, both at nice 10 beside the test
+       builds, and the walk_reach proof 2,119 s at normal priority. This was the first run with the long proofs
        and the largest set's lint started first at normal priority, and no run was made alone on
        the machine, so whether the scheduling brings the run within half an hour is not measured.
        The next steps are to give the planted-fault table and every Verilator lint the same early
