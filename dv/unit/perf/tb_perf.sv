@@ -301,6 +301,20 @@ module tb_perf;
     read(REG_PREF_STATUS);
   endtask
 
+  // Raise random atomic events at the rate given, reading every counter between rounds
+  task automatic random_atomic_events(input int rate);
+    atomic_events = 1;
+    event_rate = rate;
+    for (int round = 0; round < 10; round++) begin
+      repeat ($urandom_range(10, 200)) @(negedge clk);
+      read_all();
+    end
+    event_rate = 0;
+    atomic_events = 0;
+    repeat (4) @(negedge clk);
+    read_all();
+  endtask
+
   task automatic expect_read(input logic [7:0] offset, input logic [31:0] value);
     read(offset);
     if (last_error || last_rdata != value) begin
@@ -590,16 +604,7 @@ module tb_perf;
     expect_pair(14, 48'd40, "ATOMICS after 3 more");
 
     // Random atomic events against the model, with reads of every counter
-    atomic_events = 1;
-    event_rate = 30;
-    for (int round = 0; round < 10; round++) begin
-      repeat ($urandom_range(10, 200)) @(negedge clk);
-      read_all();
-    end
-    event_rate = 0;
-    atomic_events = 0;
-    repeat (4) @(negedge clk);
-    read_all();
+    random_atomic_events(30);
 
     write(REG_CTRL, 32'h0000_0103);
     expect_pair(14, 48'd0, "ATOMICS after CLEAR");
@@ -648,16 +653,7 @@ module tb_perf;
                      value));
 
     $display("mismatch_count: random counts of 1 and 2 against the model");
-    atomic_events = 1;
-    event_rate = 40;
-    for (int round = 0; round < 10; round++) begin
-      repeat ($urandom_range(10, 200)) @(negedge clk);
-      read_all();
-    end
-    event_rate = 0;
-    atomic_events = 0;
-    repeat (4) @(negedge clk);
-    read_all();
+    random_atomic_events(40);
   endtask
 
   // Reset in mid-traffic, with an access in the first cycle after reset
