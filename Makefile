@@ -15,18 +15,23 @@ PARAMS_default :=
 PARAMS_small := CORES=1 DTLB_ENTRIES=16 WALK_CTX=2 SQ_DEPTH=4
 PARAMS_large := CORES=8 DTLB_ENTRIES=64 WALK_CTX=8 SQ_DEPTH=32
 
-# Run a command as a named check and record its result and wall-clock time for the CI summary
+# Run a command as a named check and record its result, wall-clock time and processor time (user
+# plus system, of every process it waited for) for the CI summary
 define check
 	@mkdir -p $(CHECKS)
-	@rm -f $(CHECKS)/$(1)
+	@rm -f $(CHECKS)/$(1) $(CHECKS)/$(1).cpu
 	@echo "== $(1): start"
 	@start=$$(date +%s); \
 	if $(2); then result=pass; else result=FAILED; fi; \
-	echo "== $(1): $$result ($$(( $$(date +%s) - start )) s)"; \
+	times > $(CHECKS)/$(1).cpu; \
+	cpu=$$(awk 'NR == 2 { split($$1, user, /[ms]/); split($$2, kernel, /[ms]/); \
+	  printf "%.0f", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2] }' $(CHECKS)/$(1).cpu); \
+	echo "$$cpu" > $(CHECKS)/$(1).cpu; \
+	echo "== $(1): $$result ($$(( $$(date +%s) - start )) s, processor $$cpu s)"; \
 	if [ $$result = pass ]; then echo pass > $(CHECKS)/$(1); else echo fail > $(CHECKS)/$(1); exit 1; fi
 endef
 
-.PHONY: all ci ci-rest ci-checks lint lint-rest test test-largest elab mutants mutant-proof mutants-model iss coverage coverage-report formal formal-early model synth clean
+.PHONY: all ci ci-rest ci-checks lint lint-rest test test-largest elab mutants mutant-proof mutants-model iss coverage coverage-check coverage-report formal formal-early model synth clean
 
 all: ci
 
@@ -46,8 +51,14 @@ ci:
 	  wait $$first; first_status=$$?; \
 	  test $$rest -eq 0 && test $$first_status -eq 0
 
-ci-rest: test mutants four-state iss formal-early coverage lint-rest elab
-	$(MAKE) --no-print-directory $(addprefix formal-,$(FORMAL_LATE))
+# The planted faults take their baseline from the test run, so they start after it, and the
+# coverage check reads that run without starting another
+ci-rest:
+	@$(MAKE) --no-print-directory test; status=$$?; \
+	  $(MAKE) --no-print-directory -k mutants MUTANT_BASELINE=$(BUILD)/tests/results.tsv || status=1; \
+	  $(MAKE) --no-print-directory -k four-state iss formal-early coverage-check lint-rest elab \
+	    $(addprefix formal-,$(FORMAL_LATE)) || status=1; \
+	  exit $$status
 
 # Names of the checks that lint and elab record
 ci-checks:
@@ -70,8 +81,12 @@ lint-slang-%:
 test:
 	python3 scripts/run_tests.py --coverage --jobs $(JOBS) --out $(BUILD)/tests --tests "$(TESTS)"
 
-# Merge the coverage of the whole test run and check it against the targets
+# Merge the coverage of the whole test run and check it against the targets; coverage-check
+# checks the last run without starting one
 coverage: test
+	$(MAKE) --no-print-directory coverage-check
+
+coverage-check:
 	$(call check,coverage,python3 scripts/coverage.py --tests $(BUILD)/tests --out $(BUILD)/coverage)
 
 # Merge and check the coverage of the last test run without running the tests again
@@ -87,9 +102,13 @@ test-largest:
 # Read the whole design with the rules on latches, loops and drivers
 elab: $(foreach set,$(PARAM_SETS),elab-$(set))
 
-# Apply each planted fault of dv/mutants/mutants.tsv to a copy and run its test
+# Apply each planted fault of dv/mutants/mutants.tsv to a copy and run its test. MUTANT_BASELINE
+# names the results of a test run of the same tree, whose passing tests need no baseline build
+# (make ci gives the run that it has just made).
+MUTANT_BASELINE ?=
 mutants:
-	$(call check,mutants,python3 scripts/mutants.py run --jobs $(JOBS))
+	$(call check,mutants,python3 scripts/mutants.py run --jobs $(JOBS) \
+	  $(if $(MUTANT_BASELINE),--baseline $(MUTANT_BASELINE)))
 
 # Prove a planted fault equal to the unchanged RTL in a formal miter of its module, for the
 # modules that have one in dv/mutants/ (make mutant-proof ID=M089). Only a PASS is a proof.

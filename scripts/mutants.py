@@ -367,10 +367,47 @@ def apply(row, rtl_copy):
     return index + 1, "", ""
 
 
+# Verilator configuration shared by every build of a run, see write_config
+CONFIG = None
+
+
+def config_args():
+    return ["--config", str(CONFIG)] if CONFIG else []
+
+
+def write_config(rows):
+    """Keep every module that holds a row's line out of its parent, so that a fault changes only
+    the C++ of its own module and the compiler cache serves the rest of each build. The file is
+    the same for every row, because a different split would change every file."""
+    modules = set()
+    for row in rows:
+        path = REPO / row["file"]
+        if path.is_file() and re.search(rf"^module {path.stem}\b", path.read_text(), re.M):
+            modules.add(path.stem)
+    path = REPO / "build" / "mutants" / "no_inline.vlt"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text("`verilator_config\n" + "".join(f'no_inline -module "{module}"\n'
+                                                     for module in sorted(modules)))
+    return path
+
+
+def processor_seconds(out):
+    # Processor time of the builds and tests of one runner output folder
+    total = 0.0
+    for name, column in (("builds.tsv", 4), ("results.tsv", 5)):
+        path = out / name
+        if path.exists():
+            for line in path.read_text().splitlines():
+                fields = line.split("\t")
+                if len(fields) > column:
+                    total += float(fields[column])
+    return total
+
+
 def run_one(test, rtl, out, limit, jobs, root=REPO):
     command = [sys.executable, str(root / "scripts" / "run_tests.py"), "--exact", "--tests", test,
                "--rtl", str(rtl), "--out", str(out), "--jobs", str(jobs),
-               "--test-timeout", str(limit)]
+               "--test-timeout", str(limit), "--quick-build"] + config_args()
     subprocess.run(command, cwd=root, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
     results = out / "results.tsv"
     if not results.exists():
@@ -387,7 +424,7 @@ def run_many(tests, rtl, out, limit, jobs):
         shutil.rmtree(out)
     command = [sys.executable, str(REPO / "scripts" / "run_tests.py"), "--exact", "--tests",
                ",".join(tests), "--rtl", str(rtl), "--out", str(out), "--jobs", str(jobs),
-               "--test-timeout", str(limit)]
+               "--test-timeout", str(limit), "--quick-build"] + config_args()
     subprocess.run(command, cwd=REPO, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
     found = {test: ("error", "the runner left no result") for test in tests}
     results = out / "results.tsv"
@@ -426,6 +463,7 @@ def run_row(row, limit, jobs):
         shutil.rmtree(work, ignore_errors=True)
         return row, outcome, problem, None
     result, reason = run_one(row["test"], rtl_copy, work / "out", limit, jobs, root)
+    row["cpu"] = processor_seconds(work / "out")
     # Keep the run and build logs and drop the copy and the simulator, because each row's build
     # is large and a build error names its build log
     for folder in ("rtl", "dv", "scripts"):
@@ -478,12 +516,37 @@ def run(args):
             problem = "no test named" if row["test"] == "-" else "test not in any tests.list"
             print(f"{row['id']} error: {problem}")
             counts["error"] = counts.get("error", 0) + 1
+    # Take the baseline of each test from a finished run of the same tree where one is named,
+    # so that the testbenches are not built again for it
+    earlier = {}
+    if args.baseline:
+        path = Path(args.baseline)
+        if not path.is_file():
+            print(f"mutants: baseline {args.baseline} is missing")
+            return 1
+        for line in path.read_text().splitlines():
+            fields = line.split("\t")
+            if len(fields) >= 3:
+                earlier[fields[0]] = (fields[2], fields[4] if len(fields) > 4 else "")
+        print(f"mutants: baseline of {sum(test in earlier for test in groups)} tests taken from "
+              f"{args.baseline}", flush=True)
     base_share = max(1, args.jobs // max(1, min(len(set(groups.values())), args.jobs)))
     row_share = max(1, args.jobs // max(1, min(len(chosen), args.jobs)))
+    global CONFIG
+    CONFIG = write_config(chosen)
+    held = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         waiting = set()
+        if earlier:
+            found = {test: earlier[test] for test in groups if test in earlier}
+            future = concurrent.futures.Future()
+            future.set_result(found)
+            waiting.add(future)
         for key in sorted(set(groups.values())):
-            tests = sorted(test for test, bench in groups.items() if bench == key)
+            tests = sorted(test for test, bench in groups.items()
+                           if bench == key and test not in earlier)
+            if not tests:
+                continue
             name = ".".join([Path(key[0]).name, key[1]] + ([key[2]] if key[2] != "-" else []))
             out = REPO / "build" / "mutants" / "baseline" / name
             waiting.add(pool.submit(run_many, tests, REPO / "rtl", out, args.test_timeout,
@@ -500,6 +563,14 @@ def run(args):
                         if row["test"] not in value:
                             continue
                         if value[row["test"]][0] == "pass":
+                            # Run one row of each testbench first when no baseline build has
+                            # filled the compiler cache, and its other rows once it is done
+                            bench = groups[row["test"]]
+                            if bench in held:
+                                held[bench].append(row)
+                                continue
+                            if row["test"] in earlier:
+                                held[bench] = []
                             waiting.add(pool.submit(run_row, row, args.test_timeout, row_share))
                         else:
                             print(f"{row['id']} error: test {row['test']} does not pass on "
@@ -507,6 +578,8 @@ def run(args):
                             counts["error"] = counts.get("error", 0) + 1
                     continue
                 row, outcome, reason, planted = value
+                for other in held.pop(groups.get(row["test"]), []):
+                    waiting.add(pool.submit(run_row, other, args.test_timeout, row_share))
                 waived = row["status"].startswith(EXCUSED) and bool(STATUS.match(row["status"]))
                 if outcome == "survived" and waived:
                     outcome = f"survived ({row['status'].split(':')[0]})"
@@ -524,6 +597,7 @@ def run(args):
               if outcome not in ("killed", "survived (waived)", "survived (equivalent)"))
     summary = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
     print(f"mutants: {summary or 'nothing run'}")
+    print(f"mutants: processor time of the rows {sum(row.get('cpu', 0.0) for row in chosen):.0f} s")
     if counts.get("nobuild") or counts.get("gone"):
         print("mutants: rows that do not build or whose line is gone leave the table "
               "(scripts/mutants.py prune)")
@@ -597,6 +671,9 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--ids", default="", help="comma-separated row ids, enabled or not")
     run_parser.add_argument("--test-timeout", type=int, default=600)
+    run_parser.add_argument("--baseline", default="",
+                            help="results.tsv of a test run of the same tree, taken as the "
+                                 "baseline of the tests it holds")
     run_parser.add_argument("--record", action="store_true",
                             help="write killed or survived into the status column")
     prune_parser = commands.add_parser("prune",

@@ -73,6 +73,7 @@ class Test:
         self.result = None
         self.reason = ""
         self.seconds = 0.0
+        self.cpu = 0.0
         self.log = None
 
     @property
@@ -92,8 +93,11 @@ class Build:
         self.ok = False
         self.reason = ""
         self.seconds = 0.0
+        self.cpu = 0.0
         self.tests = []
         self.coverage = False
+        self.quick = False
+        self.configs = []
 
     @property
     def key(self):
@@ -139,17 +143,26 @@ class Jobserver:
 
 
 def run_limited(command, handle, limit, env=None, nice=0):
+    """Run a command and give its exit status and the processor time (user plus system) of the
+    command and every process it waited for"""
     # Kill the whole process group at the limit, so that no compiler is left running
     if nice:
         command = ["nice", "-n", str(nice)] + command
     process = subprocess.Popen(command, cwd=REPO, stdout=handle, stderr=subprocess.STDOUT,
                                start_new_session=True, env=env)
-    try:
-        return process.wait(timeout=limit)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
-        raise
+    deadline = time.monotonic() + limit
+    pause = 0.05
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if time.monotonic() > deadline:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            raise subprocess.TimeoutExpired(command, limit)
+        time.sleep(pause)
+        pause = min(0.5, pause * 2)
 
 
 def split_field(field):
@@ -282,6 +295,18 @@ def build_command(build, rtl, obj_dir, jobs):
         fast = "-O1" if cluster_build(build) or build.dir in LONG_UNIT_TESTS else "-O0"
         flags += COVERAGE_FLAGS + ["-MAKEFLAGS", f"OPT_FAST={fast}", "-MAKEFLAGS",
                                    "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
+    elif build.quick:
+        # Compile everything at -O0 for a build that runs one short test, such as a planted
+        # fault's, because its compile costs far more than the run. Without the data-flow
+        # optimization a change inside one module keeps the names of the other modules'
+        # temporaries, so that their C++ stays the same. Without precompiled headers the
+        # compiler cache serves every unchanged file, where a new header missed it for some.
+        index = flags.index("-CFLAGS")
+        del flags[index:index + 2]
+        flags += ["-fno-dfg", "-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_SLOW=-O0",
+                  "-MAKEFLAGS", "OPT_GLOBAL=-O0", "-MAKEFLAGS", "VK_PCH_I_FAST=",
+                  "-MAKEFLAGS", "VK_PCH_I_SLOW="]
+    flags += build.configs
     # Compile through ccache when it is installed, because most builds share the simulator's
     # runtime and a planted fault changes only a few files of its testbench
     if shutil.which("ccache"):
@@ -327,7 +352,7 @@ def run_build(build, rtl, out, jobserver, limit, keep_objects=False, nice=0):
         with open(log, "w") as handle:
             handle.write(" ".join(command) + "\n")
             handle.flush()
-            status = run_limited(command, handle, limit, jobserver.environment(), nice)
+            status, build.cpu = run_limited(command, handle, limit, jobserver.environment(), nice)
         build.ok = status == 0 and (obj_dir / "sim").is_file()
         if not build.ok:
             build.reason = f"build error, see {os.path.relpath(log, REPO)}"
@@ -340,7 +365,7 @@ def run_build(build, rtl, out, jobserver, limit, keep_objects=False, nice=0):
     build.seconds = time.monotonic() - start
     state = "ok" if build.ok else "FAILED"
     say(f"build {build.dir} {build.top} {','.join(build.params) or '-'}: {state} "
-        f"({build.seconds:.0f} s)")
+        f"({build.seconds:.0f} s, processor {build.cpu:.0f} s)")
     return build
 
 
@@ -364,7 +389,7 @@ def run_test(test, build, out, limit):
         with open(test.log, "w") as handle:
             handle.write(" ".join(command) + "\n")
             handle.flush()
-            status = run_limited(command, handle, limit)
+            status, test.cpu = run_limited(command, handle, limit)
         test.seconds = time.monotonic() - start
         lines = test.log.read_text(errors="replace").splitlines()[1:]
         errors = [line for line in lines if ERROR_LINE.search(line)]
@@ -415,6 +440,10 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="build with line, branch and covergroup points and keep each "
                              "run's coverage.dat")
+    parser.add_argument("--quick-build", action="store_true",
+                        help="compile every build at -O0, for runs of one short test each")
+    parser.add_argument("--config", action="append",
+                        help="Verilator configuration file added to every build (repeatable)")
     parser.add_argument("--keep-objects", action="store_true",
                         help="keep the generated C++ and objects of each build")
     parser.add_argument("--test-timeout", type=int,
@@ -433,6 +462,10 @@ def main():
     if not os.environ.get("CCACHE_DIR"):
         os.environ["CCACHE_DIR"] = str(CCACHE_DIR)
     os.environ.setdefault("CCACHE_MAXSIZE", "4G")
+    # Let ccache take the simulator's precompiled headers and the headers that Verilator has
+    # just written, which it otherwise compiles again in every build
+    os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,"
+                          "include_file_ctime")
 
     # Read every list and pick the tests
     errors = []
@@ -451,6 +484,8 @@ def main():
         if key not in builds:
             builds[key] = Build(test.dir, test.top, list(test.params))
             builds[key].coverage = args.coverage
+            builds[key].quick = args.quick_build
+            builds[key].configs = [str(Path(item).resolve()) for item in args.config or []]
         builds[key].tests.append(test)
     say(f"{len(tests)} tests in {len(builds)} builds, {args.jobs} jobs")
     if shutil.which("ccache"):
@@ -512,12 +547,13 @@ def main():
     with open(out / "results.tsv", "w") as handle:
         for test in tests:
             handle.write("\t".join([test.name, test.status, test.result or "none",
-                                    f"{test.seconds:.1f}", test.reason]) + "\n")
+                                    f"{test.seconds:.1f}", test.reason, f"{test.cpu:.1f}"])
+                         + "\n")
     with open(out / "builds.tsv", "w") as handle:
         for build in builds.values():
             handle.write("\t".join([build.key, "ok" if build.ok else "fail",
                                     "coverage" if build.coverage else "plain",
-                                    f"{build.seconds:.0f}"]) + "\n")
+                                    f"{build.seconds:.0f}", f"{build.cpu:.0f}"]) + "\n")
 
     required = [test for test in tests if test.status == "pass"]
     known = [test for test in tests if test.status == "known"]
@@ -525,6 +561,11 @@ def main():
     failed = len(required) - passed + len(errors) + (0 if tests else 1)
     say(f"known issues: {sum(test.result != 'pass' for test in known)} still failing, "
         f"{sum(test.result == 'pass' for test in known)} now passing")
+    build_cpu = sum(build.cpu for build in builds.values())
+    test_cpu = sum(test.cpu for test in tests)
+    say(f"processor time {build_cpu + test_cpu:.0f} s: builds {build_cpu:.0f} s, "
+        f"tests {test_cpu:.0f} s")
+    (out / "processor.txt").write_text(f"{build_cpu + test_cpu:.0f}\n")
     say(f"wall-clock time {time.monotonic() - start:.0f} s")
     summary.write_text(f"{passed} {failed}\n")
     say(f"{passed} passed, {failed} failed")
