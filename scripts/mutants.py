@@ -376,9 +376,10 @@ def config_args():
 
 
 def write_config(rows):
-    """Keep every module that holds a row's line out of its parent, so that a fault changes only
-    the C++ of its own module and the compiler cache serves the rest of each build. The file is
-    the same for every row, because a different split would change every file."""
+    """Keep every module that holds a row's line out of its parent, and every signal of it, so
+    that a fault changes only the C++ of its own module and neither its class layout nor the
+    headers that every file includes, and the compiler cache serves the rest of each build. The
+    file is the same for every row, because a different split would change every file."""
     modules = set()
     for row in rows:
         path = REPO / row["file"]
@@ -386,8 +387,9 @@ def write_config(rows):
             modules.add(path.stem)
     path = REPO / "build" / "mutants" / "no_inline.vlt"
     path.parent.mkdir(parents=True, exist_ok=True)
-    path.write_text("`verilator_config\n" + "".join(f'no_inline -module "{module}"\n'
-                                                     for module in sorted(modules)))
+    path.write_text("`verilator_config\n" + "".join(
+        f'no_inline -module "{module}"\npublic_flat_rw -module "{module}" -var "*"\n'
+        for module in sorted(modules)))
     return path
 
 
