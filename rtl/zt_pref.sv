@@ -181,6 +181,10 @@ module zt_pref
   logic previous_zero;
   zt_vpn_t stream_retrain;
   zt_vpn_t previous_retrain;
+  logic [STEP_W-1:0] stream_triple;
+  logic [STEP_W-1:0] stream_quintuple;
+  logic [STEP_W-1:0] previous_triple;
+  logic [STEP_W-1:0] previous_quintuple;
   logic [STREAMS-1:0] use_previous;
   logic [STREAMS-1:0] advance;
   logic allocate;
@@ -223,6 +227,15 @@ module zt_pref
   logic [STREAMS-1:0] step_ready_d;
   logic [STREAMS-1:0] trained_moved;
   logic [STREAMS-1:0] stream_moved;
+
+  // Three and five times each stream's stride
+  logic [STREAMS-1:0][STEP_W-1:0] trained_triple;
+  logic [STREAMS-1:0][STEP_W-1:0] trained_quintuple;
+  logic [STREAMS-1:0] stride_load;
+  logic [STREAMS-1:0][STEP_W-1:0] stride_triple_d;
+  logic [STREAMS-1:0][STEP_W-1:0] stride_quintuple_d;
+  logic [STREAMS-1:0][STEP_W-1:0] stride_triple_q;
+  logic [STREAMS-1:0][STEP_W-1:0] stride_quintuple_q;
 
   assign halt   = !pref_cfg.enable || pwr_pref_cancel;
   assign degree = level_degree(level_q);
@@ -292,6 +305,12 @@ module zt_pref
         vpn_step(report_q.vpn, report_up_q, report_down_q, stride_t'(delta_q.low[STRIDE_W-1:0]));
     previous_retrain = !previous_fits ? report_q.vpn : vpn_step(
         report_q.vpn, report_up_q, report_down_q, stride_t'(previous_delta_q.low[STRIDE_W-1:0]));
+
+    // form the multiples of both distances for a stream that takes one as its stride
+    stream_triple = STEP_W'(stride_t'(delta_q.low[STRIDE_W-1:0])) * STEP_W'(3);
+    stream_quintuple = STEP_W'(stride_t'(delta_q.low[STRIDE_W-1:0])) * STEP_W'(5);
+    previous_triple = STEP_W'(stride_t'(previous_delta_q.low[STRIDE_W-1:0])) * STEP_W'(3);
+    previous_quintuple = STEP_W'(stride_t'(previous_delta_q.low[STRIDE_W-1:0])) * STEP_W'(5);
 
     // pick the distance from the previous event where it wrote the last VPN
     for (int i = 0; i < STREAMS; i++) begin
@@ -410,11 +429,12 @@ module zt_pref
   // An event k strides past the last VPN, with k up to one more than the pages ahead, advances the
   // stream. The L2 reports no event for a demand miss that merges into a prefetch MSHR, so the
   // stream must accept the next event beyond such a gap instead of retraining on it.
-  // Each multiple of the stride and each candidate next VPN is formed in parallel with the decision,
-  // because a chain of adders through it misses the clock.
+  // Each candidate next VPN is formed in parallel with the decision, because a chain of adders
+  // through it misses the clock. Three and five times the stride come from registers written
+  // with the stride, because their adders in front of the compare missed the clock.
   always_comb begin
     for (int i = 0; i < STREAMS; i++) begin
-      logic signed [STEP_W-1:0] multiple;
+      logic [STEPS_MAX:1][STEP_W-1:0] multiple;
       logic stream_hit;
       logic previous_hit;
       logic zero;
@@ -425,17 +445,25 @@ module zt_pref
       zt_vpn_t step_next;
       trained[i] = streams_q[i];
       trained_moved[i] = 1'b0;
+      trained_triple[i] = stride_triple_q[i];
+      trained_quintuple[i] = stride_quintuple_q[i];
       zero = use_previous[i] ? previous_zero : stream_zero;
       fits = use_previous[i] ? previous_fits : stream_fits;
       stride = use_previous[i] ? stride_t'(previous_delta_q.low[STRIDE_W-1:0]) :
           stride_t'(delta_q.low[STRIDE_W-1:0]);
       retrain = use_previous[i] ? previous_retrain : stream_retrain;
       step_next = vpn_step(report_q.vpn, report_up_q, report_down_q, streams_q[i].stride);
+
+      // match the distance against one to five strides
+      multiple[1] = STEP_W'(streams_q[i].stride);
+      multiple[2] = multiple[1] << 1;
+      multiple[3] = stride_triple_q[i];
+      multiple[4] = multiple[1] << 2;
+      multiple[5] = stride_quintuple_q[i];
       steps = '0;
       for (int k = 1; k <= STEPS_MAX; k++) begin
-        multiple = STEP_W'(streams_q[i].stride) * STEP_W'(k);
-        stream_hit = stream_near && (delta_q.low == multiple);
-        previous_hit = previous_near && (previous_delta_q.low == multiple);
+        stream_hit = stream_near && (delta_q.low == multiple[k]);
+        previous_hit = previous_near && (previous_delta_q.low == multiple[k]);
         if ((use_previous[i] ? previous_hit : stream_hit) && (k <= 32'(streams_q[i].ahead) + 1) &&
             (steps == '0)) begin
           steps = AHEAD_W'(k);
@@ -462,6 +490,16 @@ module zt_pref
         end else begin
           trained[i].stride = fits ? stride : '0;
           trained[i].next   = retrain;
+          if (!fits) begin
+            trained_triple[i] = '0;
+            trained_quintuple[i] = '0;
+          end else if (use_previous[i]) begin
+            trained_triple[i] = previous_triple;
+            trained_quintuple[i] = previous_quintuple;
+          end else begin
+            trained_triple[i] = stream_triple;
+            trained_quintuple[i] = stream_quintuple;
+          end
         end
         trained[i].last  = report_q.vpn;
         trained[i].ahead = '0;
@@ -487,6 +525,9 @@ module zt_pref
     request_valid_d = request_valid_q && !l2_pref_ready;
     request_d = request_q;
     stream_moved = '0;
+    stride_load = '0;
+    stride_triple_d = stride_triple_q;
+    stride_quintuple_d = stride_quintuple_q;
 
     // issue one prefetch
     if (issue_load && issue_valid) begin
@@ -521,12 +562,18 @@ module zt_pref
           if (train_match[i]) begin
             streams_d[i] = trained[i];
             stream_moved[i] = trained_moved[i];
+            stride_load[i] = 1'b1;
+            stride_triple_d[i] = trained_triple[i];
+            stride_quintuple_d[i] = trained_quintuple[i];
           end
         end
       end else if (report_q.demand_miss) begin
         stream_valid_d[train_victim] = 1'b1;
         streams_d[train_victim] = fresh;
         stream_moved[train_victim] = 1'b1;
+        stride_load[train_victim] = 1'b1;
+        stride_triple_d[train_victim] = '0;
+        stride_quintuple_d[train_victim] = '0;
       end
     end
     step_ready_d = step_half_q & ~stream_moved;
@@ -556,6 +603,12 @@ module zt_pref
   always_ff @(posedge clk) begin
     streams_q <= streams_d;
     request_q <= request_d;
+    for (int i = 0; i < STREAMS; i++) begin
+      if (stride_load[i]) begin
+        stride_triple_q[i] <= stride_triple_d[i];
+        stride_quintuple_q[i] <= stride_quintuple_d[i];
+      end
+    end
   end
 
   // Count the walker's outstanding reads. An atomic counts as a read from its AW to its R beat,

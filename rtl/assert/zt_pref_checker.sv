@@ -22,6 +22,8 @@ module zt_pref_checker
     input logic                                          interval_end,
     input zt_vpn_t        [                   7:0]       stream_next,
     input logic           [                   7:0][15:0] stream_stride,
+    input logic           [                   7:0][18:0] stride_triple_q,
+    input logic           [                   7:0][18:0] stride_quintuple_q,
     input zt_vpn_t        [                   7:0]       step_q,
     input logic           [                   7:0]       step_ready_q,
     input logic           [                   7:0]       stream_valid_q,
@@ -144,6 +146,18 @@ module zt_pref_checker
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         stream_valid_q[stream] && step_ready_q[stream] |-> step_q[stream] == step_sum)
     else $error("zt_pref: stream %0d issues from a stale stepped VPN", stream);
+  end
+
+  // A valid stream holds three and five times its stride
+  for (genvar stream = 0; stream < 8; stream++) begin : g_multiple
+    logic [18:0] stride_wide;
+    assign stride_wide = {{3{stream_stride[stream][15]}}, stream_stride[stream]};
+
+    a_multiples_current :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        stream_valid_q[stream] |-> stride_triple_q[stream] == 19'(stride_wide * 19'd3) &&
+        stride_quintuple_q[stream] == 19'(stride_wide * 19'd5))
+    else $error("zt_pref: stream %0d holds multiples of another stride", stream);
   end
 
 endmodule
