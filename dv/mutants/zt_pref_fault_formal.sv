@@ -95,7 +95,9 @@ module zt_pref_fault_formal
       (u_fault.step_down_q == u_ref.step_down_q) &&
       (u_fault.step_half_q == u_ref.step_half_q) &&
       (u_fault.step_q == u_ref.step_q) &&
-      (u_fault.step_ready_q == u_ref.step_ready_q);
+      (u_fault.step_ready_q == u_ref.step_ready_q) &&
+      (u_fault.stride_triple_q == u_ref.stride_triple_q) &&
+      (u_fault.stride_quintuple_q == u_ref.stride_quintuple_q);
 
   // Reset in the first cycle only, and power both copies up alike. Registers without a reset
   // start from the same free values.
