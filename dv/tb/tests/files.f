@@ -12,6 +12,7 @@ dv/tb/tests/zt_dir_kill.sv
 dv/tb/tests/zt_dir_reset.sv
 dv/tb/tests/zt_dir_mode.sv
 dv/tb/tests/zt_dir_wcache.sv
+dv/tb/tests/zt_dir_wcache_race.sv
 dv/tb/tests/zt_dir_pref.sv
 dv/tb/tests/zt_dir_regs.sv
 dv/tb/tests/zt_dir_iss.sv
