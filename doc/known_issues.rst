@@ -442,6 +442,17 @@ Checks not run
        2 with the sequencer late (the freeze then rises at the seventh edge) and 1 with both late.
        No cluster test runs with a late synchronizer, and a synchronizer that resolves more than
        one edge late is not modelled.
+   * - Walk-cache replacement and context reuse races, at the top level
+     - The ``wcache_share`` tests (dv/tb/tests) fill the walk caches from more distinct table
+       pages than they hold, and kill and drop walks while other walks wait for a walker context,
+       at random. The entry that a fill replaces and the cycle in which a fence starts are not
+       visible at the ports, so a fill that replaces an entry another walk hit in the cycle
+       before, and a walk that takes the context of a walk killed or dropped in the cycle before,
+       are not built on purpose, and the runs do not count how often they occurred. The
+       ``wcache_sweep`` tests with ``+anchor=beat`` take the fence from the cycle in which the R
+       beat of the edited PTE reaches the slice, the earliest fence that orders an edit the memory
+       makes as it returns that read, so the start cycles they reach around the beat's arrival at
+       the walker depend on the fence port's start latency, which the specification does not give.
    * - ITLB double hit under a smaller response, at the top level
      - dir_napot_double_hit (dv/tb/tests) gives the ITLB a stale 4 KiB entry under new 64 KiB and
        2 MiB pages and a stale 2 MiB entry under a new 1 GiB page, but no stale entry under a
