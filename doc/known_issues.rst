@@ -184,12 +184,18 @@ Weaknesses
    * - Walker timing margin
      - The walker's context registers are the only group that fails ``make synth`` of the final
        RTL (-20.3 ps at draw 1) and stand within 10 ps of the clock at draw 2 (see Clock of the
-       full-size design). Their next state is formed in ``rtl/zt_ptw.sv`` with the step result,
-       the PMP answer and the R beat selecting last, and the paths run from one context's fields
-       through the walk-cache answers back into the contexts. rtl/zt_ptw.sv holds about 700 lines
-       that are not blank or comment, above the house limit of about 600 lines of logic, because
-       the shortened context update took back most of what moving the atomic's issue and tracking
-       into rtl/zt_ptw_atomic.sv removed.
+       full-size design). Those paths ran from the first-stage walk cache's entries through the
+       search for the deepest level that hits and the step result into the contexts. The walk
+       cache now finds that level in the cycle of the compare and registers it with the hit, so
+       the answer is read from the registered matches at the registered level, and the contexts
+       are formed in rtl/zt_ptw_ctx.sv. ``make synth`` has not been run on this RTL, so the
+       full-size figures above are still those of the RTL before it. At one core
+       (``make synth-one PARAMS_one="CORES=1"``, draw 0) the path from the first-stage entries
+       into the contexts went from +764.7 ps to +1,212.1 ps of slack, and the new hit and level
+       registers stand at +356.4 ps (runs 39 and 42 in Synthesis and design read log, Runs 39 to
+       42). That path did not fail at one core before the change either, so these runs do not
+       give the full-size margin, and the new registers add logic in the cycle of the compare,
+       whose full-size margin is not known.
    * - Demand misses that merge into a hint
      - A fetch that misses on the page of a next-page hint whose request has already left for the
        ITLB waits on the hint, and a DTLB miss on that page merges into the hint's MSHR. Like every
@@ -324,11 +330,6 @@ Weaknesses
        reaches that cycle, but the marks it leaves are never read. The table has 91 rows: 83
        killed, 6 proved equivalent (M050, M087, M088, M089, M106, M110) and 2 waived, the most
        that the rules allow.
-   * - Unreachable term in the walker
-     - ``ctx_leaving`` and ``free_next`` in rtl/zt_ptw.sv also test ``state > CTX_LAST``, which no
-       context state reaches, because a finished walk waits in ``CTX_DONE``, below
-       ``CTX_LAST``. The term is constant false and synthesis removes it, but it is dead text that
-       suggests a leaving state that does not exist. Found while writing ``ptw_kill_finished``.
    * - Late waiters kept without a limit of their own
      - The L2 keeps a waiter whose check fails only on a bit its access may set and sends the walk
        again. It has no count of its own, so in the design a disagreement between the walker's

@@ -36,6 +36,7 @@ rtl/zt_ptw_beat.sv
 rtl/zt_ptw_step.sv
 rtl/zt_ptw_issue.sv
 rtl/zt_ptw_atomic.sv
+rtl/zt_ptw_ctx.sv
 rtl/zt_wcache_store.sv
 rtl/zt_wcache.sv
 rtl/zt_ptw.sv

@@ -33,8 +33,6 @@ package zt_ptw_pkg;
     CTX_ATOMIC      = 4'd12
   } ctx_state_e;
 
-  localparam ctx_state_e CTX_LAST = CTX_ATOMIC;
-
   // Table being read: the first stage, or the G stage for the GPA in gpa
   typedef enum logic [1:0] {
     STAGE_S1 = 2'd0,

@@ -113,9 +113,12 @@ module zt_wcache
   logic                                                   vs_fill_match;
   logic                                                   gnode_fill_match;
   logic                                                   gleaf_fill_match;
+  logic            [   VS_ENTRIES-1:0][              1:0] vs_level_next;
+  logic            [       LEVELS-1:0][   VS_ENTRIES-1:0] vs_level_hit;
+  logic                                                   vs_hit_d;
+  logic            [              1:0]                    vs_level_d;
 
   // Second cycle: registered matches, fills and selection
-  logic                                                   vs_lookup_q;
   logic                                                   g_lookup_q;
   logic            [   VS_ENTRIES-1:0]                    vs_match_q;
   logic            [GNODE_ENTRIES-1:0]                    gnode_match_q;
@@ -126,10 +129,11 @@ module zt_wcache
   wc_vs_entry_t                                           vs_fill_entry_q;
   wc_gnode_entry_t                                        gnode_fill_entry_q;
   wc_gleaf_entry_t                                        gleaf_fill_entry_q;
+  logic                                                   vs_hit_q;
+  logic            [              1:0]                    vs_level_q;
 
-  logic            [       LEVELS-1:0][   VS_ENTRIES-1:0] vs_level_hit;
-  logic            [       LEVELS-1:0][GNODE_ENTRIES-1:0] gnode_level_hit;
   logic            [   VS_ENTRIES-1:0]                    vs_select;
+  logic            [       LEVELS-1:0][GNODE_ENTRIES-1:0] gnode_level_hit;
   logic            [GNODE_ENTRIES-1:0]                    gnode_select;
   logic            [GLEAF_ENTRIES-1:0]                    gleaf_select;
 
@@ -168,15 +172,48 @@ module zt_wcache
     end
   end
 
+  // Find the deepest first-stage level that hits a cycle ahead of the read, from the same next
+  // contents, so that the read selects by a registered level and not by a search of the matches
+  always_comb begin
+    for (int e = 0; e < VS_ENTRIES; e++) begin
+      vs_level_next[e] = vs_write[e] ? vs_fill_entry_q.level : vs_entry_q[e].level;
+    end
+    for (int l = 0; l < LEVELS; l++) begin
+      for (int e = 0; e < VS_ENTRIES; e++) begin
+        vs_level_hit[l][e] = vs_match_now[e] && (vs_level_next[e] == 2'(l));
+      end
+    end
+    vs_hit_d = 1'b0;
+    vs_level_d = '0;
+    for (int l = LEVELS - 1; l >= 1; l--) begin
+      if (|vs_level_hit[l]) begin
+        vs_hit_d = 1'b1;
+        vs_level_d = 2'(l);
+      end
+    end
+    if (!vs_lookup_valid || vs_fill_valid) begin
+      vs_hit_d = 1'b0;
+      vs_level_d = '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vs_lookup_q  <= 1'b0;
+      vs_hit_q   <= 1'b0;
+      vs_level_q <= '0;
+    end else begin
+      vs_hit_q   <= vs_hit_d;
+      vs_level_q <= vs_level_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       g_lookup_q   <= 1'b0;
       vs_fill_q    <= 1'b0;
       gnode_fill_q <= 1'b0;
       gleaf_fill_q <= 1'b0;
     end else begin
-      vs_lookup_q  <= vs_lookup_valid && !vs_fill_valid;
       g_lookup_q   <= g_lookup_valid && !gnode_fill_valid && !gleaf_fill_valid;
       vs_fill_q    <= vs_fill_valid;
       gnode_fill_q <= gnode_fill_valid;
@@ -211,23 +248,21 @@ module zt_wcache
     else if (gleaf_fill_valid) gleaf_fill_entry_q <= gleaf_fill;
   end
 
-  // Pick the deepest level that hits
+  // Select the first-stage entries that match at the registered level, and pick the deepest
+  // G-stage level that hits
   always_comb begin
+    for (int e = 0; e < VS_ENTRIES; e++) begin
+      vs_select[e] = vs_hit_q && vs_match_q[e] && (vs_entry_q[e].level == vs_level_q);
+    end
     for (int l = 0; l < LEVELS; l++) begin
-      for (int e = 0; e < VS_ENTRIES; e++) begin
-        vs_level_hit[l][e] = vs_match_q[e] && (vs_entry_q[e].level == 2'(l));
-      end
       for (int e = 0; e < GNODE_ENTRIES; e++) begin
         gnode_level_hit[l][e] = gnode_match_q[e] && (gnode_entry_q[e].level == 2'(l));
       end
     end
-    vs_select = '0;
     gnode_select = '0;
     for (int l = LEVELS - 1; l >= 1; l--) begin
-      if (|vs_level_hit[l]) vs_select = vs_level_hit[l];
       if (|gnode_level_hit[l]) gnode_select = gnode_level_hit[l];
     end
-    if (!vs_lookup_q) vs_select = '0;
     if (!g_lookup_q) gnode_select = '0;
     gleaf_select = g_lookup_q ? gleaf_match_q : '0;
   end
@@ -235,10 +270,10 @@ module zt_wcache
   // Read the selected entry with a one-hot OR
   always_comb begin
     vs_result = '0;
+    vs_result.hit = vs_hit_q;
+    vs_result.level = vs_level_q;
     for (int e = 0; e < VS_ENTRIES; e++) begin
       if (vs_select[e]) begin
-        vs_result.hit   = 1'b1;
-        vs_result.level = vs_result.level | vs_entry_q[e].level;
         vs_result.ppn   = vs_result.ppn | vs_entry_q[e].ppn;
         vs_result.glob  = vs_result.glob | vs_entry_q[e].glob;
       end

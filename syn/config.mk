@@ -22,7 +22,7 @@ export SYNTH_HIERARCHICAL = 1
 export SYNTH_KEEP_MODULES = zt_slice zt_dtlb zt_itlb zt_l2tlb zt_ptw zt_fence zt_pref \
                             zt_hub zt_axi_guard zt_perf zt_pwr zt_slice_rst \
                             zt_ptw_step zt_ptw_beat zt_ptw_pte_decode zt_wcache zt_ptw_issue \
-                            zt_ptw_atomic zt_rst_sync
+                            zt_ptw_atomic zt_ptw_ctx zt_rst_sync
 export OPENROAD_HIERARCHICAL = 1
 
 # Macros of the L2 TLB arrays

@@ -19,7 +19,6 @@ module zt_wcache_checker
     input logic                                                 gleaf_fill_valid,
     input logic                                                 fill_cancel,
     input zt_fence_req_t                                        fence,
-    input logic                                                 vs_lookup_q,
     input logic                                                 g_lookup_q,
     input logic          [              3:0][   VS_ENTRIES-1:0] vs_level_hit,
     input logic          [              3:0][GNODE_ENTRIES-1:0] gnode_level_hit,
@@ -70,12 +69,12 @@ module zt_wcache_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !(gnode_fill_valid && gleaf_fill_valid));
 
-  // A key is held once, so a lookup hits at most one entry per level
+  // A key is held once, so a lookup hits at most one entry per level. The first-stage levels
+  // are picked in the cycle of the compare, the G-stage levels in the next.
   for (genvar l = 1; l < 4; l++) begin : g_level
     a_vs_one_hit :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) vs_lookup_q |-> $onehot0(
-        vs_level_hit[l]
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) vs_lookup_valid |->
+        $onehot0(vs_level_hit[l]));
 
     a_gnode_one_hit :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) g_lookup_q |-> $onehot0(
@@ -142,7 +141,6 @@ bind zt_wcache zt_wcache_checker #(
     .gleaf_fill_valid(gleaf_fill_valid),
     .fill_cancel     (fill_cancel),
     .fence           (fence),
-    .vs_lookup_q     (vs_lookup_q),
     .g_lookup_q      (g_lookup_q),
     .vs_level_hit    (vs_level_hit),
     .gnode_level_hit (gnode_level_hit),

@@ -173,7 +173,7 @@ These modules stay modules through synthesis and layout (`SYNTH_KEEP_MODULES` in
 - the units `zt_slice`, `zt_dtlb`, `zt_itlb`, `zt_l2tlb`, `zt_ptw`, `zt_fence`, `zt_pref`,
   `zt_hub`, `zt_axi_guard`, `zt_perf`, `zt_pwr` and `zt_slice_rst`;
 - the walker's parts `zt_ptw_step`, `zt_ptw_beat`, `zt_ptw_pte_decode`, `zt_wcache`,
-  `zt_ptw_issue` and `zt_ptw_atomic`;
+  `zt_ptw_issue`, `zt_ptw_atomic` and `zt_ptw_ctx`;
 - the reset synchronizer `zt_rst_sync`.
 
 Each keeps the ports of its text and is built with the timing of the whole design. The layout
