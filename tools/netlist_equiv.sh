@@ -33,6 +33,7 @@ declare -A param_names=(
   [zt_ptw_step]="WALK_CTX"
   [zt_ptw_issue]="WALK_CTX"
   [zt_ptw_atomic]="WALK_CTX"
+  [zt_ptw_ctx]="WALK_CTX"
   [zt_pref]="WALK_CTX"
   [zt_hub]="CORES SQ_DEPTH DTLB_ENTRIES WALK_CTX"
 )
