@@ -70,14 +70,12 @@ foreach zt_net [$zt_block getNets] {
     if { [llength [$zt_mod_net getModBTerms]] > 0 || [llength [$zt_mod_net getModITerms]] > 0 } {
       $zt_net setDoNotTouch 1
       lappend zt_kept "[[$zt_mod_net getParent] getName] [$zt_mod_net getName]"
-      lappend zt_queue $zt_net
     }
     break
   }
 }
-# Keep also each live net that feeds an input bit which the module behind it never reads. Later
-# steps that buffer such a net can leave that input on a wire of its own without a source, and
-# the net may be driven from inside a sibling module, which the search below follows.
+
+# Follow a module input down to a cell that reads it
 proc zt_read_inside { mod_net } {
   foreach iterm [$mod_net getITerms] {
     if { [$iterm isInputSignal] } {
@@ -97,6 +95,9 @@ proc zt_read_inside { mod_net } {
   }
   return 0
 }
+
+# Find the flat net of a module net at a cell pin on it or below it, which may be the driver
+# inside a sibling module
 proc zt_flat_net { mod_net } {
   foreach iterm [$mod_net getITerms] {
     if { [$iterm getNet] ne "NULL" } {
@@ -114,6 +115,43 @@ proc zt_flat_net { mod_net } {
   }
   return ""
 }
+
+# Pick the smallest buffer that the flow may use
+proc zt_smallest_buffer {} {
+  set best {}
+  foreach cell [get_lib_cells */*] {
+    if { ![get_property $cell is_buffer] } {
+      continue
+    }
+    set name [get_name $cell]
+    foreach pattern $::env(DONT_USE_CELLS) {
+      if { [string match $pattern $name] } {
+        set name ""
+      }
+    }
+    set area [get_property $cell area]
+    if { $name eq "" || ([llength $best] > 0 && $area >= [lindex $best 1]) } {
+      continue
+    }
+    set best [list $name $area]
+    foreach direction {input output} {
+      foreach pin [get_lib_pins -of_objects $cell] {
+        if { [get_property $pin direction] eq $direction } {
+          lappend best [get_name $pin]
+        }
+      }
+    }
+  }
+  return $best
+}
+
+# Give each input bit that the module behind it never reads a buffer of its own inside that
+# module, on the port's net, and keep only the buffer and its open output net. Keeping the source
+# net whole instead would close it to hold repair and buffering at its other loads, and with no
+# load behind the port a later step that splits the source net could leave the port without a
+# source. The bits are all found and named before the first buffer goes in, because a change to
+# the netlist makes the next look-up of a module port's name slow.
+set zt_unread {}
 foreach zt_mod_inst [$zt_block getModInsts] {
   foreach zt_mod_iterm [$zt_mod_inst getModITerms] {
     set zt_port [$zt_mod_iterm getChildModBTerm]
@@ -125,15 +163,41 @@ foreach zt_mod_inst [$zt_block getModInsts] {
       continue
     }
     set zt_net [zt_flat_net [$zt_mod_iterm getModNet]]
-    if { $zt_net ne "" && ![$zt_net isDoNotTouch] } {
-      $zt_net setDoNotTouch 1
-      lappend zt_kept "[$zt_mod_inst getName] [$zt_port getName]"
+    if { $zt_net eq "" || [$zt_net isDoNotTouch] } {
+      continue
     }
+    if { $zt_inner eq "NULL" } {
+      error "zt: [$zt_mod_iterm getHierarchicalName] has no net inside its module to buffer"
+    }
+    lappend zt_unread [list $zt_mod_inst "[$zt_mod_inst getName] [$zt_port getName]" $zt_inner $zt_net]
   }
 }
 
-zt_walk_back
-puts "zt: [llength $zt_kept] bits at unit borders that nothing reads keep their drivers"
+# Hang a buffer on the port's net inside each module
+lassign [zt_smallest_buffer] zt_buffer zt_area zt_buffer_in zt_buffer_out
+if { $zt_buffer_out eq "" } {
+  error "zt: the libraries have no usable buffer"
+}
+set zt_master [[ord::get_db] findMaster $zt_buffer]
+set zt_buffers 0
+foreach zt_bit $zt_unread {
+  lassign $zt_bit zt_mod_inst zt_bit_name zt_inner zt_net
+  incr zt_buffers
+  set zt_name "[$zt_mod_inst getHierarchicalName]/zt_unread_$zt_buffers"
+  set zt_inst [odb::dbInst_create $zt_block $zt_master $zt_name 0 [$zt_mod_inst getMaster]]
+  set zt_stub [odb::dbNet_create $zt_block "${zt_name}_net"]
+  set zt_input [$zt_inst findITerm $zt_buffer_in]
+  $zt_input connect $zt_net
+  $zt_input connect $zt_inner
+  [$zt_inst findITerm $zt_buffer_out] connect $zt_stub
+  $zt_inst setDoNotTouch 1
+  $zt_stub setDoNotTouch 1
+  lappend zt_kept "$zt_bit_name buffer $zt_name"
+}
+
+# Report the kept bits
+puts "zt: [llength $zt_kept] bits at unit borders that nothing reads keep their drivers,\
+  $zt_buffers of them through a buffer of their own"
 foreach zt_line [lsort -dictionary $zt_kept] {
   puts "zt: unread $zt_line"
 }
