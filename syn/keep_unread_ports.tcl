@@ -25,15 +25,17 @@ foreach zt_net [$zt_block getNets] {
     lappend zt_queue $zt_net
   }
 }
-proc zt_walk_back {} {
-  upvar zt_queue queue zt_live live
+# Walk back through the cells from the queued nets, marking them in the named array, up to the
+# live nets
+proc zt_walk_back { mark } {
+  upvar zt_queue queue zt_live live $mark marked
   while { [llength $queue] > 0 } {
     set next {}
     foreach net $queue {
-      if { [info exists live($net)] } {
+      if { [info exists live($net)] || [info exists marked($net)] } {
         continue
       }
-      set live($net) 1
+      set marked($net) 1
       foreach iterm [$net getITerms] {
         if { ![$iterm isOutputSignal] } {
           continue
@@ -48,13 +50,12 @@ proc zt_walk_back {} {
     set queue $next
   }
 }
-zt_walk_back
+zt_walk_back zt_live
 
-# Keep each net that is not marked and crosses the border of a kept module, so that the removal
-# of dead logic leaves its driver. A unit output bit that no unit reads, or a bit that a parent
-# sends to a unit that does not read it, would otherwise be left without a source in the module
-# that holds it.
-set zt_kept {}
+# Find the nets that are not marked and cross the border of a kept module. The removal of dead
+# logic would take the driver of each, and a unit output bit that no unit reads, or a bit that a
+# parent sends to a unit that does not read it, would be left without a source.
+set zt_dead {}
 foreach zt_net [$zt_block getNets] {
   if { [info exists zt_live($zt_net)] } {
     continue
@@ -68,11 +69,55 @@ foreach zt_net [$zt_block getNets] {
       continue
     }
     if { [llength [$zt_mod_net getModBTerms]] > 0 || [llength [$zt_mod_net getModITerms]] > 0 } {
-      $zt_net setDoNotTouch 1
-      lappend zt_kept "[[$zt_mod_net getParent] getName] [$zt_mod_net getName]"
+      lappend zt_dead [list $zt_net "[[$zt_mod_net getParent] getName] [$zt_mod_net getName]"]
     }
     break
   }
+}
+
+# Rank them: first those that feed none of the others, then those that feed no register, then
+# the rest
+array unset zt_feeds
+set zt_queue {}
+set zt_registers {}
+foreach zt_candidate $zt_dead {
+  set zt_register 0
+  foreach zt_iterm [[lindex $zt_candidate 0] getITerms] {
+    if { [$zt_iterm isInputSignal] && [[[$zt_iterm getInst] getMaster] isSequential] } {
+      set zt_register 1
+    }
+    if { [$zt_iterm isOutputSignal] } {
+      foreach zt_input [[$zt_iterm getInst] getITerms] {
+        if { [$zt_input isInputSignal] && [$zt_input getNet] ne "NULL" } {
+          lappend zt_queue [$zt_input getNet]
+        }
+      }
+    }
+  }
+  lappend zt_registers $zt_register
+}
+zt_walk_back zt_feeds
+set zt_order {}
+foreach zt_candidate $zt_dead zt_register $zt_registers {
+  set zt_rank [expr { [info exists zt_feeds([lindex $zt_candidate 0])] ? 1 + $zt_register : 0 }]
+  lappend zt_order [list $zt_rank $zt_register {*}$zt_candidate]
+}
+
+# Keep whole, in that order, each net that no kept net needs yet, and mark its cone. The removal
+# of dead logic keeps the cone of a kept net, so the nets in it need no mark of their own and stay
+# open to hold repair, which needs them where they feed a register.
+set zt_kept {}
+set zt_whole_registers 0
+foreach zt_entry [lsort -integer -index 0 $zt_order] {
+  lassign $zt_entry zt_rank zt_register zt_net zt_bit_name
+  if { [info exists zt_live($zt_net)] } {
+    continue
+  }
+  $zt_net setDoNotTouch 1
+  lappend zt_kept $zt_bit_name
+  incr zt_whole_registers $zt_register
+  set zt_queue [list $zt_net]
+  zt_walk_back zt_live
 }
 
 # Follow a module input down to a cell that reads it
@@ -198,6 +243,8 @@ foreach zt_bit $zt_unread {
 # Report the kept bits
 puts "zt: [llength $zt_kept] bits at unit borders that nothing reads keep their drivers,\
   $zt_buffers of them through a buffer of their own"
+puts "zt: [expr { [llength $zt_kept] - $zt_buffers }] nets kept whole, $zt_whole_registers of them\
+  feeding a register"
 foreach zt_line [lsort -dictionary $zt_kept] {
   puts "zt: unread $zt_line"
 }
