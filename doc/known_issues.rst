@@ -48,15 +48,14 @@ Rules and figures not met
        loads. The routed-netlist proofs, the reset-from-X run and the netlist test were run on
        this layout by hand and pass (README, Layout).
    * - CI run time
-     - The last clean-clone run of ``.ci/run`` took 2,363 s on 8 cores (485 checks passed, none
-       failed), over the half-hour aim. A synthesis run of the largest set on 3 threads ran beside
-       it for its first 30 minutes (load average 16 at its start). The planted-fault table took
-       2,340 s and the Verilator lint of the default set 1,922 s, both at nice 10 beside the test
-       builds, and the walk_reach proof 2,119 s at normal priority. This was the first run with the long proofs
-       and the largest set's lint started first at normal priority, and no run was made alone on
-       the machine, so whether the scheduling brings the run within half an hour is not measured.
-       The next steps are to give the planted-fault table and every Verilator lint the same early
-       start as the proofs, and to measure the run on an idle machine.
+     - A clean-clone run of ``.ci/run`` held to two cores (``taskset -c 0,1``, empty HOME) took
+       3,610 s and 7,103 processor-seconds, 505 checks passed and none failed. On 8 cores with
+       nothing else running the same commit took 1,176 s (7,006 processor-seconds), within the
+       half-hour aim. The largest checks were the tests (4,275 s), the planted-fault table
+       (2,295 s), walk_reach (228 s) and the Verilator lint of the largest set (58 s).
+       ``make synth`` and ``make pnr`` were not run to their end on this RTL: the three draws
+       were stopped when the machine ran out of memory, and ``make pnr-reset-x`` failed on its
+       netlist, so the clock, context-path and hold figures of this RTL are not measured.
    * - Proofs under assumptions
      - ``make formal`` proves every property of dv/formal/ without a bound, replay ordering and
        the walk-kill rule by k-induction with invariants that the checkers also assert
