@@ -53,9 +53,12 @@ Rules and figures not met
        nothing else running the same commit took 1,176 s (7,006 processor-seconds), within the
        half-hour aim. The largest checks were the tests (4,275 s), the planted-fault table
        (2,295 s), walk_reach (228 s) and the Verilator lint of the largest set (58 s).
-       ``make synth`` and ``make pnr`` were not run to their end on this RTL: the three draws
-       were stopped when the machine ran out of memory, and ``make pnr-reset-x`` failed on its
-       netlist, so the clock, context-path and hold figures of this RTL are not measured.
+       ``make synth`` of this RTL ended only at draw 2 (``SYNTH_SEED=2``): 1,731,188 cells, no
+       negative slack, worst slack +44.8 ps on the walker's context registers from a context
+       register. Draws 0 and 1, run beside it and beside the CI run, were killed when the machine
+       ran out of memory. ``make pnr`` of this RTL stopped at ``pnr-reset-x``, which failed on its
+       netlist, so the proofs and the netlist test of that layout did not run. The clock and hold
+       entries above still give the figures of the RTL before this one.
    * - Proofs under assumptions
      - ``make formal`` proves every property of dv/formal/ without a bound, replay ordering and
        the walk-kill rule by k-induction with invariants that the checkers also assert
