@@ -506,7 +506,8 @@ one cycle later on the response port with ``valid`` 1 and one of five kinds.
    * - ``RSP_MISS``
      - ``tag`` names a miss-queue entry. The access waits for the miss response with that tag.
    * - ``RSP_RETRY``
-     - No miss-queue entry was free. You must present the lookup again later.
+     - No miss-queue entry was free. You must present the lookup again later. An entry is free
+       again from the cycle after its miss response.
    * - ``RSP_NONSPEC``
      - A speculative store needs D set (see `Speculative stores`_). You must present it again with
        ``nonspec`` 1 once it is certain to commit.
@@ -536,8 +537,12 @@ the fault report for the access class of the entry. For an entry of speculative 
 set it carries ``nonspec`` 1, and every store that named the tag must be presented again as for
 ``RSP_NONSPEC``. The ITLB never answers ``RSP_NONSPEC`` and never sets ``nonspec``.
 
-The L1 stores a translation one cycle before it sends the miss response, so a lookup of that page
-taken in the cycle of the miss response already hits. A walk result reaches the L1 five cycles after
+An L2 answer reaches the L1 at least two cycles before the miss response of each entry that it
+answers, and the L1 stores its translation in that cycle, so a lookup of that page taken in the
+cycle of the miss response already hits. From that cycle on, the answered entries take no merges,
+and a lookup with their key that misses opens a new entry. The miss responses of answered entries
+go out one a cycle, in round-robin order of their tags in the DTLB and the demand entry first in the
+ITLB, so an entry can wait behind others. A walk result reaches the L1 five cycles after
 its walk ends when no other fill is waiting in the L2 (see `L2 TLB`_). A lookup of a page whose
 result has reached the L2 but is not yet written there is answered from that result, without a
 second walk, unless the result lacks a bit that the lookup may set with A/D update on. Such a
