@@ -682,9 +682,9 @@ Address checks
 A VA that is not sign-extended for a paged first stage answers ``RSP_FAULT`` with ``EXC_PAGE`` and
 ``RSN_NONCANONICAL``. For Sv39 bits 63 to 38 must be equal, and for Sv48 bits 63 to 47. With V=1,
 vsatp Bare and hgatp paged, the VA is the guest-physical address. If it has a bit set above bit 40
-(Sv39x4) or bit 49 (Sv48x4), the lookup answers ``EXC_GUEST_PAGE`` with ``RSN_GPA_RANGE``, and
-``fault.gpa`` is formed as for any guest-page fault (see `Fault order`_). A final GPA of a VS walk
-out of range for hgatp gives the same guest-page fault from the walk.
+(Sv39x4) or bit 49 (Sv48x4), the lookup answers ``RSP_FAULT`` with ``EXC_GUEST_PAGE`` and
+``RSN_GPA_RANGE``, and ``fault.gpa`` is formed as for any guest-page fault (see `Fault order`_). A
+final GPA of a VS walk out of range for hgatp gives the same guest-page fault from the walk.
 
 Entries and matching
 ~~~~~~~~~~~~~~~~~~~~
