@@ -355,4 +355,4 @@ The hub answers PSLVERR, and the transfer changes nothing, in these cases:
   multiple of 4,
 - the transfer writes a read-only register.
 
-PRDATA reads 0 on an error and on every write. A counter bank answers an error with the same wait state as any other bank access, and the hub answers the bank of a missing core with none. The hub's reset is ``rst_n`` after a two-flop synchronizer, so it asserts with ``rst_n`` and ends on the second rising edge of the clock after ``rst_n`` rises. PREADY is low while the hub is in reset, so no transfer completes then, and a transfer in flight when ``rst_n`` asserts does not complete before the reset ends. If you hold such a transfer (PSEL, PENABLE and the other signals kept stable), it completes after the reset with one wait state more than it would otherwise take, counted from the end of the reset, and a write takes effect on the registers as they are after the reset. A transfer whose setup phase falls while the hub is still in reset, such as one started in the first cycle after ``rst_n`` rises, is answered in the same way. Every other transfer completes with no wait state to a hub register and one to a counter bank.
+PRDATA reads 0 on an error and on every write. A counter bank answers an error with the same wait state as any other bank access, and the hub answers the bank of a missing core with none. The hub's reset is ``rst_n`` after a two-flop synchronizer, so it asserts with ``rst_n`` and ends on the second rising edge of the clock after ``rst_n`` rises. PREADY is low while the hub is in reset, so no transfer completes then, and a transfer in flight when ``rst_n`` asserts does not complete before the reset ends. If you hold such a transfer (PSEL, PENABLE and the other signals kept stable), it completes as if its setup phase were the first cycle after the reset ends, so PREADY is first high in the second cycle after the reset ends for a hub register and in the third for a counter bank, and a write takes effect on the registers as they are after the reset. A transfer whose setup phase falls while the hub is still in reset, such as one started in the first cycle after ``rst_n`` rises, is answered in the same way. Every other transfer completes with no wait state to a hub register and one to a counter bank.
