@@ -102,7 +102,9 @@ Broadcast status
      - a broadcast is in service
    * - 1
      - ``ORPHAN``
-     - the issuer of the broadcast in service was reset after it was accepted, so its sync done will not be sent
+     - the issuer of the broadcast in service was reset after it was accepted, so its sync done will not be sent.
+       When ``BUSY`` is 0 it describes the broadcast served last, as ``ISSUER`` does, until the next one
+       starts (0 after reset).
    * - 6:4
      - ``ISSUER``
      - core whose broadcast is in service, or was served last when ``BUSY`` is 0 (0 after reset)
@@ -214,6 +216,7 @@ so a carry out of the lower half between the two writes is not lost. An event in
 write counts on top of the written value. The rules for the pending register are these:
 
 - A write of ``COUNTER_LO[n]`` with no pending value for counter n keeps the counter's bits 47:32.
+- A write of ``COUNTER_LO[n]`` that takes the pending value empties the pending register.
 - A lane of ``COUNTER_LO[n]`` whose PSTRB bit is 0 keeps the counter's bits of that lane.
 - A lane of ``COUNTER_HI[n]`` whose PSTRB bit is 0 keeps the pending value's bits when it holds
   counter n, and takes the counter's own bits otherwise.
