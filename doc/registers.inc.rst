@@ -277,8 +277,10 @@ Reads per walk of either class are ``DEMAND_READS`` / ``DEMAND_WALKS`` and ``PRE
 ``PREFETCH_WALKS``. A slice event is counted two cycles after the slice raises it, because it is
 registered in the slice and again in the always-on region. While a slice is in reset or clamped
 its events read 0, so it counts nothing except cycles at level 0, which you can use as the time the
-prefetcher was off. A prefetch walk that a demand miss promotes after it started stays counted as
-a prefetch walk.
+prefetcher was off. A read or an atomic counts when the walker hands its AR or AW to the AXI guard,
+so one handed over in either of the two cycles before the clamp rises is not counted, although the
+guard still issues it (an atomic only when it is whole, see `AXI atomics`_). A prefetch walk that
+a demand miss promotes after it started stays counted as a prefetch walk.
 
 An atomic is not a read, so it counts in ``ATOMICS`` and not in the read counters, and the read of
 a PTE again after a mismatch counts as a read of its walk. A prefetch walk sends atomics only once a
