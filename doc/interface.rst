@@ -638,9 +638,9 @@ AR arbiter in the cycle of the answer. A denied read is never issued, and its wa
 access fault (reason ``RSN_PMP``). A denied atomic is never issued, and the update fails with the
 same fault. The request is held at 0 while the slice is clamped or in reset.
 
-The answer may arrive up to 30% of the clock period into its cycle. The walker prepares both
-outcomes of the step in the cycle of the check, so the answer only selects between them at the
-walker's context registers and its AR request.
+The answer has the timing budget of the other inputs (see `Input and output delays`_). The walker
+prepares both outcomes of the step in the cycle of the check, so the answer only selects between
+them at the walker's context registers and its AR request.
 
 A fence that kills the walk in the cycle of the answer takes precedence over the answer. The read
 or atomic is not issued and no fault is reported, whether the answer allows or denies it, and the
@@ -664,6 +664,36 @@ APB4 port
 The register port is an APB4 completer on a 16-bit address space with 32-bit registers, and its
 timing and map are given in `Registers`_. An access to an unmapped offset answers PSLVERR. The port
 is in the always-on region, so registers can be accessed while any slice is in reset or asleep.
+
+Input and output delays
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The block is constrained for a 320 MHz clock (3,125 ps) with the budgets below for the logic
+outside it. Times count from the rising edge of ``clk`` as it reaches the block's registers,
+because the flops outside that drive and read the ports are expected on the same clock tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Ports
+     - Stable by, after the edge
+     - Changes no earlier than
+   * - ``lsu_dtlb_req``, ``ifu_itlb_req``, ``core_tlb_ctx``
+     - 15% of the period (469 ps)
+     - 20 ps after the edge
+   * - every other input but the synchronized ones below, ``pctl_pwr_req.state`` and
+       ``pmp_ptw_rsp`` included
+     - 30% of the period (938 ps)
+     - 20 ps after the edge
+   * - every output
+     - 70% of the period (2,188 ps), which leaves 30% to the logic outside
+     - 20 ps after the edge
+
+``rst_n``, ``core_rst_n``, ``core_ret_rst_n`` and ``pctl_pwr_req.req`` are not timed, because each
+passes through a synchronizer (see `Power handshake`_ and `Resets`_), so they can change at any
+point of the cycle. Each input is taken as driven by a BUFx2 cell of the standard-cell library,
+and each output as loaded with 2 fF.
 
 Translation
 -----------
