@@ -74,23 +74,36 @@ Rules and figures not met
        undecided after 15 minutes of abc pdr.
    * - Broadcast within 40 cycles while covered walks are in flight
      - A single-address broadcast reaches sync done in 18 to 21 cycles with four cores awake
-       (``bcast_latency``), and in 22 when the other cores walk in other regions
-       (``bcast_walks_latency``). A fence that covers a protected walk waits for it (Zaragoza-TLB
-       interface, Forward progress), so the 40-cycle target is missed while walks of the fenced
-       context run in the fenced page's own region. ``bcast_protected_latency`` sends 32
-       single-address SFENCE.VMA broadcasts from core 0 while cores 1 to 3 each keep two cold Sv48
-       walks of the fenced ASID open in the fenced page's 2 MiB region. In the CI run of the RTL
-       with hardware A/D update, 6 of the 32 broadcasts took longer than 40 cycles, the worst 140
-       cycles from the fence port to ``fence_core_done`` (mean 38). In the run before, 11 took
-       longer, the worst 163 cycles, and on the RTL before the walker's registered step keys 6
-       took longer, the worst 116 cycles, and five more seeds run by hand gave a worst of
-       130 to 134 cycles. The test checks the bound of that section, 40
-       cycles plus one walk, here 320 cycles for a 4-read walk at the 40-cycle memory. An
-       HFENCE.GVMA with guest walks of its VMID in flight took 277 cycles in
-       ``bcast_walks_latency``, because it covers every walk of the VMID whatever its address. The
-       ports do not show which walk was protected, so a long wait is taken as one for a protected
-       walk. Meeting 40 cycles here would need protected walks to be stopped and their misses
-       answered later, which the forward-progress rule exists to avoid.
+       (``bcast_latency``), and in 22 when every core walks in regions that the fence does not cover
+       (``bcast_walks_latency``). A fence that covers a protected walk waits for it, so the bound
+       for any workload is 40 cycles plus the rest of one protected walk (Zaragoza-TLB interface,
+       Forward progress), and the 40-cycle target is missed while walks of the fenced context run in
+       the fenced page's own region, or for an HFENCE.GVMA while any guest walk of its VMID runs.
+       For the worst walk, a cold nested Sv48 over Sv48x4 walk of 24 reads (Nested walks) with A and
+       D set, at the 40-cycle memory, the walk answers the L2 24 x (40 + 7) + 3 = 1,131 cycles after
+       it starts (Walker timing), its answer reaches the miss response 5 + 2 = 7 cycles later when
+       no other fill waits (Port timing, Lookups), and the bound is 40 + 1,138 = 1,178 cycles. The
+       specification gives no cycle figure for what can lengthen the walk further: a read still out
+       when the walk was killed, a first pass of up to 23 reads before a walk that faults after a
+       walk-cache hit is walked again, and with A/D update on up to 7 atomics and a read and an
+       atomic for each compare mismatch.
+
+       ``make test`` measures two workloads. ``bcast_protected_latency`` (seed 85) sends 32
+       single-address SFENCE.VMA broadcasts from core 0 while cores 1 to 3 each keep two cold V=0
+       Sv48 walks (four reads) of the fenced ASID open in the fenced page's 2 MiB region. Six of the
+       32 took longer than 40 cycles, the worst 140 cycles from the fence port to
+       ``fence_core_done`` (mean 38), and the test checks 40 cycles plus one walk of its kind, 320
+       cycles. That is the worst of one run. Seeds 1 to 12 of the same test, run on the same build
+       outside the test list, gave 139 to 179 cycles. ``bcast_walks_latency`` (seed 84) sends 24
+       single-address HFENCE.GVMA broadcasts while every core keeps two nested Sv48 over Sv48x4
+       walks of fresh pages, mapped by 4 KiB G-stage pages, open with the walk caches not emptied
+       before each broadcast, and took 277 cycles at worst, because the fence covers every walk of
+       its VMID whatever its address. Seeds 1 to 6, run the same way, gave 277 to 831 cycles. The
+       test checks 40 cycles plus the testbench's own worst walk, which lets each of 24 reads wait
+       behind the other seven walker contexts, 1,660 cycles. The ports do not show which walk was
+       protected, so a long wait is taken as one for a protected walk. Meeting 40 cycles here would
+       need protected walks to be stopped and their misses answered later, which the
+       forward-progress rule exists to avoid.
 
 Weaknesses
 ----------

@@ -84,9 +84,9 @@ flight.
 |---|---|---|---|
 | DTLB hits per cycle per core | 3, no bubble | 3.00, and 3.00 on 64 KiB pages | make test (dtlb_hit_rate, dtlb_three_hits, dir_napot_hits) |
 | Single-address broadcast to sync done, four cores awake | 40 cycles | SFENCE.VMA 21, HFENCE.VVMA 21, HFENCE.GVMA 18 | make test (bcast_latency) |
-| The same with walks of the fenced ASID in flight on every other core | 40 cycles | SFENCE.VMA 22, HFENCE.VVMA 22 | make test (bcast_walks_latency) |
-| HFENCE.GVMA with guest walks of its VMID in flight, which waits for protected walks | 40 cycles | not met: 277 (doc/known_issues.rst) | make test (bcast_walks_latency) |
-| SFENCE.VMA with walks of the fenced ASID in the fenced page's own 2 MiB region on three cores, which waits for protected walks | 40 cycles | not met: 140 at worst, 6 of 32 broadcasts over 40 (doc/known_issues.rst) | make test (bcast_protected_latency) |
+| The same with walks of the fenced ASID in flight on every core, in regions that the fence does not cover | 40 cycles | SFENCE.VMA 22, HFENCE.VVMA 22 | make test (bcast_walks_latency) |
+| HFENCE.GVMA with guest walks of its VMID in flight, which waits for protected walks | 40 cycles | not met. Bound for any workload: 40 cycles plus the rest of one protected walk (Zaragoza-TLB interface, Forward progress), 1,178 cycles for a 24-read walk with A and D set at the 40-cycle memory and more with atomics or a second pass. bcast_walks_latency measured 277 at worst of its 24 broadcasts, with two nested Sv48 over Sv48x4 walks of fresh pages over 4 KiB G-stage pages open on every core and the walk caches not emptied (Known issues) | make test (bcast_walks_latency) |
+| SFENCE.VMA with walks of the fenced ASID in the fenced page's own 2 MiB region on three cores, which waits for protected walks | 40 cycles | not met. Bound for any workload as in the row above. bcast_protected_latency measured 140 at worst of its 32 broadcasts, 6 of them over 40, with two cold V=0 Sv48 walks (four reads) open on each of cores 1 to 3. That is the worst of one run, not of the workload (Known issues) | make test (bcast_protected_latency) |
 | Longest miss answer under fences of every kind 20 to 100 cycles apart, cold nested walks | three walks and the fences between them | 2,419 cycles with 15 fences, against a bound of 4,860 plus 552 a fence | make test (fence_storm_1 to fence_storm_3) |
 | Full sleep queue replay (16 fences), RUN at the power port to the first lookup | 64 cycles | 31 | make test (replay_latency) |
 | The same at queue depth 4 (8 cores) and 32 (2 cores) | none set | 19 and 47 | make test (replay_latency_large, replay_latency_pair) |
