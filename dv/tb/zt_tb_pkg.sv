@@ -1354,6 +1354,10 @@ package zt_tb_pkg;
     // PMP checks for a write that allowed the address, each taken by one atomic
     int unsigned write_checks[bit [PA_W-4:0]];
 
+    // reads of these words are left unanswered until release_reads
+    bit hold_at[bit [PA_W-4:0]];
+    bit holding[1 << AXI_ID_W];
+
     function new(zt_vif_t vif, zt_world world, zt_tb_cfg cfg, int unsigned core);
       this.vif = vif;
       this.world = world;
@@ -1404,6 +1408,7 @@ package zt_tb_pkg;
           outstanding[ar.id] = 1'b1;
           addr[ar.id] = ar.addr;
           due[ar.id] = latency();
+          holding[ar.id] = hold_at.exists(ar.addr[PA_W-1:3]);
           reads++;
         end else begin
           held = 1'b1;
@@ -1519,7 +1524,7 @@ package zt_tb_pkg;
       rvalid = 1'b0;
       beat = '0;
       for (int i = 0; i < (1 << AXI_ID_W); i++) begin
-        if (outstanding[i] && due[i] <= zt_cycle + 1) ids.push_back(i);
+        if (outstanding[i] && !holding[i] && due[i] <= zt_cycle + 1) ids.push_back(i);
         if (r_due_set[i] && r_due[i] <= zt_cycle + 1) ids.push_back(i);
       end
       if (ids.size() != 0 && vif.rst_n) begin
@@ -1603,9 +1608,32 @@ package zt_tb_pkg;
       world.mem.modify64(pa, set, clear);
     endfunction
 
+    // Hold every later read of a word, and answer the held ones after the usual latency from
+    // their release
+    function void hold_reads(logic [PA_W-1:0] pa);
+      hold_at[pa[PA_W-1:3]] = 1'b1;
+    endfunction
+
+    function int unsigned held_reads();
+      int unsigned count;
+      count = 0;
+      for (int i = 0; i < (1 << AXI_ID_W); i++) count += holding[i];
+      return count;
+    endfunction
+
+    function void release_reads();
+      hold_at.delete();
+      for (int i = 0; i < (1 << AXI_ID_W); i++)
+        if (holding[i]) begin
+          holding[i] = 1'b0;
+          due[i] = latency();
+        end
+    endfunction
+
     function void reset();
       for (int i = 0; i < (1 << AXI_ID_W); i++) begin
         outstanding[i] = 1'b0;
+        holding[i] = 1'b0;
         atomic_out[i] = 1'b0;
         r_due_set[i] = 1'b0;
         b_due_set[i] = 1'b0;
