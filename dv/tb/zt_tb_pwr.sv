@@ -78,6 +78,12 @@ package zt_tb_pwr;
     int unsigned sleep_max = 400;
     bit quiet = 1'b0;
 
+    // From the cycle a deny is seen, drive deny_state with req still high for deny_hold more
+    // cycles; -1 drops req at once
+    int deny_state = -1;
+    int unsigned deny_hold = 0;
+    int unsigned hold_left;
+
     zt_pwr_action_t actions[$];
     zt_pwr_action_t current;
     zt_pwr_view_e view;
@@ -212,6 +218,7 @@ package zt_tb_pwr;
       check_answer(accept);
       last_accept = accept;
       last_deny = !accept;
+      if (!accept && deny_state >= 0) hold_left = deny_hold;
       answers++;
       if (accept) accepted++;
       else denied++;
@@ -317,6 +324,7 @@ package zt_tb_pwr;
       // a cluster reset wakes every core
       if (!vif.rst_n) begin
         phase = 0;
+        hold_left = 0;
         set_view(PV_AWAKE);
         holding_core = 1'b0;
         holding_ret = 1'b0;
@@ -480,7 +488,15 @@ package zt_tb_pwr;
         end
       end
 
-      req.req = (phase == 1);
+      // keep req up past the deny with another state
+      if (hold_left != 0 && phase == 2) begin
+        state = zt_pwr_state_e'(deny_state);
+        hold_left--;
+        req.req = 1'b1;
+      end else begin
+        hold_left = 0;
+        req.req = (phase == 1);
+      end
       req.state = state;
       vif.pctl_pwr_req[core] = req;
       if (holding_core) vif.core_rst_n[core] = 1'b0;
