@@ -4,6 +4,7 @@ package zt_dir_pref;
   import zt_pkg::*;
   import zt_ref_pkg::*;
   import zt_tb_pkg::*;
+  import zt_tb_pwr::*;
   import zt_dir_base::*;
   import zt_walk_base::*;
 
@@ -524,6 +525,153 @@ package zt_dir_pref;
           require(spent[(phase % 2 == 0) ? 0 : 3] + 3 * INTERVAL + SKEW >= SETTLE,
                   $sformatf("phase %0d: the level did not stay at its end", phase));
         end
+      end
+    endtask
+  endclass
+
+  // A page stride trains the prefetcher, and the memory holds the leaf reads of the pages ahead,
+  // so the prefetch walks are still out when a RET request drains the slice. The drain kills
+  // those walks but executes no fence, so FENCES and WALKS_KILLED must not move across it.
+  class zt_dir_drain_counters extends zt_walk_test;
+    localparam int unsigned STREAM_PAGES = 12;
+    localparam int unsigned TRAIN_PAGES = 3;
+    localparam int unsigned INTERVAL = 16;
+    localparam int unsigned HOLD_CYCLES = 80;
+    localparam logic [PPN_W-1:0] FRAME = 44'h62_0000;
+
+    zt_space space;
+
+    virtual function string name();
+      return "dir_drain_counters";
+    endfunction
+
+    static function zt_test_base make();
+      zt_dir_drain_counters test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    // Each drain has a 1 GiB region of its own, because RET keeps the L1 entries
+    function logic [63:0] stream_va(int unsigned round, int unsigned index);
+      return region_va(round) + 64'h1000 * 64'(index);
+    endfunction
+
+    function logic [PPN_W-1:0] frame(int unsigned round, int unsigned index);
+      return FRAME + PPN_W'(round * STREAM_PAGES + index);
+    endfunction
+
+    function logic [PA_W-1:0] leaf_of(int unsigned round, int unsigned index);
+      return world.mem.pte_addr(space.satp.ppn, MODE_SV39, stream_va(round, index), 0);
+    endfunction
+
+    // Wait until the throttle reports level 3, which it reaches from 0 in three quiet intervals
+    task wait_level();
+      logic [31:0] status;
+      for (int n = 0; n < 64; n++) begin
+        bank_read(0, BANK_PREF_STATUS, status);
+        if (status == 32'd3) return;
+        wait_cycles(INTERVAL);
+      end
+      zt_error($sformatf("prefetch level %0d, not 3, after %0d intervals", status, 64));
+    endtask
+
+    virtual task run();
+      int unsigned drains;
+      zt_lookup_rsp_t rsp;
+      zt_miss_rsp_t miss;
+      zt_core_status_t status;
+      longint unsigned fences_before;
+      longint unsigned kills_before;
+      longint unsigned prefetch_before;
+      longint unsigned fences_after;
+      longint unsigned kills_after;
+      longint unsigned prefetch_after;
+      longint unsigned answers;
+      longint unsigned limit;
+      int unsigned held;
+
+      drains = 4;
+      void'($value$plusargs("drains=%d", drains));
+      space = new_space(MODE_SV39, 16'h00B1);
+      for (int r = 0; r < drains; r++)
+        for (int p = 0; p < STREAM_PAGES; p++)
+          void'(map_page(space, stream_va(r, p), frame(r, p), SIZE_4K, FLAGS_RW));
+      use_ctx(0, plain_ctx(space), space);
+      ctl(0).auto_wake = 1'b0;
+
+      // short throttle intervals, so that the level climbs again after each wake
+      bank_write(0, BANK_PREF_INTERVAL, 32'(INTERVAL));
+      bank_write(0, BANK_CTRL, CTRL_COUNT_ENABLE | CTRL_PREF_ENABLE);
+      wait_cycles(2);
+
+      for (int r = 0; r < drains; r++) begin
+        wait_level();
+
+        // hold the leaf reads of the pages ahead, then train the stride with three misses
+        for (int p = TRAIN_PAGES; p < STREAM_PAGES; p++) env.axi[0].hold_reads(leaf_of(r, p));
+        counter_read(0, CNT_PREFETCH_WALKS, prefetch_before);
+        for (int p = 0; p < TRAIN_PAGES; p++) begin
+          lookup_wait(0, 0, stream_va(r, p) + 64'h30, ACC_LOAD, PRIV_S, rsp, miss);
+          require(answer_page(rsp, miss) == frame(r, p),
+                  $sformatf("drain %0d: load of %h answered frame %h (%s), expected %h", r,
+                            stream_va(r, p), answer_page(rsp, miss), rsp.kind.name(), frame(r, p)));
+        end
+
+        // wait for the prefetch walks to reach their held reads
+        limit = zt_cycle + 400;
+        while (env.axi[0].held_reads() == 0 && zt_cycle < limit) wait_cycles(1);
+        wait_cycles(40);
+        held = env.axi[0].held_reads();
+        counter_read(0, CNT_PREFETCH_WALKS, prefetch_after);
+        counter_read(0, CNT_FENCES, fences_before);
+        counter_read(0, CNT_WALKS_KILLED, kills_before);
+        zt_info($sformatf("drain %0d: %0d prefetch walks started, %0d leaf reads held", r,
+                          prefetch_after - prefetch_before, held));
+        require(held != 0 && prefetch_after > prefetch_before,
+                $sformatf("drain %0d: %0d prefetch walks and %0d held reads, so the drain meets no prefetch walk",
+                          r, prefetch_after - prefetch_before, held));
+
+        // drain, and let the reads return once the slice is DRAINING
+        answers = ctl(0).answers;
+        ctl(0).sleep(PWR_RET, 1);
+        limit = zt_cycle + 400;
+        do begin
+          read_status(0, status);
+        end while (status.state != CS_DRAINING && ctl(0).answers == answers && zt_cycle < limit);
+        require(status.state == CS_DRAINING,
+                $sformatf("drain %0d: CORE_STATUS[0] reads %s, not DRAINING", r,
+                          status.state.name()));
+        wait_cycles(HOLD_CYCLES);
+        require(ctl(0).answers == answers,
+                $sformatf("drain %0d: RET answered with %0d walker reads unanswered", r,
+                          env.axi[0].held_reads()));
+        env.axi[0].release_reads();
+        limit = zt_cycle + cfg.watchdog;
+        while (ctl(0).answers == answers || ctl(0).phase != 0) begin
+          if (zt_cycle > limit) $fatal(1, "watchdog: drain %0d RET request not finished", r);
+          wait_cycles(1);
+        end
+        require(ctl(0).last_accept, $sformatf("drain %0d: RET denied", r));
+        wake_wait(0);
+        settle();
+
+        counter_read(0, CNT_FENCES, fences_after);
+        counter_read(0, CNT_WALKS_KILLED, kills_after);
+        zt_info($sformatf("drain %0d: FENCES %0d to %0d, WALKS_KILLED %0d to %0d", r,
+                          fences_before, fences_after, kills_before, kills_after));
+        require(fences_after == fences_before,
+                $sformatf("drain %0d: FENCES rose by %0d with no fence executed", r,
+                          fences_after - fences_before));
+        require(kills_after == kills_before,
+                $sformatf("drain %0d: WALKS_KILLED rose by %0d with no fence started", r,
+                          kills_after - kills_before));
+
+        // a page whose prefetch walk was killed is walked on demand after the wake
+        lookup_wait(0, 0, stream_va(r, TRAIN_PAGES) + 64'h30, ACC_LOAD, PRIV_S, rsp, miss);
+        require(answer_page(rsp, miss) == frame(r, TRAIN_PAGES),
+                $sformatf("drain %0d: load of %h after the wake answered frame %h, expected %h", r,
+                          stream_va(r, TRAIN_PAGES), answer_page(rsp, miss),
+                          frame(r, TRAIN_PAGES)));
       end
     endtask
   endclass
