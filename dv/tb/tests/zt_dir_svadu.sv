@@ -1282,4 +1282,139 @@ package zt_dir_svadu;
     endtask
   endclass
 
+  // A fetch hit in the last 64 bytes of page P sends a next-page hint for P+1, whose leaf has A
+  // clear, so the hint's walk ends at that leaf without a result. A fetch of P+1 (a load with
+  // +load) is taken each delay of the sweep after the hit, and must get the translation from a
+  // walk that sets A. Every round has pages of its own, and in every second round P+1 opens a
+  // new 2 MiB region, so that the hint's walk reads a pointer PTE before the leaf. The sweep runs
+  // past the end of the hint's walk, which at the default memory latency takes up to about 250
+  // cycles, because the walk is made again from the top after its walk-cache hit.
+  class zt_dir_svadu_hint_merge extends zt_svadu_test;
+    localparam logic [63:0] ROUND_SPAN = 64'h40_0000;
+    localparam logic [PPN_W-1:0] FRAME = 44'h3A_0000;
+
+    zt_space space;
+
+    virtual function string name();
+      return "dir_svadu_hint_merge";
+    endfunction
+
+    static function zt_test_base make();
+      zt_dir_svadu_hint_merge test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    function logic [63:0] hinted_page(int unsigned round);
+      return region_va(16) + ROUND_SPAN * 64'(round) + ((round % 2) ? 64'h20_0000 : 64'h2000);
+    endfunction
+
+    virtual task run();
+      bit load;
+      int unsigned first;
+      int unsigned last;
+      int unsigned rounds;
+      int unsigned delay;
+      int unsigned port;
+      int unsigned hint_first;
+      int unsigned failed;
+      zt_access_e kind;
+      zt_answer_t hit;
+      zt_answer_t answer;
+      logic [63:0] page;
+      logic [63:0] next;
+      logic [PA_W-1:0] page_pte;
+      logic [PA_W-1:0] next_pte;
+      logic [PA_W-1:0] trigger;
+      logic [63:0] page_before;
+      logic [63:0] next_before;
+      longint unsigned atomics_before;
+      bit hint_seen;
+      string what;
+      string walk;
+
+      load = $test$plusargs("load");
+      // with a delay of 1 the fetch of P+1 would take the hit's answer on the same port as its own
+      first = 2;
+      last = 280;
+      void'($value$plusargs("first=%d", first));
+      void'($value$plusargs("last=%d", last));
+      port = load ? 0 : ITLB_PORT;
+      kind = load ? ACC_LOAD : ACC_FETCH;
+      if (load) what = "load";
+      else what = "fetch";
+      rounds = 2 * (last - first + 1);
+      cfg.max_cycles = 400000 + 1500 * rounds;
+
+      // map every round's pair, P with A set and P+1 with A and D clear
+      set_prefetch(1'b0);
+      space = new_space(MODE_SV39, 16'h00C1);
+      for (int r = 0; r < rounds; r++) begin
+        next = hinted_page(r);
+        void'(map_page(space, next - 64'h1000, FRAME + PPN_W'(2 * r), SIZE_4K, FLAGS_RWX));
+        void'(map_page(space, next, FRAME + PPN_W'(2 * r + 1), SIZE_4K, FLAGS_RWX_CLEAR));
+      end
+      use_ctx(0, with_adue(plain_ctx(space), 1'b1, 1'b0), space);
+      wait_cycles(2);
+      zt_info($sformatf("%s of P+1 taken %0d to %0d cycles after a fetch hit in the last 64 bytes of P",
+                        what, first, last));
+
+      hint_first = 0;
+      failed = 0;
+      for (int r = 0; r < rounds; r++) begin
+        delay = first + r / 2;
+        next = hinted_page(r);
+        page = next - 64'h1000;
+        page_pte = leaf_pa(space, page);
+        next_pte = leaf_pa(space, next);
+        trigger = (r % 2) ? leaf_pa(space, next, 1) : next_pte;
+        page_before = world.mem.read64(page_pte);
+        next_before = world.mem.read64(next_pte);
+
+        // bring P into the ITLB
+        access(0, ITLB_PORT, page + 64'h40, ACC_FETCH, PRIV_S, 1'b0, 1'b1, answer);
+        require(translated(answer), $sformatf("round %0d: fetch of P %h: %s", r, page,
+                                              answer_text(answer)));
+        atomics_before = atomics(0);
+
+        // hit in the last 64 bytes, and the access of P+1 delay cycles later
+        fork
+          access(0, ITLB_PORT, page + 64'hFC8, ACC_FETCH, PRIV_S, 1'b0, 1'b1, hit);
+          begin
+            wait_cycles(delay);
+            hint_seen = monitor.read_count(trigger) != 0;
+            access(0, port, next + 64'h80, kind, PRIV_S, 1'b0, 1'b1, answer);
+          end
+        join
+        wait_core_atomics(0);
+        settle();
+        if (hint_seen) hint_first++;
+        if (hint_seen) walk = "under way";
+        else walk = "not yet seen";
+
+        zt_info($sformatf("round %0d: %s of %h %0d cycles after the hit, hint walk %s: %s, %0d atomics",
+                          r, kind.name(), next, delay, walk,
+                          answer_text(answer), atomics(0) - atomics_before));
+        require(hit.kind == RSP_HIT, $sformatf("round %0d: fetch in the last 64 bytes of %h: %s, not a hit",
+                                               r, page, answer_text(hit)));
+        if (!translated(answer) || answer.ppn != FRAME + PPN_W'(2 * r + 1)) failed++;
+        require(translated(answer),
+                $sformatf("round %0d: %s of %h %0d cycles after the hit: %s, expected the translation",
+                          r, kind.name(), next, delay, answer_text(answer)));
+        if (translated(answer))
+          require(answer.ppn == FRAME + PPN_W'(2 * r + 1),
+                  $sformatf("round %0d: %s of %h answered frame %h, expected %h", r, kind.name(),
+                            next, answer.ppn, FRAME + PPN_W'(2 * r + 1)));
+        expect_pte(next_pte, next_before | PTE_A, $sformatf("round %0d: P+1", r));
+        expect_pte(page_pte, page_before, $sformatf("round %0d: P", r));
+        require(atomics(0) - atomics_before == 1,
+                $sformatf("round %0d: %0d atomics, expected one that sets A in P+1", r,
+                          atomics(0) - atomics_before));
+      end
+      $display("FIGURE dir_svadu_hint_merge %s %0d rounds, hint walk seen before the access in %0d, %0d not translated",
+               what, rounds, hint_first, failed);
+      require(hint_first != 0, "no round saw the hint's walk before the access of P+1");
+    endtask
+  endclass
+
 endpackage
