@@ -1441,4 +1441,63 @@ package zt_dir_power;
     endtask
   endclass
 
+  // RUN while AWAKE is denied, and the controller drives another state (+change=1, 2 or 3) from
+  // the cycle it sees the deny, with req still high for a few cycles. The state needs to be
+  // stable only until the answer, so no check may fail, the ports stay open, and the handshakes
+  // that follow work as usual.
+  class zt_pwr_deny_change extends zt_power_test;
+    virtual function string name();
+      return "pwr_deny_change";
+    endfunction
+
+    static function zt_test_base make();
+      zt_pwr_deny_change test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    virtual task run();
+      int unsigned holds[3] = '{1, 3, 6};
+      int change;
+      longint unsigned reads;
+      longint unsigned closed;
+      bit accepted;
+      change = 1;
+      void'($value$plusargs("change=%d", change));
+      setup(1);
+      watch_ports();
+      hold(0, 0, 4);
+      reads = ar_reads(0);
+      closed = closed_cycles[0];
+
+      // deny with a changed state
+      foreach (holds[n]) begin
+        ctl(0).deny_state = change;
+        ctl(0).deny_hold = holds[n];
+        request_wait(0, PWR_RUN, 0, accepted);
+        ctl(0).deny_state = -1;
+        zt_info($sformatf("RUN denied, then %s driven for %0d cycles with req high",
+                          state_text(zt_pwr_state_e'(change)), holds[n]));
+        expect_status(0, CS_AWAKE, 0, 0, $sformatf("after a deny held %0d cycles", holds[n]));
+      end
+      require(closed_cycles[0] == closed,
+              $sformatf("core 0 ports closed for %0d cycles after denied RUN requests",
+                        closed_cycles[0] - closed));
+      check_pages(0, 0, 4, "after the denies");
+      require(ar_reads(0) == reads,
+              $sformatf("core 0 walked %0d times for pages its L1s held", ar_reads(0) - reads));
+
+      // later handshakes
+      request_wait(0, PWR_RUN, 0, accepted);
+      sleep_now(0, PWR_RET);
+      expect_status(0, CS_ASLEEP_RET, 0, 0, "after RET");
+      wake_wait(0);
+      check_pages(0, 0, 4, "after RET");
+      sleep_now(0, PWR_OFF);
+      expect_status(0, CS_ASLEEP_OFF, 0, 0, "after OFF");
+      wake_wait(0);
+      check_walked(0, 0, 4, "after OFF");
+    endtask
+  endclass
+
 endpackage
