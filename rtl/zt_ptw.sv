@@ -66,6 +66,7 @@ module zt_ptw
   logic [WALK_CTX-1:0] ctx_drop;
   logic [WALK_CTX-1:0][PA_W-1:0] ctx_addr;
   logic [WALK_CTX-1:0] kill_hit;
+  logic [WALK_CTX-1:0] fence_kill_hit;
   logic [WALK_CTX-1:0] protect;
   logic [WALK_CTX-1:0][1:0] kills_q;
 
@@ -75,6 +76,7 @@ module zt_ptw
   logic req_accept;
   logic req_prefetch;
   logic req_killed;
+  logic req_fence_killed;
   logic [CTX_W-1:0] alloc_index;
   walk_ctx_t alloc_walk;
   logic req_vs_bare;
@@ -167,7 +169,7 @@ module zt_ptw
   assign req_prefetch = l2_ptw_req.prefetch &&
       !(l2_ptw_promote.valid && l2_ptw_promote.promote &&
         (l2_ptw_promote.mshr == l2_ptw_req.mshr));
-  assign req_killed = (fence_ptw_kill.valid && zt_fence_hits_walk(
+  assign req_fence_killed = fence_ptw_kill.valid && zt_fence_hits_walk(
       fence_ptw_kill.fence,
       l2_ptw_req.virt,
       zt_ctx_vmid(
@@ -178,7 +180,8 @@ module zt_ptw
       l2_ptw_req.vpn,
       zt_ctx_root_size(
           l2_ptw_req.ctx, l2_ptw_req.virt)
-  )) || (l2_ptw_kill[l2_ptw_req.mshr] && req_prefetch);
+  );
+  assign req_killed = req_fence_killed || (l2_ptw_kill[l2_ptw_req.mshr] && req_prefetch);
 
   // Build the new context; faults found before any read finish it at once
   assign req_vs_bare = l2_ptw_req.virt && (l2_ptw_req.ctx.vsatp.mode == MODE_BARE);
@@ -490,6 +493,7 @@ module zt_ptw
       .fence_ptw_probe   (fence_ptw_probe),
       .ptw_fence_hold    (ptw_fence_hold),
       .kill_hit          (kill_hit),
+      .fence_kill_hit    (fence_kill_hit),
       .protect           (protect),
       .kills_q           (kills_q),
       .step_grant_valid  (step_grant_valid),
@@ -560,7 +564,8 @@ module zt_ptw
       event_prefetch_walk_q <= req_accept && req_prefetch;
       event_demand_read_q <= ar_handshake && !ar_prefetch;
       event_prefetch_read_q <= ar_handshake && ar_prefetch;
-      event_killed_q <= (|kill_hit) || (req_accept && req_killed);
+      // A prefetch that the L2 releases in a drain is killed but not counted, as no fence started
+      event_killed_q <= (|fence_kill_hit) || (req_accept && req_fence_killed);
       event_atomic_q <= aw_handshake;
       event_mismatch_q <= mismatch_count;
     end

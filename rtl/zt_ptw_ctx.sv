@@ -28,6 +28,7 @@ module zt_ptw_ctx
     input  zt_fence_req_t              fence_ptw_probe,
     output logic                       ptw_fence_hold,
     output logic [WALK_CTX-1:0]        kill_hit,
+    output logic [WALK_CTX-1:0]        fence_kill_hit,
     output logic [WALK_CTX-1:0]        protect,
     output logic [WALK_CTX-1:0][  1:0] kills_q,
 
@@ -207,6 +208,7 @@ module zt_ptw_ctx
     for (int i = 0; i < WALK_CTX; i++) begin
       kill_hit[i] = fence_ptw_kill.valid && !ctx_idle[i] && (kill_all || fence_hit[i]) &&
           !(probe_valid_q && protect[i]);
+      fence_kill_hit[i] = kill_hit[i];
 
       // Kill a prefetch that the L2 released, once
       kill_hit[i] |= l2_ptw_kill[ctx_q[i].mshr] && !ctx_idle[i] && ctx_q[i].prefetch &&
