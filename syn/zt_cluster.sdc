@@ -20,7 +20,19 @@ set port_reference [get_pins {u_aon_rst_sync/chain_q[1]*/CLK}]
 
 set data_inputs [all_inputs -no_clocks]
 set lookup_inputs [get_ports {lsu_dtlb_req* ifu_itlb_req* core_tlb_ctx*}]
-set async_inputs [get_ports {rst_n core_rst_n* core_ret_rst_n* pctl_pwr_req*}]
+set async_inputs [get_ports {rst_n core_rst_n* core_ret_rst_n*}]
+
+# Add req, bit 2 of each core's power request. State stays timed, as it is read when req acts.
+set request_bits 0
+foreach port [get_ports pctl_pwr_req*] {
+  if {[regexp {\[([0-9]+)\]$} [get_full_name $port] -> bit] && ($bit % 3 == 2)} {
+    lappend async_inputs $port
+    incr request_bits
+  }
+}
+if {$request_bits == 0} {
+  error "zt_cluster.sdc: no req bit found among the pctl_pwr_req ports"
+}
 
 # Port environment
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
@@ -37,5 +49,5 @@ set_input_delay -max $lookup_input_max -clock clk -reference_pin $port_reference
 set_output_delay -max $port_output_max -clock clk -reference_pin $port_reference [all_outputs]
 set_output_delay -min $port_output_min -clock clk -reference_pin $port_reference [all_outputs]
 
-# Resets and the power request are asynchronous and pass through synchronizers at the input
+# Resets and req are asynchronous and pass through synchronizers at the input
 set_false_path -from $async_inputs
