@@ -94,6 +94,7 @@ module tb_ptw;
   logic ptw_l2_pref_ready;
   zt_walk_promote_t l2_ptw_promote;
   zt_walk_rsp_t ptw_l2_rsp;
+  logic [L2_MSHRS-1:0] l2_ptw_kill;
   zt_fence_req_t fence_ptw_kill;
   zt_fence_req_t fence_ptw_probe;
   logic ptw_fence_hold;
@@ -147,7 +148,7 @@ module tb_ptw;
       .ptw_l2_ready           (ptw_l2_ready),
       .ptw_l2_pref_ready      (ptw_l2_pref_ready),
       .l2_ptw_promote         (l2_ptw_promote),
-      .l2_ptw_kill            ('0),
+      .l2_ptw_kill            (l2_ptw_kill),
       .ptw_l2_rsp             (ptw_l2_rsp),
       .fence_ptw_kill         (fence_ptw_kill),
       .fence_ptw_probe        (fence_ptw_probe),
@@ -1120,6 +1121,14 @@ module tb_ptw;
       end
 
       if (fence_ptw_kill.valid) apply_kill(fence_ptw_kill.fence);
+
+      // Drop a prefetch walk that the L2 has released, also one accepted in this cycle
+      for (int m = 0; m < MSHR_COUNT; m++) begin
+        if (l2_ptw_kill[m] && track[m].active && track[m].prefetch) begin
+          track[m].killed = 1;
+          track[m].killed_prefetch = 1;
+        end
+      end
       if (l2_ptw_promote.valid) begin
         track[l2_ptw_promote.mshr].prefetch = 0;
         track[l2_ptw_promote.mshr].promoted = 1;
@@ -4757,6 +4766,89 @@ module tb_ptw;
     end
   endtask
 
+  // Send one walk and return its MSHR
+  function automatic int send_to(input zt_ctx_t ctx, input zt_vpn_t vpn, input bit prefetch);
+    send(ctx, vpn, prefetch, 1'b0, 1'b0);
+    return int'(pending[pending.size()-1].mshr);
+  endfunction
+
+  // Prefetch walks that the L2 releases in a drain are dropped, and no fence started, so the
+  // kill event stays low. The release meets two walks with their reads out, one cycle apart, and
+  // a request in its accept cycle. A covering fence afterwards raises the event once.
+  task automatic test_release_kill();
+    zt_ppn_t root;
+    zt_ctx_t ctx;
+    zt_vpn_t vpn[4];
+    int first;
+    int second;
+    int demand;
+    int late;
+    int kills_before;
+    int dropped_before;
+    root = tables.new_table();
+    ctx = tables.make_ctx(MODE_SV39, root, 16'h50, 1'b1);
+    for (int index = 0; index < 4; index++) begin
+      vpn[index] = tables.random_vpn(MODE_SV39);
+      void'(tables.map_page(
+          root, MODE_SV39, vpn[index], 0, tables.make_pte(tables.random_ppn(0), PTE_RWXAD, 2'd0)
+      ));
+    end
+    kills_before = event_kills;
+    dropped_before = dropped_seen;
+
+    // Release two prefetch walks while their reads are out, one cycle apart
+    first = send_to(ctx, vpn[0], 1'b1);
+    second = send_to(ctx, vpn[1], 1'b1);
+    demand = send_to(ctx, vpn[2], 1'b0);
+    while (!(track[first].active && track[first].reads > 0 &&
+             track[second].active && track[second].reads > 0)) begin
+      @(negedge clk);
+    end
+    step_cycles(5);
+    @(negedge clk);
+    l2_ptw_kill[first] = 1'b1;
+    @(negedge clk);
+    l2_ptw_kill[second] = 1'b1;
+    $display("[%0d] MSHRs %0d and %0d released with their reads out", cycle, first, second);
+
+    // Release a prefetch before the walker accepts it
+    late = send_to(ctx, vpn[3], 1'b1);
+    l2_ptw_kill[late] = 1'b1;
+
+    // Hold each release until the walk answers, as the L2 does
+    while (track[first].active || track[second].active || track[late].active ||
+           pending.size() > 0) begin
+      @(negedge clk);
+    end
+    l2_ptw_kill = '0;
+    drain();
+    if (dropped_seen != dropped_before + 3) begin
+      fail($sformatf("%0d of 3 released prefetch walks dropped", dropped_seen - dropped_before));
+    end
+    if (last_rsp[demand].nofill || (last_rsp[demand].fault.exc != EXC_NONE)) begin
+      fail("demand walk beside the released prefetches lost its result");
+    end
+    if (event_kills != kills_before) begin
+      fail($sformatf("%0d kill events from releases without a fence", event_kills - kills_before));
+    end
+
+    // Kill a demand walk by a fence
+    demand = send_to(ctx, vpn[2], 1'b0);
+    while (!(track[demand].active && track[demand].reads > 0)) @(negedge clk);
+    kill_fence = '0;
+    kill_fence.kind = FENCE_SFENCE_VMA;
+    kill_fence.has_asid = 1'b1;
+    kill_fence.asid = 16'h50;
+    kill_now = 1;
+    drain();
+    if (!last_rsp[demand].nofill) fail("demand walk under the fence filled");
+    if (event_kills != kills_before + 1) begin
+      fail($sformatf("%0d kill events from one fence that killed a walk", event_kills - kills_before));
+    end
+    $display("[%0d] release_kill: %0d dropped, %0d kill event from the fence", cycle,
+             dropped_seen - dropped_before, event_kills - kills_before);
+  endtask
+
   initial begin
     int walks;
     if (!$value$plusargs("test=%s", test_name)) test_name = "sizes";
@@ -4779,6 +4871,7 @@ module tb_ptw;
     tables.next_free = TABLE_BASE[PA_W-1:12];
     tables.next_guest = 44'h100;
     l2_ptw_req = '0;
+    l2_ptw_kill = '0;
     fence_ptw_kill = '0;
     fence_ptw_probe = '0;
     kill_stage = 0;
@@ -4869,6 +4962,7 @@ module tb_ptw;
       "ad_two_failures": test_ad_two_failures();
       "promote_answer": test_promote_answer();
       "kill_finished": test_kill_finished();
+      "release_kill": test_release_kill();
       "ad_random": begin
         jitter = 24;
         arready_percent = 70;
