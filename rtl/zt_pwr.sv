@@ -69,8 +69,8 @@ module zt_pwr
       .data_sync (closing_sync)
   );
 
-  // Decode a request not yet answered. The state field is held stable while req is high, so it
-  // is sampled without a synchronizer.
+  // Decode a request not yet answered. The state field is held stable from the rise of req until
+  // the answer, so it is sampled without a synchronizer.
   assign answered = pwr_pctl_rsp.accept || pwr_pctl_rsp.deny;
   assign request = req_sync && !answered;
   assign want_run = request && (pctl_pwr_req.state == PWR_RUN);

@@ -30,6 +30,7 @@ module zt_pwr_checker
   logic reset_seen;
   logic asleep;
   logic answer;
+  logic answered_q;
 
   // Stay off until a reset has been seen, because every flop starts random at power-up
   initial reset_seen = 1'b0;
@@ -65,10 +66,19 @@ module zt_pwr_checker
       $fell(pctl_pwr_req.req) |-> answer)
   else $error("power controller dropped its request before the answer");
 
+  // Mark a raised request as answered from the cycle after its first answer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) answered_q <= 1'b0;
+    else answered_q <= pctl_pwr_req.req && (answered_q || answer);
+  end
+
+  // The state may change in the cycle in which the answer is first seen, because the agent has
+  // read it for the last time in the cycle before
   a_request_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      pctl_pwr_req.req && $past(pctl_pwr_req.req) |-> $stable(pctl_pwr_req.state))
-  else $error("power controller changed the requested state while the request is raised");
+      pctl_pwr_req.req && $past(pctl_pwr_req.req) && !answer && !answered_q |->
+      $stable(pctl_pwr_req.state))
+  else $error("power controller changed the requested state before the answer");
 
   // An accept matches the state reached
   a_accept_state :

@@ -831,6 +831,33 @@ module tb_pwr #(
     $display("reset_drain: 12 offsets denied");
   endtask
 
+  // Change the requested state in the cycle in which a deny is first seen, with req still raised,
+  // and drop req one to three cycles later. The agent must keep the deny and act on nothing.
+  task automatic state_after_deny_test();
+    for (int value = 1; value <= 3; value++) begin
+      for (int hold = 1; hold <= 3; hold++) begin
+        @(negedge clk);
+        pctl_pwr_req[0] = '{req: 1'b1, state: PWR_RUN};
+        while (!pwr_pctl_rsp[0].accept && !pwr_pctl_rsp[0].deny) @(negedge clk);
+        if (pwr_pctl_rsp[0].accept) fail("RUN accepted while AWAKE");
+        pctl_pwr_req[0].state = zt_pwr_state_e'(value);
+        repeat (hold) begin
+          @(negedge clk);
+          if (!pwr_pctl_rsp[0].deny) fail("deny dropped while req is raised");
+        end
+        pctl_pwr_req[0].req = 1'b0;
+        while (pwr_pctl_rsp[0] != '0) @(negedge clk);
+        if (pwr_hub_state[0] != CS_AWAKE) begin
+          fail($sformatf("core 0 left AWAKE for %s after a changed state %0d",
+                         pwr_hub_state[0].name(), value));
+        end
+        repeat (5) @(negedge clk);
+        $display("state_after_deny: state %0d in the deny cycle, req held %0d more cycles", value,
+                 hold);
+      end
+    end
+  endtask
+
   initial begin
     cycle = 0;
     errors = 0;
@@ -900,6 +927,7 @@ module tb_pwr #(
       "reset_drain": reset_drain_test();
       "reset_ack": reset_ack_test();
       "deny_retry": deny_retry_test();
+      "state_after_deny": state_after_deny_test();
       default: fail("unknown test");
     endcase
 
