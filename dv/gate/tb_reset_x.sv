@@ -163,7 +163,7 @@ module tb_reset_x
     control_name[n+1] = "hub_apb_rsp.pslverr";
   end
 
-  // Hold every input but the clock unknown in reset, then drive idle controls with unknown data
+  // Hold every input but the clock unknown in reset, then drive each to its idle value
   initial begin
     int unsigned unknown;
     int unsigned unknown_cycles;
@@ -186,20 +186,23 @@ module tb_reset_x
     apb_hub_req = 'x;
     repeat (RESET_CYCLES) @(posedge clk);
 
+    // Release every input at a known idle value, as the core, memory, PMP checker, power
+    // controller and APB requester drive known levels. Zero is idle on each port.
     @(negedge clk);
-    for (int unsigned c = 0; c < CORES; c++) begin
-      for (int unsigned p = 0; p < DTLB_PORTS; p++) lsu_dtlb_req[c][p].valid = 1'b0;
-      ifu_itlb_req[c].valid = 1'b0;
-      core_fence_req[c].valid = 1'b0;
-      pctl_pwr_req[c].req = 1'b0;
-    end
+    lsu_dtlb_req = '0;
+    ifu_itlb_req = '0;
+    core_tlb_ctx = '0;
+    core_fence_req = '0;
     mem_ptw_arready = '0;
     mem_ptw_rvalid = '0;
+    mem_ptw_r = '0;
     mem_ptw_awready = '0;
     mem_ptw_wready = '0;
     mem_ptw_bvalid = '0;
-    apb_hub_req.psel = 1'b0;
-    apb_hub_req.penable = 1'b0;
+    mem_ptw_b = '0;
+    pmp_ptw_rsp = '0;
+    pctl_pwr_req = '0;
+    apb_hub_req = '0;
     rst_n = 1'b1;
     core_rst_n = '1;
     core_ret_rst_n = '1;
