@@ -214,8 +214,9 @@ The target runs these steps in order and stops at the first failure:
    fails.
 5. dv/gate/tb_reset_x.sv on the synthesized netlist in the four-state simulator. Every register
    starts unknown and every input but the clock is unknown during reset. After reset the
-   testbench reads the 22 control outputs it lists (ready, valid, done, accept, deny, PREADY and
-   PSLVERR) for 200 cycles and fails on any unknown bit.
+   testbench drives every input to its idle value (zero on every port), reads the 22 control
+   outputs it lists (ready, valid, done, accept, deny, PREADY and PSLVERR) for 200 cycles and
+   fails on any unknown bit.
 6. The cluster test `pwr_drain` (seed 23) on the synthesized netlist in the same simulator.
 
 On the final RTL step 3 failed on hold at BC, with a worst slack of -2.43 ps and a total of
