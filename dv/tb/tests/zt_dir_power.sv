@@ -1313,6 +1313,19 @@ package zt_dir_power;
                        early ? " early" : "");
     endfunction
 
+    // Read a counter of core 0, low word first
+    task read_counter(zt_walk_base::zt_counter_e counter, output longint unsigned value);
+      logic [APB_DATA_W-1:0] low;
+      logic [APB_DATA_W-1:0] high;
+      bit error;
+      apb_read(zt_walk_base::bank_addr(0, zt_walk_base::counter_offset(counter)), low, error);
+      require(!error, $sformatf("%s low word answered PSLVERR", counter.name()));
+      apb_read(zt_walk_base::bank_addr(0, zt_walk_base::counter_offset(counter) + 8'd4), high,
+               error);
+      require(!error, $sformatf("%s high word answered PSLVERR", counter.name()));
+      value = {high[15:0], low};
+    endtask
+
     virtual task run();
       logic [PA_W-1:0] trigger;
       int unsigned port;
@@ -1339,6 +1352,10 @@ package zt_dir_power;
       int unsigned merged;
       int unsigned own_walk;
       int unsigned after_wake;
+      longint unsigned kills_before;
+      longint unsigned kills;
+      longint unsigned fences_before;
+      longint unsigned fences;
       bit error;
       setup(1);
       watch_ports();
@@ -1367,6 +1384,8 @@ package zt_dir_power;
       for (int r = 0; r <= last_offset - first_offset; r++)
         for (int i = 0; i < STREAM_PAGES; i++)
           stream_pages.push_back(map_page(space, stream_va(r, i), PPN_W'(32'h50_0000 + r * 64 + i * 5)));
+      read_counter(zt_walk_base::CNT_WALKS_KILLED, kills_before);
+      read_counter(zt_walk_base::CNT_FENCES, fences_before);
 
       for (offset = first_offset; offset <= last_offset; offset++) begin
         round = offset - first_offset;
@@ -1438,6 +1457,15 @@ package zt_dir_power;
       end
       $display("FIGURE %s %0d offsets, prefetch walk seen in %0d, prefetch MSHR held at the drain in %0d, demand served by the prefetch walk in %0d, by its own walk in %0d, after the wake in %0d",
                plusarg_name(), rounds, found, held_count, merged, own_walk, after_wake);
+
+      // The drains release prefetch walks but start no fence, so no kill is counted
+      read_counter(zt_walk_base::CNT_WALKS_KILLED, kills);
+      read_counter(zt_walk_base::CNT_FENCES, fences);
+      zt_info($sformatf("WALKS_KILLED rose by %0d and FENCES by %0d over %0d drains",
+                        kills - kills_before, fences - fences_before, rounds));
+      require(kills == kills_before,
+              $sformatf("WALKS_KILLED rose by %0d over %0d drains that started no fence",
+                        kills - kills_before, rounds));
     endtask
   endclass
 
