@@ -225,6 +225,7 @@ module zt_l2tlb_l3
             rsp.entry = mshr_result[merge_id_l3].entry;
             rsp.gpa = mshr_result[merge_id_l3].gpa;
             rsp.fault = mshr_result[merge_id_l3].fault;
+            rsp.final_gpa_fault = mshr_result[merge_id_l3].final_gpa_fault;
             rsp.nofill = mshr_result[merge_id_l3].nofill;
             rsp.update_failures = mshr_result[merge_id_l3].update_failures;
           end else begin
@@ -272,6 +273,7 @@ module zt_l2tlb_l3
             rsp.entry = fill_result_l3.entry;
             rsp.gpa = fill_result_l3.gpa;
             rsp.fault = fill_result_l3.fault;
+            rsp.final_gpa_fault = fill_result_l3.final_gpa_fault;
             rsp.update_failures = fill_result_l3.update_failures;
             rsp.nofill = fill_result_l3.nofill || mshr_nofill[op_l3.mshr] || nofill_l3;
             if (port == 0) dtlb_rsp_d = rsp;

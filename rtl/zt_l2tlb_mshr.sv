@@ -203,7 +203,8 @@ module zt_l2tlb_mshr
   // Keep a waiter whose access can set the bit its check fails on, to walk again for it.
   // A walk whose set lacked the waiter's access ends with an A-clear fault where no access of
   // its set could set A (a prefetch promoted or a hint merged after the leaf was decoded), so
-  // such a waiter is kept as well.
+  // such a waiter is kept as well. A fault of the final GPA's walk comes after the VS leaf, whose
+  // check then decides, because the G-stage bits of such a result are clear.
   function automatic logic keep_waiter(input zt_walk_rsp_t result, input logic virt,
                                        input zt_ctx_t ctx, input zt_access_set_t sent,
                                        input waiter_t waiter);
@@ -212,7 +213,8 @@ module zt_l2tlb_mshr
     logic unsent;
     check = zt_perm_check(result.entry.leaf, virt, result.entry.tag.s1_bare,
                           result.entry.tag.g_bare, waiter.access, waiter.priv, ctx);
-    settable = (result.fault.exc == EXC_NONE) && zt_update_on(ctx, virt, check.exc) &&
+    settable = ((result.fault.exc == EXC_NONE) || result.final_gpa_fault) &&
+        zt_update_on(ctx, virt, check.exc) &&
         ((check.reason == RSN_A_CLEAR) || ((check.reason == RSN_D_CLEAR) &&
         (waiter.access == ACC_STORE) && waiter.nonspec));
     unsent = (result.fault.reason == RSN_A_CLEAR) && (result.fault.exc != EXC_ACCESS) &&
@@ -234,10 +236,15 @@ module zt_l2tlb_mshr
     g_on = virt && !result.entry.tag.g_bare && zt_update_on(ctx, virt, EXC_GUEST_PAGE);
     a_clear = (vs_on && !result.entry.leaf.perm_vs.a) || (g_on && !result.entry.leaf.perm_g.a);
     d_clear = (vs_on && !result.entry.leaf.perm_vs.d) || (g_on && !result.entry.leaf.perm_g.d);
+    // take the VS leaf alone ahead of a fault of the final GPA's walk
     if (result.fault.exc != EXC_NONE) begin
       a_clear = (result.fault.reason == RSN_A_CLEAR) && (result.fault.exc != EXC_ACCESS) &&
           zt_update_on(ctx, virt, result.fault.exc);
       d_clear = 1'b0;
+      if (result.final_gpa_fault && vs_on) begin
+        a_clear |= !result.entry.leaf.perm_vs.a;
+        d_clear = !result.entry.leaf.perm_vs.d;
+      end
     end
     return {a_clear, d_clear};
   endfunction

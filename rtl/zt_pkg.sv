@@ -267,13 +267,16 @@ package zt_pkg;
   } zt_l2_req_t;
 
   // L2 answer to an L1; waiters is a mask of miss-queue tags. A waiter whose access is in the set
-  // of an update failure takes that failure's fault instead of the entry.
+  // of an update failure takes that failure's fault instead of the entry. final_gpa_fault marks
+  // a fault met in the G-stage walk of the final GPA, which only the accesses that the VS leaf
+  // allows take.
   typedef struct packed {
     logic valid;
     logic [DTLB_MQ_DEPTH-1:0] waiters;
     zt_entry_t entry;
     logic [GPA_W-1:0] gpa;
     zt_fault_t fault;
+    logic final_gpa_fault;
     logic nofill;
     zt_update_failures_t update_failures;
   } zt_l2_rsp_t;
@@ -319,13 +322,15 @@ package zt_pkg;
     zt_access_set_t access;
   } zt_walk_promote_t;
 
-  // A waiter whose access is in the set of an update failure takes that failure's fault
+  // A waiter whose access is in the set of an update failure takes that failure's fault.
+  // final_gpa_fault is as in the L2 answer.
   typedef struct packed {
     logic valid;
     zt_mshr_id_t mshr;
     zt_entry_t entry;
     logic [GPA_W-1:0] gpa;
     zt_fault_t fault;
+    logic final_gpa_fault;
     logic nofill;
     zt_update_failures_t update_failures;
   } zt_walk_rsp_t;
@@ -749,9 +754,10 @@ package zt_pkg;
     return (check.exc == EXC_GUEST_PAGE) || (check.reason == RSN_D_CLEAR);
   endfunction
 
-  // A walk fault on the final GPA, which a first-stage fault on the leaf overrides
-  function automatic logic zt_final_gpa_fault(input zt_fault_t fault);
-    return (fault.exc == EXC_GUEST_PAGE) && !fault.implicit;
+  // A walk fault on the final GPA, which a first-stage fault on the leaf overrides. The walker
+  // marks it, because an access fault there looks like one on any other read.
+  function automatic logic zt_final_gpa_fault(input zt_l2_rsp_t rsp);
+    return rsp.final_gpa_fault && (rsp.fault.exc != EXC_NONE);
   endfunction
 
   // Hardware A/D update of the stage that a check failed in (a G-stage failure is a guest-page
@@ -832,7 +838,7 @@ package zt_pkg;
     answer.nonspec = 1'b0;
 
     // report a first-stage fault on the leaf ahead of a G-stage fault on the final GPA
-    if (zt_final_gpa_fault(rsp.fault) && (s1_check.exc != EXC_NONE)) begin
+    if (zt_final_gpa_fault(rsp) && (s1_check.exc != EXC_NONE)) begin
       answer.fault.exc = s1_check.exc;
       answer.fault.reason = s1_check.reason;
     end else if (rsp.fault.exc != EXC_NONE) begin

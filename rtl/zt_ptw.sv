@@ -464,6 +464,8 @@ module zt_ptw
     else if (rsp_walk.stage == STAGE_G) rsp_d.gpa = page_base(rsp_walk.gpa[GPA_W-1:OFFSET_W]);
     else rsp_d.gpa = GPA_W'({rsp_walk.leaf.ppn, {OFFSET_W{1'b0}}});
     rsp_d.fault  = rsp_drop ? make_fault(EXC_ACCESS, RSN_NONE, '0, 1'b0) : rsp_walk.fault;
+    rsp_d.final_gpa_fault = !rsp_drop && rsp_walk.nested && rsp_walk.g_final &&
+        (rsp_walk.fault.exc != EXC_NONE);
     rsp_d.nofill = rsp_walk.nofill || rsp_walk.killed || kill_hit[rsp_index];
     rsp_d.update_failures = rsp_drop ? '0 : rsp_walk.update_failures;
   end

@@ -175,6 +175,7 @@ module tb_dtlb
     r.nofill = q.nofill || l2_queue[index].covered;
     if (w.fault) begin
       r.fault = w.fault_info;
+      r.final_gpa_fault = w.final_gpa;
       r.entry = w.entry;
     end else begin
       r.entry = w.entry;
@@ -489,8 +490,14 @@ module tb_dtlb
     if (!$value$plusargs("test=%s", test)) test = "random";
     void'($value$plusargs("debug_from=%d", debug_from));
     $display("tb_dtlb: test %s, %0d entries", test, ENTRIES);
+    tb_world::world_g_errors = $test$plusargs("g_errors");
     reset_all();
     run_test(test);
+    if (tb_world::world_g_errors) begin
+      $display("tb_dtlb: %0d lookups of accesses that the VS leaf denies over a failed final GPA",
+               tb_world::world_g_error_denied);
+      if (tb_world::world_g_error_denied == 0) fail("no failed final GPA met a denied access");
+    end
     if (errors == 0) begin
       $display("PASS tb_dtlb %s entries %0d: %0d cycles, %0d L2 requests, %0d miss responses",
                test, ENTRIES, cycle, l2_requests, miss_responses);

@@ -3,6 +3,7 @@
   // Walk result of one 4 KiB page
   typedef struct {
     bit fault;
+    bit final_gpa;
     zt_fault_t fault_info;
     zt_entry_t entry;
     logic [GPA_W-1:0] gpa;
@@ -41,6 +42,10 @@
   class tb_world;
 
     static int unsigned world_generation = 0;
+
+    // Fail the read of about one G leaf of a final GPA in eleven with an access fault
+    static bit world_g_errors = 0;
+    static int unsigned world_g_error_denied = 0;
     static world_override_t world_override[world_key_t];
 
     static function automatic longint unsigned world_mix(input longint unsigned x);
@@ -159,6 +164,15 @@
       host = zt_ppn_t'((h >> 20) & 64'hff_ffff_ffff) & {6'h3f, world_mask(size)};
     endfunction
 
+    // Access fault of the read of a G leaf, by the leaf's own page, when turned on
+    static function automatic bit world_g_error(input zt_vmid_t vmid, input zt_vpn_t gpn,
+                                                output zt_reason_e reason);
+      longint unsigned h;
+      h = world_mix(64'h4e4e ^ (64'(vmid) << 40) ^ 64'(gpn));
+      reason = (h[20]) ? RSN_PMP : RSN_BUS_ERROR;
+      return world_g_errors && (h % 11 == 0);
+    endfunction
+
     // Walk one 4 KiB page the way the L2 and walker would answer it
     static function automatic world_walk_t world_walk(input bit virt, input zt_vmid_t vmid,
                                                input zt_asid_t asid, input bit s1_bare,
@@ -198,11 +212,15 @@
       host = {6'd0, gpn};
       if (virt && !g_bare) begin
         world_g_leaf(vmid, gpn, g_valid, g_size, g_host, perm_g, pbmt_g);
-        if (!g_valid) begin
+        if (!g_valid || world_g_error(vmid, gpn & world_mask(g_size), w.fault_info.reason)) begin
           w.fault = 1'b1;
-          w.fault_info.exc = EXC_GUEST_PAGE;
-          w.fault_info.reason = RSN_INVALID;
-          w.fault_info.gpa = {gpn, 12'd0};
+          w.final_gpa = !s1_bare;
+          w.fault_info.exc = EXC_ACCESS;
+          if (!g_valid) begin
+            w.fault_info.exc = EXC_GUEST_PAGE;
+            w.fault_info.reason = RSN_INVALID;
+            w.fault_info.gpa = {gpn, 12'd0};
+          end
           w.entry.tag.virt = virt;
           w.entry.tag.s1_bare = s1_bare;
           w.entry.tag.g_bare = g_bare;
@@ -345,13 +363,14 @@
       if (w.fault) begin
         x.miss.fault = w.fault_info;
 
-        // A first-stage fault on the leaf comes before a G-stage fault on the final GPA
-        if (w.fault_info.exc == EXC_GUEST_PAGE && !w.fault_info.implicit) begin
+        // A first-stage fault on the leaf comes before a fault of the final GPA's walk
+        if (w.final_gpa) begin
           zt_entry_t first_stage;
           first_stage = w.entry;
           first_stage.tag.g_bare = 1'b1;
           c = world_check(first_stage, virt, access, priv, ctx);
           if (c.exc != EXC_NONE) begin
+            if (w.fault_info.exc == EXC_ACCESS) world_g_error_denied++;
             x.miss.fault = '0;
             x.miss.fault.exc = c.exc;
             x.miss.fault.reason = c.reason;

@@ -169,6 +169,7 @@ module tb_itlb
     r.nofill = q.nofill || l2_queue[index].covered;
     if (w.fault) begin
       r.fault = w.fault_info;
+      r.final_gpa_fault = w.final_gpa;
       r.entry = w.entry;
     end else begin
       r.entry = w.entry;
@@ -446,8 +447,14 @@ module tb_itlb
     string test;
     if (!$value$plusargs("test=%s", test)) test = "random";
     $display("tb_itlb: test %s, %0d entries", test, ENTRIES);
+    tb_world::world_g_errors = $test$plusargs("g_errors");
     reset_all();
     run_test(test);
+    if (tb_world::world_g_errors) begin
+      $display("tb_itlb: %0d lookups of accesses that the VS leaf denies over a failed final GPA",
+               tb_world::world_g_error_denied);
+      if (tb_world::world_g_error_denied == 0) fail("no failed final GPA met a denied access");
+    end
     if (errors == 0) begin
       $display("PASS tb_itlb %s entries %0d: %0d cycles, %0d L2 requests, %0d miss responses",
                test, ENTRIES, cycle, l2_requests, miss_responses);

@@ -112,6 +112,7 @@ module tb_l2tlb
   bit vs_readonly[longint unsigned];
   bit force_4k[longint unsigned];
   bit walk_fault[longint unsigned];
+  bit final_fault[longint unsigned];
 
   // Pages listed here take precedence over the regions, smallest first, so that pages of several
   // sizes can overlap
@@ -304,7 +305,7 @@ module tb_l2tlb
         expect_entry = page_entry(info.ctx_id, info.vpn);
         regime = zt_regime(ctx_table[info.ctx_id], ctx_virt[info.ctx_id], PRIV_S);
         if (rsp.fault.exc != EXC_NONE) begin
-          if (!walk_fault.exists(key) &&
+          if (!walk_fault.exists(key) && !final_fault.exists(key) &&
               !(rsp.fault.reason == RSN_A_CLEAR && a_clear_seen.exists(key))) begin
             fail($sformatf("%s: unexpected fault for vpn %h", test_name, info.vpn));
           end
@@ -532,6 +533,17 @@ module tb_l2tlb
           end else if (walk_fault.exists(key)) begin
             rsp.fault.exc = EXC_PAGE;
             rsp.fault.reason = RSN_INVALID;
+          end else if (final_fault.exists(key)) begin
+            // update the VS leaf, then fail the final GPA, keeping only the VS leaf
+            void'(model_update(ctx_id, key, access, rsp));
+            rsp.entry = page_entry(ctx_id, req.vpn);
+            rsp.entry.tag.size = SIZE_4K;
+            rsp.entry.leaf.ppn = '0;
+            rsp.entry.leaf.perm_g = '0;
+            rsp.fault.exc = EXC_GUEST_PAGE;
+            rsp.fault.reason = RSN_INVALID;
+            rsp.fault.gpa = GPA_W'({page_entry(ctx_id, req.vpn).leaf.ppn[25:0], 12'd0});
+            rsp.final_gpa_fault = 1'b1;
           end else if (!model_update(ctx_id, key, access, rsp)) begin
             rsp.fault.exc = EXC_PAGE;
             rsp.fault.reason = RSN_A_CLEAR;
@@ -2440,6 +2452,46 @@ module tb_l2tlb
     expect_walk(CTX_ADUE, vpn);
   endtask
 
+  // A store to a page whose VS leaf has D clear and whose final GPA the G stage does not map,
+  // at each delay from a load's walk. A store that misses the VS leaf's update is kept, or
+  // walks on its own, so that D is set before it takes the guest-page fault of the final GPA.
+  task automatic test_adue_final_fault();
+    int unsigned delays[10] = '{0, 5, 15, 22, 28, 30, 32, 34, 38, 50};
+    int unsigned resent;
+    resent = 0;
+    set_walk_delay(30, 20);
+    foreach (delays[i]) begin
+      zt_vpn_t vpn;
+      longint unsigned key;
+      int unsigned first;
+      zt_mq_answer_t answer;
+      vpn = vpn_of(80 + i, 800);
+      key = page_key(CTX_ADUE_VIRT, vpn);
+      d_clear[key] = 1'b1;
+      final_fault[key] = 1'b1;
+      first = walk_log.size();
+      late_store(CTX_ADUE_VIRT, vpn, delays[i]);
+      wait_quiet();
+      for (int k = first; k < walk_log.size(); k++) if (walk_log[k].resent) resent++;
+      $display("adue_final_fault: store %0d cycles after the walk, %0d walks", delays[i],
+               walk_log.size() - first);
+      for (int tag = 0; tag < 2; tag++) begin
+        answer = l1_answer(0, tag);
+        if (answer.fault.exc != EXC_GUEST_PAGE || answer.fault.reason != RSN_INVALID) begin
+          fail($sformatf("adue_final_fault: delay %0d, %s answered %s/%s", delays[i],
+                         (tag == 0) ? "load" : "store", answer.fault.exc.name(),
+                         answer.fault.reason.name()));
+        end
+      end
+      if (zt_cause(l1_answer(0, 1).fault.exc, ACC_STORE) != 5'd23)
+        fail($sformatf("adue_final_fault: delay %0d, store cause not 23", delays[i]));
+      if (d_clear.exists(key)) fail($sformatf("adue_final_fault: delay %0d, D never set", delays[i]));
+    end
+    restore_walk_delay();
+    $display("adue_final_fault: %0d walks sent again", resent);
+    if (resent == 0) fail("adue_final_fault: no store was kept and walked again");
+  endtask
+
   // Random lookups on contexts with update on, with A and D cleared, updates denied and
   // late merges, checking every answer against the page table model
   task automatic test_random_adue();
@@ -2563,6 +2615,7 @@ module tb_l2tlb
       "adue_hit_d_clear": test_adue_hit_d_clear();
       "adue_sum_merge": test_adue_sum_merge();
       "adue_update_failed": test_adue_update_failed();
+      "adue_final_fault": test_adue_final_fault();
       "random_adue": test_random_adue();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -38,6 +38,7 @@ module tb_ptw;
     zt_size_e         vs_size;
     logic [GPA_W-1:0] gpa;
     logic             implicit;
+    logic             final_gpa_fault;
   } expect_t;
 
   // Which tables a request walks
@@ -602,6 +603,7 @@ module tb_ptw;
         if (leaf_size(pte, level) == SIZE_64K) final_gpa[15:12] = req.vpn[3:0];
         result.exc = EXC_GUEST_PAGE;
         result.fault_gpa = reported_gpa(final_gpa);
+        result.final_gpa_fault = 1;
         if (!gpa_fits(final_gpa, req.ctx.hgatp.mode)) begin
           result.reason = RSN_GPA_RANGE;
           result.perm_vs = zt_perm_t'(pte[7:1]);
@@ -625,6 +627,7 @@ module tb_ptw;
           return result;
         end
         result = g;
+        result.final_gpa_fault = 0;
         result.size = (g.size < leaf_size(pte, level)) ? g.size : leaf_size(pte, level);
         result.perm_vs = zt_perm_t'(pte[7:1]);
         result.pbmt = (pte[62:61] != 0) ? pte[62:61] : g.pbmt;
@@ -969,6 +972,10 @@ module tb_ptw;
            e.fault_gpa
            ));
       return;
+    end
+    if (rsp.final_gpa_fault !== e.final_gpa_fault) begin
+      fail($sformatf("MSHR %0d vpn %h final GPA fault flag %0b, expected %0b", rsp.mshr, t.req.vpn,
+                     rsp.final_gpa_fault, e.final_gpa_fault));
     end
     if (rsp.fault.implicit !== e.implicit || rsp.gpa !== e.gpa) begin
       fail($sformatf(
@@ -4011,14 +4018,22 @@ module tb_ptw;
                                             input logic virt, input zt_access_e access,
                                             input zt_priv_e priv, input logic nonspec,
                                             input zt_ctx_t ctx);
+    return walk_mq_answer(rsp, vpn, virt, access, priv, nonspec, ctx).fault;
+  endfunction
+
+  function automatic zt_mq_answer_t walk_mq_answer(input zt_walk_rsp_t rsp, input zt_vpn_t vpn,
+                                                   input logic virt, input zt_access_e access,
+                                                   input zt_priv_e priv, input logic nonspec,
+                                                   input zt_ctx_t ctx);
     zt_l2_rsp_t answer;
     answer = '0;
     answer.entry = rsp.entry;
     answer.gpa = rsp.gpa;
     answer.fault = rsp.fault;
+    answer.final_gpa_fault = rsp.final_gpa_fault;
     answer.nofill = rsp.nofill;
     answer.update_failures = rsp.update_failures;
-    return zt_mq_answer(answer, vpn, virt, access, priv, nonspec, ctx).fault;
+    return zt_mq_answer(answer, vpn, virt, access, priv, nonspec, ctx);
   endfunction
 
   task automatic check_answer(input string label, input zt_fault_t seen, input zt_exc_e exc,
@@ -4523,6 +4538,93 @@ module tb_ptw;
     end
   endtask
 
+  // An access fault on the read of the final G leaf goes only to the accesses that the VS leaf
+  // allows. Each case walks one page whose final G leaf read is answered SLVERR or DECERR, or
+  // denied by the PMP check, and checks the answers of a denied and an allowed access.
+  typedef struct {
+    string label;
+    logic [7:0] flags;
+    bit adue;
+    zt_access_e denied;
+    zt_priv_e denied_priv;
+    bit denied_nonspec;
+    zt_reason_e denied_reason;
+    zt_access_e allowed;
+    zt_priv_e allowed_priv;
+  } final_case_t;
+
+  task automatic test_final_gpa_fault();
+    final_case_t cases[4];
+    int checked;
+    checked = 0;
+    cases[0] = '{"S-mode load of a U page", PTE_RWX | PTE_U | PTE_A | PTE_D, 1'b0, ACC_LOAD,
+                 PRIV_S, 1'b0, RSN_PERMISSION, ACC_LOAD, PRIV_U};
+    cases[1] = '{"store to a page without W", PTE_V | PTE_R | PTE_X | PTE_A | PTE_D, 1'b0,
+                 ACC_STORE, PRIV_S, 1'b1, RSN_PERMISSION, ACC_LOAD, PRIV_S};
+    cases[2] = '{"store to a page with D clear", PTE_RWX | PTE_A, 1'b0, ACC_STORE, PRIV_S, 1'b1,
+                 RSN_D_CLEAR, ACC_LOAD, PRIV_S};
+    cases[3] = '{"speculative store with D clear and update on", PTE_RWX | PTE_A, 1'b1, ACC_STORE,
+                 PRIV_S, 1'b0, RSN_NONE, ACC_FETCH, PRIV_S};
+    for (int how = 0; how < 3; how++) begin
+      foreach (cases[k]) begin
+        zt_ctx_t ctx;
+        zt_vpn_t vpn;
+        logic [PA_W-1:0] leaf;
+        logic [PA_W-1:0] g_leaf;
+        zt_reason_e error;
+        zt_access_set_t access;
+        zt_mq_answer_t answer;
+        zt_walk_rsp_t rsp;
+        string label;
+        int mshr;
+        update_page(3, cases[k].flags, PTE_RWX | PTE_U | PTE_A | PTE_D, ctx, vpn, leaf, g_leaf);
+        ctx.menv_adue = cases[k].adue;
+        ctx.henv_adue = cases[k].adue;
+        ctx.vsum = 1'b0;
+        error = (how == 2) ? RSN_PMP : RSN_BUS_ERROR;
+        if (how == 2) tables.pmp_deny[g_leaf[PA_W-1:12]] = 1'b1;
+        else tables.bus_error[g_leaf[PA_W-1:3]] = (how == 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+        label = $sformatf("%s, final G leaf %s", cases[k].label,
+                          (how == 0) ? "SLVERR" : (how == 1) ? "DECERR" : "denied");
+
+        // walk for both accesses
+        access = zt_access_one(cases[k].denied, cases[k].denied_priv, cases[k].denied_nonspec) |
+            zt_access_one(cases[k].allowed, cases[k].allowed_priv, 1'b0);
+        mshr = free_mshr();
+        update_walk(label, ctx, vpn, 1'b1, access, -1, 0, 0, '0, '0);
+        rsp = last_rsp[mshr];
+        if (rsp.fault.exc !== EXC_ACCESS || rsp.fault.reason !== error || !rsp.final_gpa_fault) begin
+          fail($sformatf("%s: walk answered %s/%s final %0b", label, rsp.fault.exc.name(),
+                         rsp.fault.reason.name(), rsp.final_gpa_fault));
+        end
+
+        // the denied access takes its page fault or its retry answer
+        answer = walk_mq_answer(rsp, vpn, 1'b1, cases[k].denied, cases[k].denied_priv,
+                                cases[k].denied_nonspec, ctx);
+        if (cases[k].denied_reason == RSN_NONE) begin
+          if (answer.fault.exc != EXC_NONE || !answer.nonspec) begin
+            fail($sformatf("%s: store answered %s/%s nonspec %0b, expected nonspec 1", label,
+                           answer.fault.exc.name(), answer.fault.reason.name(), answer.nonspec));
+          end
+        end else begin
+          check_answer({label, ", denied access"}, answer.fault, EXC_PAGE,
+                       cases[k].denied_reason);
+        end
+
+        // the allowed access takes the access fault
+        answer = walk_mq_answer(rsp, vpn, 1'b1, cases[k].allowed, cases[k].allowed_priv, 1'b0,
+                                ctx);
+        check_answer({label, ", allowed access"}, answer.fault, EXC_ACCESS, error);
+        $display("[%0d] %s: denied access cause %0d, allowed access cause %0d", cycle, label,
+                 zt_cause(walk_answer(rsp, vpn, 1'b1, cases[k].denied, cases[k].denied_priv,
+                                      cases[k].denied_nonspec, ctx).exc, cases[k].denied),
+                 zt_cause(answer.fault.exc, cases[k].allowed));
+        checked++;
+      end
+    end
+    if (checked != 12) fail($sformatf("only %0d cases walked", checked));
+  endtask
+
   // A promotion notice for one MSHR arrives in the cycle that the PMP answer of a prefetch
   // walk on another is taken. The prefetch walk must stay a prefetch walk: its reads count as
   // prefetch reads, its leaf with A clear gets no atomic, and a kill drops it instead of
@@ -4960,6 +5062,7 @@ module tb_ptw;
       "ad_resent": test_ad_resent();
       "ad_gleaf_cache": test_ad_gleaf_cache();
       "ad_two_failures": test_ad_two_failures();
+      "final_gpa_fault": test_final_gpa_fault();
       "promote_answer": test_promote_answer();
       "kill_finished": test_kill_finished();
       "release_kill": test_release_kill();
