@@ -1041,6 +1041,30 @@ the G-stage walk of the final GPA is reported only to the accesses that the VS l
 access that the VS leaf denies (permission or D clear) gets its page fault instead, or its retry
 answer as in `Speculative stores`_, as the privileged architecture orders them. The G-stage permission and D checks come last.
 
+This holds for every fault of that G-stage walk, including an access fault on one of its reads
+(``RSN_PMP`` or ``RSN_BUS_ERROR``) and ``RSN_GPA_RANGE`` on the final GPA. An access fault does not
+name its stage, so the walker marks a fault that it met after the VS leaf was decoded, and the L2
+passes the mark on to the L1 miss queues. A walk with vsatp Bare has no VS leaf, and its faults are
+never marked.
+
+.. list-table:: Fault fields of the walk answer (zt_walk_rsp_t) and the L2 answer (zt_l2_rsp_t)
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Field
+     - Type
+     - Meaning
+   * - ``fault``
+     - zt_fault_t
+     - the fault that ended the walk, ``exc`` ``EXC_NONE`` for a translation
+   * - ``final_gpa_fault``
+     - logic
+     - ``fault`` was met in the G-stage walk of the final GPA. The entry then holds only the VS
+       leaf's permissions and size.
+   * - ``update_failures``
+     - zt_update_failures_t
+     - the failed A/D updates, see `Failed updates`_
+
 ``fault.gpa`` is defined only for a guest-page fault. For an explicit access it holds the page
 base of the guest-physical address, with bits 11 to 0 zero, and the core adds ``va[11:0]``. For a
 fault on a VS page-table read, or on the write of a VS leaf's update (``implicit`` 1), it holds the
@@ -1216,6 +1240,11 @@ privilege, and it keeps a waiter, without answering it, when all of the followin
 - the waiter's access is not among the accesses whose update failed,
 - its check fails only on A clear, or on D clear for a non-speculative store, in a stage with
   update on.
+
+A fault of the G-stage walk of the final GPA does not apply to every access (see `Fault order`_).
+A waiter whose check of the VS leaf fails only on A clear, or on D clear for a non-speculative
+store, in a stage with update on is therefore kept, and it takes the fault of the final GPA from
+the walk sent again, after that walk has updated the VS leaf.
 
 The L2 answers the other waiters and then sends the walk again with the kept waiters' accesses. The
 walk sent again starts with one kill counted, so one more kill makes it protected (see
