@@ -76,6 +76,7 @@ package zt_svadu_base;
     logic [PA_W-1:0] read_addr[CORES_MAX][1 << AXI_ID_W];
     longint unsigned reads_of[bit [PA_W-4:0]];
     longint unsigned last_read[bit [PA_W-4:0]];
+    longint unsigned beats_of[bit [PA_W-4:0]][$];
 
     zt_miss_rsp_t miss[CORES_MAX][2][DTLB_MQ_DEPTH];
     longint unsigned miss_cycle[CORES_MAX][2][DTLB_MQ_DEPTH];
@@ -199,6 +200,7 @@ package zt_svadu_base;
             close(c, atomic);
           end else begin
             reading[c][r.id] = 1'b0;
+            beats_of[read_addr[c][r.id][PA_W-1:3]].push_back(zt_cycle);
           end
         end
 
@@ -222,6 +224,14 @@ package zt_svadu_base;
 
     function longint unsigned read_count(logic [PA_W-1:0] pa);
       return reads_of.exists(pa[PA_W-1:3]) ? reads_of[pa[PA_W-1:3]] : 0;
+    endfunction
+
+    // Cycle of the first R beat of a read of a word at or after a cycle, 0 when none came
+    function longint unsigned first_beat(logic [PA_W-1:0] pa, longint unsigned since);
+      if (!beats_of.exists(pa[PA_W-1:3])) return 0;
+      foreach (beats_of[pa[PA_W-1:3]][i])
+        if (beats_of[pa[PA_W-1:3]][i] >= since) return beats_of[pa[PA_W-1:3]][i];
+      return 0;
     endfunction
 
     function bit idle(int unsigned core);
