@@ -34,4 +34,5 @@ dv/tb/tests/zt_dir_svadu.sv
 dv/tb/tests/zt_dir_svadu_cover.sv
 dv/tb/tests/zt_dir_svadu_faults.sv
 dv/tb/tests/zt_dir_svadu_spec.sv
+dv/tb/tests/zt_dir_rewalk.sv
 dv/tb/tb_cluster.sv
