@@ -19,9 +19,10 @@ module zt_itlb
     output zt_miss_rsp_t   itlb_ifu_miss_rsp,
 
     // L2 TLB
-    output zt_l2_req_t itlb_l2_req,
-    input  logic       l2_itlb_ready,
-    input  zt_l2_rsp_t l2_itlb_rsp,
+    output zt_l2_req_t                     itlb_l2_req,
+    input  logic                           l2_itlb_ready,
+    input  zt_l2_rsp_t                     l2_itlb_rsp,
+    output logic       [ITLB_MQ_DEPTH-1:0] itlb_l2_merge,
 
     // fences and status
     input  zt_l1_fence_t fence_itlb_req,
@@ -157,6 +158,7 @@ module zt_itlb
       .l2_req     (itlb_l2_req),
       .l2_ready   (l2_itlb_ready),
       .l2_rsp     (l2_itlb_rsp),
+      .l2_merge   (itlb_l2_merge),
       .rsp_fill   (rsp_fill),
       .miss_rsp   (itlb_ifu_miss_rsp),
       .idle       (itlb_idle),

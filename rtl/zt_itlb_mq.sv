@@ -27,10 +27,11 @@ module zt_itlb_mq
     input zt_fence_t fence,
 
     // L2 side
-    output zt_l2_req_t l2_req,
-    input  logic       l2_ready,
-    input  zt_l2_rsp_t l2_rsp,
-    output logic       rsp_fill,
+    output zt_l2_req_t                     l2_req,
+    input  logic                           l2_ready,
+    input  zt_l2_rsp_t                     l2_rsp,
+    output logic       [ITLB_MQ_DEPTH-1:0] l2_merge,
+    output logic                           rsp_fill,
 
     // miss responses and status
     output zt_miss_rsp_t miss_rsp,
@@ -89,6 +90,8 @@ module zt_itlb_mq
   logic drain_index;
   logic hint_drop;
   logic hint_drop_fault;
+  logic hint_redo;
+  logic [DEPTH-1:0] l2_merge_q;
   zt_miss_rsp_t miss_rsp_q;
   logic event_miss_q;
 
@@ -167,12 +170,21 @@ module zt_itlb_mq
         req_q.hint <= send_index && !hint_demand_q && !merge_entries[HINT];
         req_q.nofill <= nofill_q[send_index] || fence_covered[send_index];
       end
-    end else if (fence_covered[req_q.tag[0]]) begin
-      req_q.nofill <= 1'b1;
+    end else begin
+      if (fence_covered[req_q.tag[0]]) req_q.nofill <= 1'b1;
+      if (merge_entries[HINT]) req_q.hint <= 1'b0;
     end
   end
 
   assign l2_req = req_q;
+
+  // Tell the L2 of a fetch that merged into a hint it was already sent
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) l2_merge_q <= '0;
+    else l2_merge_q <= {merge_entries[HINT] && sent_q[HINT] && !hint_demand_q, 1'b0};
+  end
+
+  assign l2_merge = l2_merge_q;
 
   // Check each answered entry's own access against the returned leaf
   always_comb begin
@@ -193,8 +205,15 @@ module zt_itlb_mq
   assign rsp_fill = l2_rsp.valid && !l2_rsp.nofill && (l2_rsp.fault.exc == EXC_NONE) &&
       !(|(rsp_waiters & (nofill_q | fence_covered)));
 
+  // Send a merged hint again, as a demand miss, when it is answered with an A-clear fault that
+  // the fetch may clear. The L2 checks its waiters three cycles before the answer arrives here,
+  // so the notice of a merge in those cycles comes too late to keep the fetch there.
+  assign hint_redo = answered_q[HINT] && hint_demand_q &&
+      (answer_q[HINT].fault.reason == RSN_A_CLEAR) && (answer_q[HINT].fault.exc != EXC_ACCESS) &&
+      zt_update_on(ctx_q[HINT], key_q[HINT].virt, answer_q[HINT].fault.exc);
+
   // Return answered demand entries, drop answered hints nobody waits for
-  assign drain_ready = answered_q & {hint_demand_q, 1'b1};
+  assign drain_ready = answered_q & {hint_demand_q && !hint_redo, 1'b1};
   assign drain_found = |drain_ready;
   assign drain_index = !drain_ready[DEMAND];
   assign hint_drop = answered_q[HINT] && !hint_demand_q;
@@ -249,6 +268,10 @@ module zt_itlb_mq
       answered_q <= answered_q | (rsp_waiters & valid_q);
       if (merge_entries[HINT]) hint_demand_q <= 1'b1;
       if (req_load && send_found) sent_q[send_index] <= 1'b1;
+      if (hint_redo) begin
+        sent_q[HINT] <= 1'b0;
+        answered_q[HINT] <= 1'b0;
+      end
       if (drain_found) begin
         valid_q[drain_index] <= 1'b0;
         answered_q[drain_index] <= 1'b0;

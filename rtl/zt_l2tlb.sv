@@ -10,9 +10,10 @@ module zt_l2tlb
     input  zt_l2_req_t dtlb_l2_req,
     output logic       l2_dtlb_ready,
     output zt_l2_rsp_t l2_dtlb_rsp,
-    input  zt_l2_req_t itlb_l2_req,
-    output logic       l2_itlb_ready,
-    output zt_l2_rsp_t l2_itlb_rsp,
+    input  zt_l2_req_t                     itlb_l2_req,
+    output logic                           l2_itlb_ready,
+    output zt_l2_rsp_t                     l2_itlb_rsp,
+    input  logic       [ITLB_MQ_DEPTH-1:0] itlb_l2_merge,
 
     // prefetcher
     input  zt_pref_req_t   pref_l2_req,
@@ -332,6 +333,7 @@ module zt_l2tlb
       .lookup_priv_l0   (op_l0.priv),
       .lookup_nonspec_l0(op_l0.nonspec),
       .lookup_hint_l0   (op_l0.hint),
+      .merge_itlb       (itlb_l2_merge),
       .fill_l2          (op_l2.valid && op_l2.kind == L2OP_FILL),
       .fill_id_l2       (op_l2.mshr),
       .keep_dtlb_l3     (keep_dtlb_l3),

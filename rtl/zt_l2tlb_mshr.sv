@@ -38,6 +38,9 @@ module zt_l2tlb_mshr
     input logic       lookup_nonspec_l0,
     input logic       lookup_hint_l0,
 
+    // ITLB tags whose hint now has a fetch waiting
+    input logic [ITLB_MQ_DEPTH-1:0] merge_itlb,
+
     // waiters a fill keeps, checked at L2
     input  logic                     fill_l2,
     input  zt_mshr_id_t              fill_id_l2,
@@ -294,6 +297,11 @@ module zt_l2tlb_mshr
         waiter_dtlb_q[lookup_tag_l0] <=
             '{lookup_access_l0, lookup_priv_l0, lookup_nonspec_l0, lookup_hint_l0};
       end
+    end
+
+    // Take a hint that a fetch merged into as that fetch
+    for (int tag = 0; tag < ITLB_MQ_DEPTH; tag++) begin
+      if (merge_itlb[tag]) waiter_itlb_q[tag].hint <= 1'b0;
     end
   end
 

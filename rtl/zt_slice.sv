@@ -62,6 +62,7 @@ module zt_slice
   zt_l2_req_t itlb_l2_req;
   logic l2_itlb_ready;
   zt_l2_rsp_t l2_itlb_rsp;
+  logic [ITLB_MQ_DEPTH-1:0] itlb_l2_merge;
 
   // L2 to walker
   zt_walk_req_t l2_ptw_req;
@@ -162,6 +163,7 @@ module zt_slice
       .itlb_l2_req      (itlb_l2_req),
       .l2_itlb_ready    (l2_itlb_ready),
       .l2_itlb_rsp      (l2_itlb_rsp),
+      .itlb_l2_merge    (itlb_l2_merge),
       .fence_itlb_req   (fence_l1_req),
       .itlb_idle        (itlb_idle),
       .itlb_event_miss  (itlb_event_miss)
@@ -176,6 +178,7 @@ module zt_slice
       .itlb_l2_req      (itlb_l2_req),
       .l2_itlb_ready    (l2_itlb_ready),
       .l2_itlb_rsp      (l2_itlb_rsp),
+      .itlb_l2_merge    (itlb_l2_merge),
       .pref_l2_req      (pref_l2_req),
       .l2_pref_ready    (l2_pref_ready),
       .l2_pref_train    (l2_pref_train),

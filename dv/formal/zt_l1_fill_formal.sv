@@ -91,6 +91,7 @@ module zt_l1_fill_formal
       .l2_req     (itlb_l2_req),
       .l2_ready   (l2_itlb_ready),
       .l2_rsp     (l2_itlb_rsp),
+      .l2_merge   (),
       .rsp_fill   (itlb_fill),
       .miss_rsp   (itlb_miss_rsp),
       .idle       (itlb_idle),

@@ -38,6 +38,7 @@ module zt_l2_mark_formal
       .itlb_l2_req      (itlb_l2_req),
       .l2_itlb_ready    (l2_itlb_ready),
       .l2_itlb_rsp      (l2_itlb_rsp),
+      .itlb_l2_merge    ('0),
       .pref_l2_req      (pref_l2_req),
       .l2_pref_ready    (l2_pref_ready),
       .l2_pref_train    (l2_pref_train),
