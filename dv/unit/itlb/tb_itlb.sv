@@ -24,6 +24,7 @@ module tb_itlb
   zt_l2_req_t l2_req;
   logic l2_ready;
   zt_l2_rsp_t l2_rsp;
+  logic [DEPTH-1:0] l2_merge;
   zt_l1_fence_t fence;
   logic idle;
   logic event_miss;
@@ -44,6 +45,7 @@ module tb_itlb
       .itlb_l2_req      (l2_req),
       .l2_itlb_ready    (l2_ready),
       .l2_itlb_rsp      (l2_rsp),
+      .itlb_l2_merge    (l2_merge),
       .fence_itlb_req   (fence),
       .itlb_idle        (idle),
       .itlb_event_miss  (event_miss)
@@ -78,6 +80,7 @@ module tb_itlb
   int unsigned miss_responses = 0;
   int unsigned events = 0;
   int unsigned hint_requests = 0;
+  int unsigned merge_notices = 0;
   bit random_adue = 1'b0;
   zt_vpn_t hint_vpn;
   int unsigned kinds[4];
@@ -240,6 +243,10 @@ module tb_itlb
         hint_requests++;
         hint_vpn = l2_req.vpn;
       end
+    end
+    if (l2_merge != '0) begin
+      merge_notices++;
+      if (l2_merge != DEPTH'(2)) fail($sformatf("merge notice for tags %b", l2_merge));
     end
     if (fence.start) begin
       fence_epoch++;

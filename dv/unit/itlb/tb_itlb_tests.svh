@@ -510,8 +510,107 @@
     $display("nofill: a held page was left out as an answer that the L1 dropped arrived");
   endtask
 
+  // A fetch merged into a sent hint is told to the L2. An A-clear answer that the L2 decided
+  // before the notice reached it sends the entry again as a demand miss with update on, and is
+  // returned to the fetch with update off.
+  task automatic hint_merge_late(input bit adue);
+    logic [VA_W-1:0] va;
+    int index;
+    int unsigned notices;
+    int unsigned responses;
+    zt_l2_rsp_t r;
+    ctx.menv_adue = adue;
+    va = find_code(adue ? zt_vpn_t'(38'h10100) : zt_vpn_t'(38'h14100), 1'b1);
+    fetch(va);
+    drain(100);
+    l2_auto = 1'b0;
+    l2_ready_pct = 100;
+    fetch(va + 64'hfe0);
+    ticks(4);
+    if (find_l2(3'd1) < 0 || !l2_queue[find_l2(3'd1)].req.hint) fail("no hint request");
+    notices = merge_notices;
+    fetch(va + 64'h1010);
+    expect_kind(0, RSP_MISS, "fetch of the hinted page");
+    if (last_rsp[0].tag != 3'd1) fail("fetch did not merge into the hint");
+    ticks(3);
+    if (merge_notices != notices + 1) fail("merge into a sent hint not told to the L2");
+
+    // answer the hint with the end of its walk at a leaf with A clear
+    index = find_l2(3'd1);
+    r = build_rsp(index, 1'b0);
+    r.fault = '0;
+    r.fault.exc = EXC_PAGE;
+    r.fault.reason = RSN_A_CLEAR;
+    if (!adue) foreach (waiters[1][i]) waiters[1][i] = '{tag: 3'd1, fault: r.fault, default: '0};
+    l2_rsp = r;
+    l2_queue.delete(index);
+    l2_responses++;
+    responses = miss_responses;
+    ticks(8);
+    if (adue) begin
+      if (miss_responses != responses) fail("A-clear answer of the hint returned to the fetch");
+      index = find_l2(3'd1);
+      if (index < 0) fail("merged hint not sent again after an A-clear answer");
+      else if (l2_queue[index].req.hint) fail("merged hint sent again as a hint");
+      if (merge_notices != notices + 1) fail("second merge notice for one fetch");
+    end else if (miss_responses != responses + 1) begin
+      fail("A-clear answer with update off not returned to the fetch");
+    end
+    l2_auto = 1'b1;
+    drain(100);
+    if (adue) begin
+      fetch(va + 64'h1000);
+      expect_kind(0, RSP_HIT, "hinted page after the walk sent again");
+    end
+    ctx.menv_adue = 1'b0;
+    ticks(2);
+    $display("hint_merge_late: update %0s, merged hint answered A clear %0s", adue ? "on" : "off",
+             adue ? "was sent again" : "faulted the fetch");
+  endtask
+
+  // A fetch that merges while the hint waits at the L2 port turns the request into a demand one
+  task automatic hint_merge_unsent();
+    logic [VA_W-1:0] va;
+    int index;
+    int unsigned notices;
+    ctx.menv_adue = 1'b1;
+    va = find_code(zt_vpn_t'(38'h18100), 1'b1);
+    fetch(va);
+    drain(100);
+    l2_auto = 1'b0;
+    l2_ready_pct = 0;
+    fetch(va + 64'hfe0);
+    ticks(4);
+    if (!l2_req.valid || !l2_req.hint) fail("hint not waiting at the L2 port");
+    notices = merge_notices;
+    fetch(va + 64'h1010);
+    expect_kind(0, RSP_MISS, "fetch of the hinted page");
+    if (last_rsp[0].tag != 3'd1) fail("fetch did not merge into the hint");
+    ticks(2);
+    if (l2_req.hint) fail("waiting hint request kept its hint flag after a merge");
+    l2_ready_pct = 100;
+    ticks(3);
+    index = find_l2(3'd1);
+    if (index < 0) fail("merged hint request not taken");
+    else if (l2_queue[index].req.hint) fail("merged hint request taken as a hint");
+    if (merge_notices != notices + 1) fail("merge into a sent hint not told to the L2");
+    l2_auto = 1'b1;
+    l2_ready_pct = 80;
+    drain(100);
+    ctx.menv_adue = 1'b0;
+    ticks(2);
+    $display("hint_merge_unsent: a waiting hint request was sent as a demand miss");
+  endtask
+
+  task automatic test_hint_merge_late();
+    hint_merge_late(1'b1);
+    hint_merge_late(1'b0);
+    hint_merge_unsent();
+  endtask
+
   task automatic run_test(input string name);
     case (name)
+      "hint_merge_late": test_hint_merge_late();
       "hint": test_hint();
       "hint_fault": test_hint_fault();
       "hint_merge": test_hint_merge();

@@ -26,6 +26,7 @@ module tb_l2tlb
   zt_l2_req_t itlb_l2_req;
   logic l2_itlb_ready;
   zt_l2_rsp_t l2_itlb_rsp;
+  logic [ITLB_MQ_DEPTH-1:0] itlb_l2_merge = '0;
   zt_pref_req_t pref_l2_req;
   logic l2_pref_ready;
   zt_pref_train_t l2_pref_train;
@@ -2328,6 +2329,87 @@ module tb_l2tlb
     if (a_clear.exists(key)) fail("adue_hint_late: A never set");
   endtask
 
+  // Tell the L2 that a fetch merged into the hint of an ITLB tag
+  task automatic merge_hint(input int tag);
+    @(negedge clk);
+    itlb_l2_merge[tag] = 1'b1;
+    outstanding[1][tag].hint = 1'b0;
+    @(negedge clk);
+    itlb_l2_merge = '0;
+  endtask
+
+  // Merge a fetch into a hint of a page with A clear, merge_wait cycles after the hint's walk
+  // started, or one cycle after the L2 took the hint for a negative merge_wait
+  task automatic hint_merge_at(input int set, input int merge_wait, input bit fence_after);
+    zt_vpn_t vpn;
+    longint unsigned key;
+    int unsigned walks_before;
+    int unsigned first;
+    string when;
+    string fence_text;
+    when = (merge_wait < 0) ? "one cycle after the L2 took the hint" :
+        $sformatf("%0d cycles after the hint walk started", merge_wait);
+    fence_text = fence_after ? ", then a covering fence" : "";
+    $display("adue_hint_merge: fetch merged %s%s", when, fence_text);
+    vpn = vpn_of(set, 801);
+    key = page_key(CTX_ADUE, vpn);
+    clear_a(key);
+    set_walk_delay(40, 30);
+    walks_before = walk_count;
+    first = walk_log.size();
+    send(1, 1, CTX_ADUE, vpn, ACC_FETCH, 1'b0, 1'b1);
+    if (merge_wait < 0) begin
+      while (outstanding[1][1].accept == 0) @(posedge clk);
+    end else begin
+      while (walk_log.size() == first) @(posedge clk);
+      wait_cycles(merge_wait);
+    end
+    merge_hint(1);
+    if (fence_after) fence_op(L2F_START, sfence(1'b0, '0, 1'b1, ctx_table[CTX_ADUE].satp.asid));
+    wait_quiet();
+    restore_walk_delay();
+    if (walk_count != walks_before + 2) fail("adue_hint_merge: expected the walk and one resend");
+    if (walk_log.size() >= first + 2) begin
+      if (walk_log[first].access != '0) fail("adue_hint_merge: hint walk with an access");
+      if (!walk_log[first+1].resent ||
+          walk_log[first+1].access != zt_access_one(ACC_FETCH, PRIV_S, 1'b1))
+        fail("adue_hint_merge: second walk not resent for the fetch");
+      if (fence_after && !walk_log[first+1].nofill)
+        fail("adue_hint_merge: resend after a covering fence not marked nofill");
+    end
+    if (last_rsp[1][1].waiters != 8'b0000_0010 || l1_answer(1, 1).fault.exc != EXC_NONE)
+      fail("adue_hint_merge: merged fetch not answered with the page");
+    if (fence_after && !last_rsp[1][1].nofill) fail("adue_hint_merge: covered answer without nofill");
+    if (a_clear.exists(key)) fail("adue_hint_merge: A never set");
+  endtask
+
+  task automatic test_adue_hint_merge();
+    zt_vpn_t vpn;
+    int unsigned walks_before;
+    hint_merge_at(72, -1, 1'b0);
+    hint_merge_at(73, 5, 1'b0);
+    hint_merge_at(74, 25, 1'b0);
+    hint_merge_at(75, 25, 1'b1);
+
+    $display("adue_hint_merge: a notice after the answer leaves the next hint of the tag alone");
+    vpn = vpn_of(76, 801);
+    clear_a(page_key(CTX_ADUE, vpn));
+    send(1, 1, CTX_ADUE, vpn, ACC_FETCH, 1'b0, 1'b1);
+    while (busy[1][1]) @(posedge clk);
+    @(negedge clk);
+    itlb_l2_merge[1] = 1'b1;
+    @(negedge clk);
+    itlb_l2_merge = '0;
+    vpn = vpn_of(77, 801);
+    clear_a(page_key(CTX_ADUE, vpn));
+    walks_before = walk_count;
+    send(1, 1, CTX_ADUE, vpn, ACC_FETCH, 1'b0, 1'b1);
+    wait_quiet();
+    if (walk_count != walks_before + 1) fail("adue_hint_merge: a later hint was walked again");
+    if (last_rsp[1][1].fault.reason != RSN_A_CLEAR)
+      fail("adue_hint_merge: a later hint not answered with the A-clear fault");
+  endtask
+
   task automatic test_adue_fence_resend();
     zt_vpn_t vpn;
     longint unsigned key;
@@ -2611,6 +2693,7 @@ module tb_l2tlb
       "adue_promote": test_adue_promote();
       "adue_promote_late": test_adue_promote_late();
       "adue_hint_late": test_adue_hint_late();
+      "adue_hint_merge": test_adue_hint_merge();
       "adue_fence_resend": test_adue_fence_resend();
       "adue_hit_d_clear": test_adue_hit_d_clear();
       "adue_sum_merge": test_adue_sum_merge();
