@@ -1257,6 +1257,29 @@ fetch that waits on an ITLB hint whose walk met such a leaf, get the translation
 from a walk sent again for them. The end of a walk with an empty set is not a fault that applies to
 every access.
 
+A fetch that merges into the ITLB's hint entry takes the hint's tag and sends no request of its
+own, so the ITLB tells the L2 of it. When the merge comes after the hint's request has left the
+miss queue, the ITLB raises the bit of the hint's tag in the signal below, and the L2 takes the
+waiter of that tag as the fetch from then on. A request that still waits at the L2 port loses its
+``hint`` flag instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``itlb_l2_merge`` [1:0]
+     - ITLB to L2
+     - One bit per ITLB miss-queue tag. The bit of the hint's tag is 1 for one cycle, in the
+       cycle of the fetch's ``RSP_MISS``.
+
+The L2 checks the waiters of a walk result two cycles before its answer reaches the ITLB, so a
+fetch that merges in the last three cycles before the answer is not kept. The ITLB therefore sends
+a merged hint that is answered with ``RSN_A_CLEAR`` in a stage with update on again, as a demand
+miss. That request takes a walk of its own and counts as an L2 demand miss.
+
 Failed updates
 ~~~~~~~~~~~~~~
 
@@ -2466,6 +2489,9 @@ Where requests meet
    * - A demand miss that promotes a prefetch walk, or a fetch that merges into an ITLB hint,
        after the walk decoded a leaf that needs an update
      - The miss gets the translation from a walk sent again (see `Late waiters`_).
+   * - A fetch that merges into an ITLB hint in the three cycles before the hint's answer
+     - The L2 has not kept the fetch. An ``RSN_A_CLEAR`` answer in a stage with update on sends the
+       entry again as a demand miss, and the fetch gets the translation from that walk.
    * - A fence that kills a walk with an atomic out
      - The atomic finishes, and the walk restarts from its root once its R and B are in and reads
        the PTE again. Bits that the atomic wrote stay set, as the privileged architecture allows.

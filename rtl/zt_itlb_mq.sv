@@ -206,8 +206,8 @@ module zt_itlb_mq
       !(|(rsp_waiters & (nofill_q | fence_covered)));
 
   // Send a merged hint again, as a demand miss, when it is answered with an A-clear fault that
-  // the fetch may clear. The L2 checks its waiters three cycles before the answer arrives here,
-  // so the notice of a merge in those cycles comes too late to keep the fetch there.
+  // the fetch may clear. The L2 checks its waiters two cycles before the answer arrives here, so
+  // it does not keep a fetch that merged in the last three cycles.
   assign hint_redo = answered_q[HINT] && hint_demand_q &&
       (answer_q[HINT].fault.reason == RSN_A_CLEAR) && (answer_q[HINT].fault.exc != EXC_ACCESS) &&
       zt_update_on(ctx_q[HINT], key_q[HINT].virt, answer_q[HINT].fault.exc);
