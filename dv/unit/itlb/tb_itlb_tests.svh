@@ -602,10 +602,81 @@
     $display("hint_merge_unsent: a waiting hint request was sent as a demand miss");
   endtask
 
+  // A fetch in the cycle of the hint's answer takes the demand entry, and the A-clear answer
+  // drops the hint without a miss response
+  task automatic hint_merge_answer_cycle();
+    logic [VA_W-1:0] va;
+    int index;
+    int unsigned responses;
+    zt_l2_rsp_t r;
+    ctx.menv_adue = 1'b1;
+    va = find_code(zt_vpn_t'(38'h1c100), 1'b1);
+    fetch(va);
+    drain(100);
+    l2_auto = 1'b0;
+    l2_ready_pct = 100;
+    fetch(va + 64'hfe0);
+    ticks(4);
+    index = find_l2(3'd1);
+    if (index < 0) fail("no hint request");
+    r = build_rsp(index, 1'b0);
+    r.fault = '0;
+    r.fault.exc = EXC_PAGE;
+    r.fault.reason = RSN_A_CLEAR;
+    l2_rsp = r;
+    l2_queue.delete(index);
+    l2_responses++;
+    responses = miss_responses;
+    fetch(va + 64'h1010);
+    expect_kind(0, RSP_MISS, "fetch of the hinted page in the cycle of the hint's answer");
+    if (last_rsp[0].tag != 3'd0) fail("fetch merged into a hint in the cycle of its answer");
+    ticks(4);
+    if (miss_responses != responses) fail("miss response in the cycle after the hint's answer");
+    if (find_l2(3'd0) < 0) fail("fetch in the cycle of the hint's answer not sent to the L2");
+    l2_auto = 1'b1;
+    drain(100);
+    ctx.menv_adue = 1'b0;
+    ticks(2);
+    $display("hint_merge_late: a fetch in the cycle of the hint's answer took the demand entry");
+  endtask
+
+  // A fence that covers a sent hint closes it, so a later fetch of the page takes the demand
+  // entry and no merge is told to the L2
+  task automatic hint_merge_after_fence();
+    logic [VA_W-1:0] va;
+    int unsigned notices;
+    ctx.menv_adue = 1'b1;
+    va = find_code(zt_vpn_t'(38'h20100), 1'b1);
+    fetch(va);
+    drain(100);
+    l2_auto = 1'b0;
+    l2_ready_pct = 100;
+    fetch(va + 64'hfe0);
+    ticks(4);
+    if (find_l2(3'd1) < 0) fail("no hint request");
+    notices = merge_notices;
+    fence.inval = 1'b1;
+    fence.start = 1'b1;
+    fence.fence.kind = FENCE_SFENCE_VMA;
+    tick();
+    fetch(va + 64'h1010);
+    expect_kind(0, RSP_MISS, "fetch of the hinted page after a fence");
+    if (last_rsp[0].tag != 3'd0) fail("fetch merged into a hint that a fence covered");
+    ticks(3);
+    if (merge_notices != notices) fail("merge notice for a hint that a fence covered");
+    l2_auto = 1'b1;
+    drain(100);
+    ctx.menv_adue = 1'b0;
+    ticks(2);
+    $display("hint_merge_late: a fetch after a fence that covered the hint took the demand entry");
+  endtask
+
   task automatic test_hint_merge_late();
     hint_merge_late(1'b1);
     hint_merge_late(1'b0);
     hint_merge_unsent();
+    hint_merge_answer_cycle();
+    hint_merge_after_fence();
   endtask
 
   task automatic run_test(input string name);
