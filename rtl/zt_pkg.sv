@@ -301,7 +301,7 @@ package zt_pkg;
     logic useless;
   } zt_pref_train_t;
 
-  // Walks
+  // Walks; a walk sent again (resent) counts one kill and ignores every walk-cache hit
   typedef struct packed {
     logic valid;
     zt_mshr_id_t mshr;
@@ -324,6 +324,7 @@ package zt_pkg;
 
   // A waiter whose access is in the set of an update failure takes that failure's fault.
   // final_gpa_fault is as in the L2 answer.
+  // cached marks a walk that a walk-cache hit took part in.
   typedef struct packed {
     logic valid;
     zt_mshr_id_t mshr;
@@ -333,6 +334,7 @@ package zt_pkg;
     logic final_gpa_fault;
     logic nofill;
     zt_update_failures_t update_failures;
+    logic cached;
   } zt_walk_rsp_t;
 
   // Fences

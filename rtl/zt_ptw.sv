@@ -202,6 +202,7 @@ module zt_ptw
     end
     alloc_walk.killed = req_killed;
     alloc_walk.drop = req_killed && req_prefetch;
+    alloc_walk.uncached = l2_ptw_req.resent;
     alloc_walk = restart_walk(alloc_walk);
     if (!paged(walk_mode(alloc_walk)) || (req_nested && !paged(l2_ptw_req.ctx.vsatp.mode))) begin
       alloc_walk = finish_fault(alloc_walk, EXC_ACCESS, RSN_NONE);
@@ -468,6 +469,7 @@ module zt_ptw
         (rsp_walk.fault.exc != EXC_NONE);
     rsp_d.nofill = rsp_walk.nofill || rsp_walk.killed || kill_hit[rsp_index];
     rsp_d.update_failures = rsp_drop ? '0 : rsp_walk.update_failures;
+    rsp_d.cached = !rsp_drop && rsp_walk.cache_used;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -40,7 +40,8 @@ package zt_ptw_pkg;
   } walk_stage_e;
 
   // lookup: the next step looks up the walk caches; otherwise addr holds the next PTE address.
-  // cache_used: a walk-cache hit took part; uncached: the walk ignores walk-cache hits.
+  // cache_used: a walk-cache hit took part; uncached: the walk ignores walk-cache hits, also
+  // after a restart.
   // pte holds a leaf between its read and its update, decided marks it as decided, and
   // g_write walks the G stage for the implicit write of the VS leaf, ignoring leaf hits.
   // The kept G leaf is the last one that translated a VS table page (gleaf_valid when it was
@@ -296,14 +297,14 @@ package zt_ptw_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Restart from the top, dropping what the walk has seen. The first step looks up the walk
-  // caches: the first-stage cache, or the G-stage caches when vsatp is Bare.
+  // caches: the first-stage cache, or the G-stage caches when vsatp is Bare. A walk that ignores
+  // cache hits still ignores them after a kill, so that a walk sent again never has one.
   function automatic walk_ctx_t restart_walk(input walk_ctx_t walk);
     walk_ctx_t next;
     next = walk;
     next.state = CTX_STEP;
     next.lookup = 1'b1;
     next.cache_used = 1'b0;
-    next.uncached = 1'b0;
     next.glob = 1'b0;
     next.restart = 1'b0;
     next.decided = 1'b0;

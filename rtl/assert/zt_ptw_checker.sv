@@ -393,6 +393,12 @@ module zt_ptw_checker
                          (kills_q[i] > 2'(resent_q[i]))) |-> ctx_q[i].killed)
     else $error("walk context %0d covered by a kill without its mark", i);
 
+    // A walk sent again ignores every walk-cache hit, also after a kill
+    a_resent_uncached :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        !ctx_idle[i] && resent_q[i] |-> ctx_q[i].uncached && !ctx_q[i].cache_used)
+    else $error("walk context %0d sent again used a walk-cache hit", i);
+
     a_ctx_walk_open :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         !ctx_idle[i] |-> walk_open_q[ctx_q[i].mshr])

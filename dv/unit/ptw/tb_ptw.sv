@@ -275,6 +275,7 @@ module tb_ptw;
   bit id_atomic_r[8];
   bit id_atomic_b[8];
   zt_walk_rsp_t last_rsp[MSHR_COUNT];
+  zt_walk_rsp_t latest_rsp;
   zt_access_set_t send_access;
   bit send_resent;
   zt_access_set_t promote_access;
@@ -930,6 +931,7 @@ module tb_ptw;
     end
     track[rsp.mshr].active = 0;
     last_rsp[rsp.mshr] = rsp;
+    latest_rsp = rsp;
     check_update(rsp);
     walks_done++;
     if (!t.req.ctx.menv_adue && (rsp.update_failures !== '0)) begin
@@ -2726,6 +2728,59 @@ module tb_ptw;
     walk_reads("refilled pointer", ctx, vpn, 1'b0, 1);
 
     if (reason_seen[RSN_NONE] != 3) fail("expected three translations");
+  endtask
+
+  // Walk a page cold, warm and sent again, and check the reads and the cache-hit flag of each.
+  // A cold nested walk already hits the G-stage caches for the later VS tables.
+  task automatic cached_walks(input string label, input zt_ctx_t ctx, input zt_vpn_t vpn,
+                              input bit virt, input int cold, input int warm, input int full);
+    walk_reads({label, " cold"}, ctx, vpn, virt, cold);
+    if (latest_rsp.cached != (cold != full)) fail({label, ": wrong cache-hit flag on the cold walk"});
+    walk_reads({label, " warm"}, ctx, vpn, virt, warm);
+    if (!latest_rsp.cached) fail({label, ": warm walk reports no cache hit"});
+    send_resent = 1;
+    walk_reads({label, " sent again"}, ctx, vpn, virt, full);
+    send_resent = 0;
+    if (latest_rsp.cached) fail({label, ": walk sent again reports a cache hit"});
+  endtask
+
+  // A walk sent again reads every level, and a fault that a cache hit led to is walked again
+  // and reported without the flag
+  task automatic test_resent_uncached();
+    zt_ppn_t root;
+    zt_ppn_t g_root;
+    zt_ppn_t vs_root;
+    zt_vpn_t vpn;
+    zt_vpn_t near;
+    zt_ctx_t ctx;
+    root = tables.new_table();
+    vpn = tables.random_vpn(MODE_SV39);
+    near = vpn;
+    near[8:0] = ~vpn[8:0];
+    void'(tables.map_page(root, MODE_SV39, vpn, 0, tables.make_pte(44'h8434, PTE_RWXAD, 2'd0)));
+    ctx = tables.make_ctx(MODE_SV39, root, 16'h0e3, 1'b1);
+    cached_walks("Sv39", ctx, vpn, 1'b0, 3, 1, 3);
+    walk_reads("unmapped neighbour", ctx, near, 1'b0, 4);
+    if (latest_rsp.cached || latest_rsp.fault.reason != RSN_INVALID)
+      fail("fault walked again reports a cache hit");
+
+    g_root = new_root(KIND_G);
+    vs_root = tables.new_guest_table(g_root, MODE_SV39);
+    vpn = tables.random_vpn(MODE_SV39);
+    if (!tables.vs_map_page(vs_root, MODE_SV39, vpn, 0,
+                            tables.make_pte(zt_ppn_t'(32'h0034_5678), PTE_RWXAD, 2'd0), g_root,
+                            MODE_SV39))
+      fail("nested page not mapped");
+    void'(tables.map_page(g_root, MODE_SV39, zt_vpn_t'(32'h0034_5678), 0,
+                          tables.make_pte(44'h9876, PTE_RWXAD | PTE_U, 2'd0), 1));
+    ctx = '0;
+    ctx.vsatp.mode = MODE_SV39;
+    ctx.vsatp.asid = 16'ha3;
+    ctx.vsatp.ppn = vs_root;
+    ctx.hgatp.mode = MODE_SV39;
+    ctx.hgatp.vmid = 14'h13;
+    ctx.hgatp.ppn = g_root;
+    cached_walks("Sv39 over Sv39x4", ctx, vpn, 1'b1, 11, 1, 15);
   endtask
 
   // A fence at every cycle of a walk while software moves a pointer: a killed walk must not
@@ -5036,6 +5091,7 @@ module tb_ptw;
       "fence_cache": test_fence_cache();
       "kill_fill": test_kill_fill();
       "stale_retry": test_stale_retry();
+      "resent_uncached": test_resent_uncached();
       "restart_sweep": test_restart_sweep();
       "pmp_kill": test_pmp_kill();
       "napot": test_napot();
