@@ -139,6 +139,7 @@ module zt_l2tlb
   logic [ITLB_MQ_DEPTH-1:0] keep_itlb_l3;
   logic [L2_MSHRS-1:0] mshr_late_a;
   logic [L2_MSHRS-1:0] mshr_late_d;
+  zt_access_set_t [L2_MSHRS-1:0] mshr_stale;
   logic retire_l3;
   logic [L2_MSHRS-1:0] release_l3;
   logic [L2_MSHRS-1:0] mshr_releasable;
@@ -334,6 +335,7 @@ module zt_l2tlb
       .lookup_nonspec_l0(op_l0.nonspec),
       .lookup_hint_l0   (op_l0.hint),
       .merge_itlb       (itlb_l2_merge),
+      .lookup_ctx_l0    (op_l0.ctx),
       .fill_l2          (op_l2.valid && op_l2.kind == L2OP_FILL),
       .fill_id_l2       (op_l2.mshr),
       .keep_dtlb_l3     (keep_dtlb_l3),
@@ -371,6 +373,7 @@ module zt_l2tlb
       .mshr_result      (mshr_result),
       .mshr_late_a      (mshr_late_a),
       .mshr_late_d      (mshr_late_d),
+      .mshr_stale       (mshr_stale),
       .free_count       (free_count),
       .pref_count       (pref_count),
       .l2_ptw_req       (l2_ptw_req),
@@ -423,6 +426,7 @@ module zt_l2tlb
       .mshr_releasable(mshr_releasable),
       .mshr_late_a    (mshr_late_a),
       .mshr_late_d    (mshr_late_d),
+      .mshr_stale     (mshr_stale),
       .keep_dtlb_l3   (keep_dtlb_l3),
       .keep_itlb_l3   (keep_itlb_l3),
       .nofill_l3      (nofill_l3),

@@ -36,6 +36,7 @@ module zt_l2tlb_l3
     input logic         [L2_MSHRS-1:0]                    mshr_releasable,
     input logic         [L2_MSHRS-1:0]                    mshr_late_a,
     input logic         [L2_MSHRS-1:0]                    mshr_late_d,
+    input zt_access_set_t [L2_MSHRS-1:0]                    mshr_stale,
     input logic         [DTLB_MQ_DEPTH-1:0]               keep_dtlb_l3,
     input logic         [ITLB_MQ_DEPTH-1:0]               keep_itlb_l3,
 
@@ -164,10 +165,13 @@ module zt_l2tlb_l3
     end
     fill_result_l3 = mshr_result[op_l3.mshr];
 
-    // A lookup whose access may set a bit that an answered result lacks walks again in an
-    // MSHR of its own, and the answered MSHR takes no more merges
+    // A lookup whose access may set a bit that an answered result lacks, or may fail on a
+    // result that a walk-cache hit took part in, walks again in an MSHR of its own, and the
+    // answered MSHR takes no more merges
     late_keep_l3 = mshr_answered[merge_id_l3] && !op_l3.hint && (mshr_late_a[merge_id_l3] ||
         ((op_l3.access == ACC_STORE) && op_l3.nonspec && mshr_late_d[merge_id_l3]));
+    late_keep_l3 |= mshr_answered[merge_id_l3] && !op_l3.hint &&
+        zt_access_in(mshr_stale[merge_id_l3], op_l3.access, op_l3.priv, op_l3.nonspec);
     access_l3 = '0;
     if (op_l3.kind == L2OP_LOOKUP && !op_l3.hint) begin
       access_l3 = zt_access_one(op_l3.access, op_l3.priv, op_l3.nonspec);

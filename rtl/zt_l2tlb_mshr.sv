@@ -37,6 +37,9 @@ module zt_l2tlb_mshr
     input zt_priv_e   lookup_priv_l0,
     input logic       lookup_nonspec_l0,
     input logic       lookup_hint_l0,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input zt_ctx_t    lookup_ctx_l0,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // ITLB tags whose hint now has a fetch waiting
     input logic [ITLB_MQ_DEPTH-1:0] merge_itlb,
@@ -89,6 +92,7 @@ module zt_l2tlb_mshr
     output zt_walk_rsp_t [          L2_MSHRS-1:0]                    mshr_result,
     output logic         [          L2_MSHRS-1:0]                    mshr_late_a,
     output logic         [          L2_MSHRS-1:0]                    mshr_late_d,
+    output zt_access_set_t [        L2_MSHRS-1:0]                    mshr_stale,
     output logic         [$clog2(L2_MSHRS+1)-1:0]                    free_count,
     output logic         [$clog2(L2_MSHRS+1)-1:0]                    pref_count,
 
@@ -135,6 +139,18 @@ module zt_l2tlb_mshr
 
   waiter_t [DTLB_MQ_DEPTH-1:0] waiter_dtlb_q;
   waiter_t [ITLB_MQ_DEPTH-1:0] waiter_itlb_q;
+
+  // SUM and MXR of every L1 tag's lookup, which differ between waiters with update off
+  typedef struct packed {
+    logic sum;
+    logic mxr;
+    logic vsum;
+    logic vmxr;
+  } view_t;
+
+  view_t [DTLB_MQ_DEPTH-1:0] view_dtlb_q;
+  view_t [ITLB_MQ_DEPTH-1:0] view_itlb_q;
+
   zt_access_set_t resend_access;
   logic [DTLB_MQ_DEPTH-1:0] keep_dtlb_d;
   logic [ITLB_MQ_DEPTH-1:0] keep_itlb_d;
@@ -146,6 +162,7 @@ module zt_l2tlb_mshr
   logic [L2_MSHRS-1:0] s1_bare_q;
   logic [L2_MSHRS-1:0] g_bare_q;
   zt_walk_rsp_t [L2_MSHRS-1:0] result_data_q;
+  zt_access_set_t [L2_MSHRS-1:0] stale_q;
 
   // Fill queue of MSHR indexes
   zt_mshr_id_t [L2_MSHRS-1:0] fifo_q;
@@ -251,6 +268,51 @@ module zt_l2tlb_mshr
     end
     return {a_clear, d_clear};
   endfunction
+
+  // Keep a waiter whose own check of a result fails when a walk-cache hit took part, to walk
+  // again without the walk caches
+  function automatic logic stale_waiter(input zt_walk_rsp_t result, input logic virt,
+                                        input zt_ctx_t ctx, input view_t view,
+                                        input waiter_t waiter);
+    zt_l2_rsp_t rsp;
+    zt_ctx_t own;
+    zt_mq_answer_t answer;
+    rsp = '0;
+    rsp.entry = result.entry;
+    rsp.gpa = result.gpa;
+    rsp.fault = result.fault;
+    rsp.update_failures = result.update_failures;
+    own = ctx;
+    {own.sum, own.mxr, own.vsum, own.vmxr} = view;
+    answer = zt_mq_answer(rsp, result.entry.tag.vpn, virt, waiter.access, waiter.priv,
+                          waiter.nonspec, own);
+    return result.cached && !waiter.hint && (answer.fault.exc != EXC_NONE);
+  endfunction
+
+  // Accesses that stale_waiter keeps. With update off SUM and MXR are taken as 0, which keeps
+  // every access that may fail under some waiter's context.
+  function automatic zt_access_set_t stale_accesses(input zt_walk_rsp_t result, input logic virt,
+                                                    input zt_ctx_t ctx);
+    zt_access_set_t set;
+    view_t view;
+    set = '0;
+    view = ctx.menv_adue ? '{ctx.sum, ctx.mxr, ctx.vsum, ctx.vmxr} : '0;
+    // kinds 0 to 3 are those of zt_access_e with a speculative store, and kind 4 is a
+    // non-speculative store
+    for (int kind = 0; kind < 5; kind++) begin
+      for (int mode = 0; mode < 2; mode++) begin
+        waiter_t waiter;
+        waiter.access = (kind == 4) ? ACC_STORE : zt_access_e'(kind);
+        waiter.priv = (mode == 1) ? PRIV_S : PRIV_U;
+        waiter.nonspec = (kind == 4);
+        waiter.hint = 1'b0;
+        if (stale_waiter(result, virt, ctx, view, waiter)) begin
+          set |= zt_access_one(waiter.access, waiter.priv, waiter.nonspec);
+        end
+      end
+    end
+    return set;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Match the L2 key
@@ -305,6 +367,19 @@ module zt_l2tlb_mshr
     end
   end
 
+  // Record the SUM and MXR bits of every lookup
+  always_ff @(posedge clk) begin
+    if (lookup_l0) begin
+      if (lookup_itlb_l0) begin
+        view_itlb_q[lookup_tag_l0[$clog2(ITLB_MQ_DEPTH)-1:0]] <=
+            '{lookup_ctx_l0.sum, lookup_ctx_l0.mxr, lookup_ctx_l0.vsum, lookup_ctx_l0.vmxr};
+      end else begin
+        view_dtlb_q[lookup_tag_l0] <=
+            '{lookup_ctx_l0.sum, lookup_ctx_l0.mxr, lookup_ctx_l0.vsum, lookup_ctx_l0.vmxr};
+      end
+    end
+  end
+
   // Check every tag against the result of a fill at L2, and register the waiters to keep
   // Every tag is checked, not only the waiters, because a lookup merging at L3 in this cycle
   // joins the waiters after the check.
@@ -313,11 +388,17 @@ module zt_l2tlb_mshr
       keep_dtlb_d[tag] = fill_l2 && keep_waiter(result_data_q[fill_id_l2], virt_q[fill_id_l2],
                                                 ctx_q[fill_id_l2], sent_access_q[fill_id_l2],
                                                 waiter_dtlb_q[tag]);
+      keep_dtlb_d[tag] |= fill_l2 && stale_waiter(result_data_q[fill_id_l2], virt_q[fill_id_l2],
+                                                  ctx_q[fill_id_l2], view_dtlb_q[tag],
+                                                  waiter_dtlb_q[tag]);
     end
     for (int tag = 0; tag < ITLB_MQ_DEPTH; tag++) begin
       keep_itlb_d[tag] = fill_l2 && keep_waiter(result_data_q[fill_id_l2], virt_q[fill_id_l2],
                                                 ctx_q[fill_id_l2], sent_access_q[fill_id_l2],
                                                 waiter_itlb_q[tag]);
+      keep_itlb_d[tag] |= fill_l2 && stale_waiter(result_data_q[fill_id_l2], virt_q[fill_id_l2],
+                                                  ctx_q[fill_id_l2], view_itlb_q[tag],
+                                                  waiter_itlb_q[tag]);
     end
   end
 
@@ -551,6 +632,8 @@ module zt_l2tlb_mshr
       result_data_q[ptw_l2_rsp.mshr] <= ptw_l2_rsp;
       {late_a_q[ptw_l2_rsp.mshr], late_d_q[ptw_l2_rsp.mshr]} <=
           late_flags(ptw_l2_rsp, virt_q[ptw_l2_rsp.mshr], ctx_q[ptw_l2_rsp.mshr]);
+      stale_q[ptw_l2_rsp.mshr] <=
+          stale_accesses(ptw_l2_rsp, virt_q[ptw_l2_rsp.mshr], ctx_q[ptw_l2_rsp.mshr]);
     end
     if (rsp_store) fifo_q[fifo_wr_q[MSHR_W-1:0]] <= ptw_l2_rsp.mshr;
   end
@@ -654,6 +737,7 @@ module zt_l2tlb_mshr
     mshr_result = result_data_q;
     mshr_late_a = late_a_q;
     mshr_late_d = late_d_q;
+    mshr_stale = stale_q;
   end
 
 endmodule

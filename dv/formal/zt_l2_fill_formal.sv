@@ -26,6 +26,7 @@ module zt_l2_fill_formal
     input logic         [  L2_MSHRS-1:0]                  mshr_releasable,
     input logic         [  L2_MSHRS-1:0]                  mshr_late_a,
     input logic         [  L2_MSHRS-1:0]                  mshr_late_d,
+    input zt_access_set_t [L2_MSHRS-1:0]                  mshr_stale,
     input logic         [DTLB_MQ_DEPTH-1:0]               keep_dtlb_l3,
     input logic         [ITLB_MQ_DEPTH-1:0]               keep_itlb_l3,
     input logic                                           array_useless
@@ -87,6 +88,7 @@ module zt_l2_fill_formal
       .mshr_releasable(mshr_releasable),
       .mshr_late_a    (mshr_late_a),
       .mshr_late_d    (mshr_late_d),
+      .mshr_stale     (mshr_stale),
       .keep_dtlb_l3   (keep_dtlb_l3),
       .keep_itlb_l3   (keep_itlb_l3),
       .nofill_l3      (nofill_l3),

@@ -46,6 +46,7 @@ module zt_l2tlb_checker
     input logic         [   DTLB_MQ_DEPTH-1:0] resend_dtlb_l3,
     input logic         [   ITLB_MQ_DEPTH-1:0] resend_itlb_l3,
     input zt_ctx_t      [        L2_MSHRS-1:0] mshr_ctx,
+    input zt_walk_rsp_t [        L2_MSHRS-1:0] mshr_result,
     input logic                                rsp_store,
     input zt_l2_rsp_t                          dtlb_rsp_d,
     input zt_l2_rsp_t                          itlb_rsp_d
@@ -68,6 +69,7 @@ module zt_l2tlb_checker
   zt_mshr_id_t [ITLB_MQ_DEPTH-1:0] kept_itlb_id_q;
   logic [DTLB_MQ_DEPTH-1:0] resent_dtlb_q;
   logic [ITLB_MQ_DEPTH-1:0] resent_itlb_q;
+  logic [L2_MSHRS-1:0] stale_resend_q;
 
   // Hold the checks off until a reset has been seen, because the start state is random
   /* verilator lint_off PROCASSINIT */
@@ -281,9 +283,9 @@ module zt_l2tlb_checker
           (resend_l3 ? resend_itlb_l3 : '0))) == '0)
   else $error("zt_l2tlb: a kept waiter answered by the walk that kept it");
 
-  // Keep a waiter once. The walk sent again carries the waiter's access from its start, so a
-  // second keep means that the walker and the L2 disagree on the accesses that take part, and
-  // the MSHR would walk the same page until the watchdog.
+  // Keep a waiter once. The walk sent again carries the waiter's access from its start and
+  // ignores the walk caches, so a second keep means that the walker and the L2 disagree on the
+  // accesses that take part, and the MSHR would walk the same page until the watchdog.
   a_keep_once :
   assert property (@(posedge clk) disable iff (checks_off)
       resend_l3 |-> (resend_dtlb_l3 & resent_dtlb_q) == '0 &&
@@ -296,15 +298,21 @@ module zt_l2tlb_checker
         resend_itlb_l3 & resent_itlb_q
     );
 
-  // Walks are sent again only with update on
+  // Walks are sent again with update off only after a result that a walk-cache hit took part in
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stale_resend_q <= '0;
+    else if (resend_l3) stale_resend_q[resend_id_l3] <= mshr_result[resend_id_l3].cached;
+  end
+
   a_resend_update_on :
   assert property (@(posedge clk) disable iff (checks_off)
-      resend_l3 |-> mshr_ctx[resend_id_l3].menv_adue)
+      resend_l3 |-> mshr_ctx[resend_id_l3].menv_adue || mshr_result[resend_id_l3].cached)
   else $error("zt_l2tlb: MSHR %0d kept a waiter with update off", resend_id_l3);
 
   a_resent_walk_update_on :
   assert property (@(posedge clk) disable iff (checks_off)
-      l2_ptw_req.valid && l2_ptw_req.resent |-> l2_ptw_req.ctx.menv_adue)
+      l2_ptw_req.valid && l2_ptw_req.resent |->
+      l2_ptw_req.ctx.menv_adue || stale_resend_q[l2_ptw_req.mshr])
   else $error("zt_l2tlb: walk of MSHR %0d sent again with update off", l2_ptw_req.mshr);
 
   // Ready only toward a valid request
@@ -352,6 +360,7 @@ bind zt_l2tlb zt_l2tlb_checker u_checker (
     .resend_dtlb_l3   (resend_dtlb_l3),
     .resend_itlb_l3   (resend_itlb_l3),
     .mshr_ctx         (mshr_ctx),
+    .mshr_result      (mshr_result),
     .rsp_store        (u_mshr.rsp_store),
     .dtlb_rsp_d       (dtlb_rsp_d),
     .itlb_rsp_d       (itlb_rsp_d)

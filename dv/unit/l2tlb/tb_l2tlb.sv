@@ -115,6 +115,11 @@ module tb_l2tlb
   bit walk_fault[longint unsigned];
   bit final_fault[longint unsigned];
 
+  // Walk-cache view of a page: a walk that is not sent again reports a cache hit and sees the
+  // listed permission bits of each stage clear, as after an edit that was not fenced
+  zt_perm_t stale_vs[longint unsigned];
+  zt_perm_t stale_g[longint unsigned];
+
   // Pages listed here take precedence over the regions, smallest first, so that pages of several
   // sizes can overlap
   zt_vpn_t region_base[$];
@@ -551,6 +556,14 @@ module tb_l2tlb
           end else begin
             rsp.entry = page_entry(ctx_id, req.vpn);
             rsp.gpa   = ctx_virt[ctx_id] ? GPA_W'({rsp.entry.leaf.ppn[25:0], 12'd0}) : '0;
+            if (!req.resent && stale_vs.exists(key)) begin
+              rsp.entry.leaf.perm_vs &= ~stale_vs[key];
+              rsp.cached = 1'b1;
+            end
+            if (!req.resent && stale_g.exists(key)) begin
+              rsp.entry.leaf.perm_g &= ~stale_g[key];
+              rsp.cached = 1'b1;
+            end
           end
         end
       end
@@ -2490,6 +2503,107 @@ module tb_l2tlb
       fail("adue_hit_d_clear: update off store not answered with the D-clear fault");
   endtask
 
+  // Send a load and a store to a page, wait, and check that the store was walked again without
+  // the walk caches and answered with the page as it is in memory
+  task automatic stale_pair(input string label, input int ctx_id, input zt_vpn_t vpn);
+    int unsigned walks_before;
+    int unsigned first;
+    walks_before = walk_count;
+    first = walk_log.size();
+    send(0, 0, ctx_id, vpn, ACC_LOAD);
+    send(0, 1, ctx_id, vpn, ACC_STORE);
+    wait_quiet();
+    $display("stale_cache: %s made %0d walks", label, walk_count - walks_before);
+    if (walk_count != walks_before + 2) fail({"stale_cache: ", label, " not walked twice"});
+    if (walk_log.size() >= first + 2) begin
+      if (walk_log[first].resent) fail({"stale_cache: ", label, " first walk marked resent"});
+      if (!walk_log[first+1].resent ||
+          walk_log[first+1].access != zt_access_one(ACC_STORE, PRIV_S, 1'b1))
+        fail({"stale_cache: ", label, " second walk not sent again for the store alone"});
+    end
+    if (last_rsp[0][0].waiters != 8'b0000_0001) fail({"stale_cache: ", label, " load not answered alone"});
+    if (last_rsp[0][1].waiters != 8'b0000_0010) fail({"stale_cache: ", label, " store not answered alone"});
+    if (l1_answer(0, 0).fault.exc != EXC_NONE) fail({"stale_cache: ", label, " load faulted"});
+    if (l1_answer(0, 1).fault.exc != EXC_NONE)
+      fail($sformatf("stale_cache: %s store answered with exception %0d reason %0d", label,
+                     l1_answer(0, 1).fault.exc, l1_answer(0, 1).fault.reason));
+  endtask
+
+  task automatic test_stale_cache();
+    zt_vpn_t vpn;
+    longint unsigned key;
+    int unsigned walks_before;
+    int unsigned first;
+    $display("stale_cache: a store that fails on a cached leaf without W is walked again");
+    set_walk_delay(30, 0);
+    vpn = vpn_of(72, 800);
+    key = page_key(0, vpn);
+    stale_vs[key] = '{d: 1'b0, a: 1'b0, g: 1'b0, u: 1'b0, x: 1'b0, w: 1'b1, r: 1'b0};
+    stale_pair("VS W clear", 0, vpn);
+    expect_hit(0, vpn, ACC_STORE);
+
+    $display("stale_cache: a store that fails on a cached G leaf with D clear is walked again");
+    vpn = vpn_of(73, 800);
+    key = page_key(2, vpn);
+    stale_g[key] = '{d: 1'b1, a: 1'b0, g: 1'b0, u: 1'b0, x: 1'b0, w: 1'b0, r: 1'b0};
+    stale_pair("G D clear", 2, vpn);
+
+    $display("stale_cache: the same with update on");
+    vpn = vpn_of(74, 800);
+    key = page_key(CTX_ADUE, vpn);
+    stale_vs[key] = '{d: 1'b0, a: 1'b0, g: 1'b0, u: 1'b0, x: 1'b0, w: 1'b1, r: 1'b0};
+    stale_pair("update on", CTX_ADUE, vpn);
+
+    $display("stale_cache: a fetch on the ITLB port is kept the same way");
+    vpn = vpn_of(75, 800);
+    key = page_key(0, vpn);
+    stale_vs[key] = '{d: 1'b0, a: 1'b0, g: 1'b0, u: 1'b0, x: 1'b1, w: 1'b0, r: 1'b0};
+    walks_before = walk_count;
+    send(0, 0, 0, vpn, ACC_LOAD);
+    send(1, 0, 0, vpn, ACC_FETCH);
+    wait_quiet();
+    if (walk_count != walks_before + 2) fail("stale_cache: fetch not walked again");
+    if (last_rsp[1][0].entry.leaf.perm_vs.x != 1'b1 || last_rsp[1][0].fault.exc != EXC_NONE)
+      fail("stale_cache: fetch answered from the cached leaf");
+
+    $display("stale_cache: a result with a cache hit that every waiter passes is not walked again");
+    vpn = vpn_of(76, 800);
+    key = page_key(0, vpn);
+    stale_vs[key] = '{d: 1'b0, a: 1'b0, g: 1'b0, u: 1'b0, x: 1'b0, w: 1'b1, r: 1'b0};
+    walks_before = walk_count;
+    send(0, 0, 0, vpn, ACC_LOAD);
+    send(0, 1, CTX_SUM, vpn, ACC_LOAD);
+    wait_quiet();
+    if (walk_count != walks_before + 1) fail("stale_cache: passing waiters walked again");
+    if (last_rsp[0][1].waiters != 8'b0000_0011) fail("stale_cache: loads not answered together");
+    restore_walk_delay();
+
+    $display("stale_cache: a store that finds the answered MSHR of a cached walk walks again");
+    first = 0;
+    for (int unsigned offset = 0; offset < 12; offset++) begin
+      int unsigned answer_cycle;
+      vpn = vpn_of(80 + offset, 800);
+      key = page_key(0, vpn);
+      stale_vs[key] = '{d: 1'b0, a: 1'b0, g: 1'b0, u: 1'b0, x: 1'b0, w: 1'b1, r: 1'b0};
+      set_walk_delay(20, 0);
+      walks_before = walk_count;
+      send(0, 0, 0, vpn, ACC_LOAD);
+      do @(posedge clk); while (!(ptw_l2_rsp.valid && walk_log[walk_log.size()-1].vpn == vpn));
+      answer_cycle = cycle;
+      wait_cycles(offset);
+      send(0, 1, 0, vpn, ACC_STORE);
+      wait_quiet();
+      restore_walk_delay();
+      $display("stale_cache: store %0d cycles after the walk result: %0d walks, latency %0d",
+               offset, walk_count - walks_before, last_latency[0][1]);
+      if (walk_count == walks_before + 3) first++;
+      if (last_latency[0][1] != 4 && l1_answer(0, 1).fault.exc != EXC_NONE)
+        fail($sformatf("stale_cache: store %0d cycles after the result answered with a fault",
+                       offset));
+    end
+    if (first == 0) fail("stale_cache: no store found the answered MSHR");
+  endtask
+
   task automatic test_adue_update_failed();
     zt_vpn_t vpn;
     longint unsigned key;
@@ -2700,6 +2814,7 @@ module tb_l2tlb
       "adue_update_failed": test_adue_update_failed();
       "adue_final_fault": test_adue_final_fault();
       "random_adue": test_random_adue();
+      "stale_cache": test_stale_cache();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_quiet();
