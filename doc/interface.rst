@@ -1245,12 +1245,22 @@ A fault of the G-stage walk of the final GPA does not apply to every access (see
 A waiter whose check of the VS leaf fails only on A clear, or on D clear for a non-speculative
 store, in a stage with update on is therefore kept, and it takes the fault of the final GPA from
 the walk sent again, after that walk has updated the VS leaf.
+The L2 also keeps every waiter whose own answer would be a fault, for any reason and with update on
+or off, when a walk-cache hit took part in the walk (see `Walker and walk caches`_). Its check
+uses the waiter's own SUM and MXR bits. A next-page hint is never kept.
 
 The L2 answers the other waiters and then sends the walk again with the kept waiters' accesses. The
-walk sent again starts with one kill counted, so one more kill makes it protected (see
-`Forward progress`_). If a fence has covered the MSHR since it was allocated, the walk sent again
-fills nothing and answers only its waiters, as a restarted walk does. With update off no waiter is
-kept. Every miss still gets exactly one miss response.
+walk sent again ignores every walk-cache hit and starts with one kill counted, so one more kill
+makes it protected (see `Forward progress`_). Because it carries the kept waiters' accesses from
+its start and has no cache hit, its result never keeps them again. If a fence has covered the MSHR since it was allocated, the walk sent
+again fills nothing and answers only its waiters, as a restarted walk does. With update off a waiter
+is kept only for a walk-cache hit. Every miss still gets exactly one miss response.
+
+A miss that finds the MSHR already answered, before its fill has landed, is answered from the
+stored result. It walks in an MSHR of its own instead when its access could set a bit that the
+result lacks, as above, or when a walk-cache hit took part and its check of the result fails. With
+update off that check takes SUM and MXR as 0, because the MSHR can hold a result for misses whose
+SUM and MXR differ.
 
 A demand miss that promotes a prefetch walk after the walk met a leaf that needed an update, and a
 fetch that waits on an ITLB hint whose walk met such a leaf, get the translation in the same way,
@@ -1578,9 +1588,15 @@ must allow a U-mode read, or the walk ends with ``EXC_GUEST_PAGE``, ``RSN_PERMIS
 counts as a miss too (see `Nested walks`_).
 
 A walk that meets any fault after a walk-cache hit took part in it is walked again from the top,
-with every cache hit ignored, and only the second walk's result is returned. A fault is therefore
-always found in PTEs that the walk read from memory, even when software has changed a pointer and
-not yet fenced it. The second walk fills the caches as usual, so the stale entry is replaced.
+with every cache hit ignored, and only the second walk's result is returned. The second walk fills
+the caches as usual, so the stale entry is replaced. A walk that ends without a fault sets
+``cached`` in its answer (``zt_walk_rsp_t``) when a cache hit took part in it. The permission and
+D checks of each access are made from the answer by the L2 and the L1 miss queues, so the L2 keeps
+every miss whose own check of such an answer fails and sends the walk again for it with
+``resent`` 1 (see `Late waiters`_). A walk with ``resent`` 1 ignores every cache hit, also after a
+kill restarts it, and answers with ``cached`` 0. A fault is therefore always found in PTEs that the
+walk read from memory, even when software has changed a pointer and not yet fenced it. A TLB entry
+written from an answer with ``cached`` 1 is checked on later hits as any entry is.
 
 Fills and replacement
 ~~~~~~~~~~~~~~~~~~~~~
