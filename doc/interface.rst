@@ -1245,9 +1245,11 @@ A fault of the G-stage walk of the final GPA does not apply to every access (see
 A waiter whose check of the VS leaf fails only on A clear, or on D clear for a non-speculative
 store, in a stage with update on is therefore kept, and it takes the fault of the final GPA from
 the walk sent again, after that walk has updated the VS leaf.
-The L2 also keeps every waiter whose own answer would be a fault, for any reason and with update on
-or off, when a walk-cache hit took part in the walk (see `Walker and walk caches`_). Its check
-uses the waiter's own SUM and MXR bits. A next-page hint is never kept.
+
+The L2 also keeps every waiter whose own check of the result fails, for any reason and with update
+on or off, when a walk-cache hit took part in the walk (see `Walker and walk caches`_). The check
+uses the waiter's own SUM and MXR bits. A waiter whose update failed takes that failure's fault
+without a second walk, as in `Failed updates`_, and a next-page hint is never kept.
 
 The L2 answers the other waiters and then sends the walk again with the kept waiters' accesses. The
 walk sent again ignores every walk-cache hit and starts with one kill counted, so one more kill

@@ -270,23 +270,25 @@ module zt_l2tlb_mshr
   endfunction
 
   // Keep a waiter whose own check of a result fails when a walk-cache hit took part, to walk
-  // again without the walk caches
+  // again without the walk caches. A waiter whose update failed keeps that failure's fault.
   function automatic logic stale_waiter(input zt_walk_rsp_t result, input logic virt,
                                         input zt_ctx_t ctx, input view_t view,
                                         input waiter_t waiter);
     zt_l2_rsp_t rsp;
     zt_ctx_t own;
     zt_mq_answer_t answer;
+    logic failed;
     rsp = '0;
     rsp.entry = result.entry;
     rsp.gpa = result.gpa;
     rsp.fault = result.fault;
-    rsp.update_failures = result.update_failures;
     own = ctx;
     {own.sum, own.mxr, own.vsum, own.vmxr} = view;
     answer = zt_mq_answer(rsp, result.entry.tag.vpn, virt, waiter.access, waiter.priv,
                           waiter.nonspec, own);
-    return result.cached && !waiter.hint && (answer.fault.exc != EXC_NONE);
+    failed = zt_access_in(zt_failed_accesses(result.update_failures), waiter.access, waiter.priv,
+                          waiter.nonspec);
+    return result.cached && !waiter.hint && !failed && (answer.fault.exc != EXC_NONE);
   endfunction
 
   // Accesses that stale_waiter keeps. With update off SUM and MXR are taken as 0, which keeps
