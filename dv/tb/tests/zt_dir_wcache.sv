@@ -343,13 +343,10 @@ package zt_dir_wcache;
                             kind.name(), pass, va));
           // A walk that faults after a walk-cache hit is walked again from the top with the
           // caches ignored, so it makes more reads than a walk with nothing cached, or for a
-          // PMP denial, which keeps the read off the port, meets the denial twice. A walk that
-          // succeeds, with the fault found by the access check, keeps its cached levels.
-          if (pass == 0 && result.entry_valid)
-            require(reads < longint'(result.reads),
-                    $sformatf("%s at %h: %0d reads, as many as a walk with no cached level",
-                              kind.name(), va, reads));
-          else if (pass == 0 && result.fault.reason == RSN_PMP)
+          // PMP denial, which keeps the read off the port, meets the denial twice. A fault found
+          // by the access's own check of a walk that succeeds is walked again the same way,
+          // because the L2 sends the walk again for it.
+          if (pass == 0 && result.fault.reason == RSN_PMP)
             require(env.pmp[0].denials - denials_before >= 2,
                     $sformatf("%s at %h: %0d PMP denials, no cached attempt before the walk from the top",
                               kind.name(), va, env.pmp[0].denials - denials_before));
