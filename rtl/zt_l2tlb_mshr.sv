@@ -282,6 +282,7 @@ module zt_l2tlb_mshr
     rsp.entry = result.entry;
     rsp.gpa = result.gpa;
     rsp.fault = result.fault;
+    rsp.final_gpa_fault = result.final_gpa_fault;
     own = ctx;
     {own.sum, own.mxr, own.vsum, own.vmxr} = view;
     answer = zt_mq_answer(rsp, result.entry.tag.vpn, virt, waiter.access, waiter.priv,
