@@ -543,6 +543,7 @@ package zt_tb_pkg;
     longint unsigned nonspec_answers;
     longint unsigned updates_required;
     longint unsigned recent_accepted;
+    longint unsigned global_accepted;
 
     // miss answer bound of the test, off while bound_base is 0
     longint unsigned bound_base;
@@ -778,8 +779,8 @@ package zt_tb_pkg;
           zt_error($sformatf("core %0d set D in the PTE at %h at cycle %0d, which no non-speculative store that passed its checks could ask for",
                              atomics[i].core, atomics[i].pa, atomics[i].cycle));
       end
-      zt_info($sformatf("update check: %0d atomics, %0d written, %0d answers needed an update in memory, %0d answers from tables before a recent change",
-                        atomics.size(), written, updates_required, recent_accepted));
+      zt_info($sformatf("update check: %0d atomics, %0d written, %0d answers needed an update in memory, %0d answers from tables before a recent change, %0d from another space's global leaf",
+                        atomics.size(), written, updates_required, recent_accepted, global_accepted));
     endfunction
 
     // Every update of the model's last translation is to a 64 KiB leaf, and some PTE of its
@@ -803,22 +804,47 @@ package zt_tb_pkg;
     // A translation answered now must find its A and D bits in memory
     function void check_required(zt_lookup lookup, zt_outcome_t seen);
       zt_outcome_t old;
+      zt_ref_result_t result;
+      string walk;
       if (seen.fault || !lookup.ctx.menv_adue) return;
       foreach (stale[lookup.core][i])
         if (stale[lookup.core][i].removed_at < 0 &&
             (edit_applies(stale[lookup.core][i], lookup) ||
              from_stale(stale[lookup.core][i], lookup, old)))
           return;
-      void'(world.model.translate(lookup.ctx, lookup.req.virt, lookup.req.priv, lookup.req.access,
-                                  lookup.req.va, lookup.nonspec()));
+      result = world.model.translate(lookup.ctx, lookup.req.virt, lookup.req.priv,
+                                     lookup.req.access, lookup.req.va, lookup.nonspec());
       if (world.model.updates.size() == 0) return;
 
       // the update of a 64 KiB leaf may be in any of the 16 PTEs of its range, and a cached
       // entry made from one of them serves every page of the range
       if (napot_updates_found()) return;
+      walk = world.model.walk_text();
+      if (global_update_found(lookup, result)) return;
       updates_required++;
       zt_error($sformatf("%s answered %s while the PTE update it needs is not in memory:%s",
-                         lookup.text(), outcome_text(seen), world.model.walk_text()));
+                         lookup.text(), outcome_text(seen), walk));
+    endfunction
+
+    // A global entry serves every ASID, so a lookup can take one made from the global leaf of
+    // another address space's tables, whose PTE then holds the update
+    function bit global_update_found(zt_lookup lookup, zt_ref_result_t own);
+      zt_ctx_t ctx;
+      zt_ref_result_t other;
+      if (own.fault.exc != EXC_NONE || !own.entry.tag.glob) return 1'b0;
+      foreach (world.spaces[i]) begin
+        ctx = lookup.ctx;
+        if (lookup.req.virt) ctx.vsatp = world.spaces[i].satp;
+        else ctx.satp = world.spaces[i].satp;
+        other = world.model.translate(ctx, lookup.req.virt, lookup.req.priv, lookup.req.access,
+                                      lookup.req.va, lookup.nonspec());
+        if (other.fault.exc == EXC_NONE && other.entry.tag.glob && other.pa == own.pa &&
+            world.model.updates.size() == 0) begin
+          global_accepted++;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
     endfunction
 
     // An answer given: the walk behind it may have made the updates that the tables without
