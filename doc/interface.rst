@@ -1151,6 +1151,10 @@ missed. The entry made from it serves all 16 pages, so an access to another of t
 page's own PTE clear. You must take A and D of a 64 KiB page as set when they are set in any of its
 16 PTEs.
 
+A global entry serves every ASID, so a lookup can be answered from an entry made from the global
+leaf of another address space's tables. The A and D bits are then set in that leaf only, and the
+lookup's own tables can still hold them clear.
+
 Nested walks
 ~~~~~~~~~~~~
 
@@ -1253,10 +1257,11 @@ without a second walk, as in `Failed updates`_, and a next-page hint is never ke
 
 The L2 answers the other waiters and then sends the walk again with the kept waiters' accesses. The
 walk sent again ignores every walk-cache hit and starts with one kill counted, so one more kill
-makes it protected (see `Forward progress`_). Because it carries the kept waiters' accesses from
-its start and has no cache hit, its result never keeps them again. If a fence has covered the MSHR since it was allocated, the walk sent
-again fills nothing and answers only its waiters, as a restarted walk does. With update off a waiter
-is kept only for a walk-cache hit. Every miss still gets exactly one miss response.
+makes it protected (see `Forward progress`_). Because it carries the kept waiters' accesses from its
+start and has no cache hit, its result never keeps them again. If a fence has covered the MSHR since
+it was allocated, the walk sent again fills nothing and answers only its waiters, as a restarted
+walk does. With update off a waiter is kept only for a walk-cache hit. Every miss still gets exactly
+one miss response.
 
 A miss that finds the MSHR already answered, before its fill has landed, is answered from the
 stored result. It walks in an MSHR of its own instead when its access could set a bit that the
