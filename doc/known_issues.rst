@@ -15,23 +15,20 @@ Rules and figures not met
    * - Item
      - Reason
    * - Clock of the full-size design
-     - ``make synth`` of the final RTL meets 320 MHz at the slow corner at draws 0 and 2 (+52.1 ps
-       and +8.9 ps) and misses it at draw 1 by -20.3 ps (total -121.7 ps), where the walker's
-       context registers fail from themselves, with 1,727,375 to 1,729,229 cells and 332,266 to
-       332,476 µm² (``SYNTH_SEED=0``, ``1`` and ``2``, 2 threads each, runs 36 to 38 of
-       tools/synth_timing_log.rst). These are the second attempt with the port delays applied.
-       The first, before the L1 replacement tree's early touch, missed by -133.5 ps and -64.4 ps at
-       draws 0 and 2 on the DTLB's replacement tree, from the miss queue's staged miss flags, and
-       met at draw 1 (+103.4 ps). The paths named before, the DTLB miss queue's staged slot from
-       the lookup ports, the prefetcher's streams from the fence's kill register and the G-stage
-       leaf match from the leaf replacement's touch, no longer fail at any draw. The next paths are
-       the walker's context update (-20.3 ps at draw 1 and +8.9 ps at draw 2) and the
-       prefetcher's training compare into its streams (-44.9 ps in the first attempt at draw 0,
-       +52.1 ps in the second). ``make synth-large`` was not
-       run to its end on the final RTL. One run beside the three draws was stopped after about
-       35 minutes because the machine ran out of memory, and a second, on 3 threads, after about
-       40 minutes while still mapping, to leave the machine to the CI run, so the largest set has
-       no figure with the port delays.
+     - ``make synth`` of the RTL handed over meets 320 MHz at the slow corner at draws 0 and 2
+       (+27.3 ps and +34.6 ps) and misses it at draw 1 by -107.2 ps (total -19,390.0 ps), with
+       1,731,462 to 1,734,251 cells and 333,090 to 333,277 µm² (``SYNTH_SEED=0``, ``1`` and ``2``,
+       2 threads each, runs 43 to 45 of tools/synth_timing_log.rst). At draw 1 all 220 failing
+       endpoints are bits of one slice's L2 replacement tree, each from the L3 stage's operation
+       register. That path is new in this RTL, whose L3 stage also checks a late lookup against
+       the accesses that fail a cached walk result, and it was not traced to RTL signals. The
+       walker's context registers, which missed by -20.3 ps at draw 1 of the RTL before (runs 36
+       to 38), now meet at every draw. The best figure over the runs on the RTL handed over is
+       therefore a miss at one draw of three. No second attempt at this path was made in this
+       landing. The next step is to take the L3 stage's late-keep decision from a register, by
+       forming the match against the stored accesses in the L2 stage. ``make synth-large`` was not
+       run on this RTL, so the largest set has no figure with the port delays. Its earlier runs
+       were stopped before their end, once when the machine ran out of memory.
    * - Hold at the fast corner of the layout
      - ``make pnr`` of the final RTL routed every net with no router DRC violation and met setup
        at both corners and hold at WC (+36.7 ps), but missed hold at BC with a worst slack of
@@ -197,20 +194,9 @@ Weaknesses
      - An SFENCE.VMA or HFENCE.VVMA with an address invalidates every first-stage non-leaf entry
        of the contexts it covers, so fence-heavy code walks cold more often.
    * - Walker timing margin
-     - The walker's context registers are the only group that fails ``make synth`` of the final
-       RTL (-20.3 ps at draw 1) and stand within 10 ps of the clock at draw 2 (see Clock of the
-       full-size design). Those paths ran from the first-stage walk cache's entries through the
-       search for the deepest level that hits and the step result into the contexts. The walk
-       cache now finds that level in the cycle of the compare and registers it with the hit, so
-       the answer is read from the registered matches at the registered level, and the contexts
-       are formed in rtl/zt_ptw_ctx.sv. ``make synth`` has not been run on this RTL, so the
-       full-size figures above are still those of the RTL before it. At one core
-       (``make synth-one PARAMS_one="CORES=1"``, draw 0) the path from the first-stage entries
-       into the contexts went from +764.7 ps to +1,212.1 ps of slack, and the new hit and level
-       registers stand at +356.4 ps (runs 39 and 42 in Synthesis and design read log, Runs 39 to
-       42). That path did not fail at one core before the change either, so these runs do not
-       give the full-size margin, and the new registers add logic in the cycle of the compare,
-       whose full-size margin is not known.
+     - The walker's context registers meet 320 MHz at every draw of ``make synth`` of the RTL
+       handed over, and at draw 2 they are the worst endpoints of the design (+34.6 ps, run 45
+       of tools/synth_timing_log.rst), so the walker has little margin left at full size.
    * - Demand misses that merge into a hint
      - A fetch that misses on the page of a next-page hint whose request has already left for the
        ITLB waits on the hint, and a DTLB miss on that page merges into the hint's MSHR. Like every
@@ -392,6 +378,46 @@ Weaknesses
    * - Store flag on every DTLB port
      - The DTLB honours ``nonspec`` on any port that presents a store, while the specification
        has stores on port 2 only. No test presents a store on ports 0 and 1.
+
+   * - A G-stage fault of a VS leaf's write ends the whole walk
+     - Found by reading the walker, not by a test. When the G-stage walk that the write of a VS
+       leaf's update needs meets a fault, the walker appears to end the walk with that fault for
+       every access, where the specification makes it a failed update of only the accesses that
+       needed it (Zaragoza-TLB interface, Failed updates). The walk needs that G-stage walk only
+       when the kept G-stage leaf no longer serves, so only a change of the G-stage tables during
+       the walk reaches the case.
+   * - Read bound of a walk that is walked again
+     - The specification's bound of 24 reads holds for one pass. A walk that meets a fault after
+       a walk-cache hit, and a miss that the L2 keeps because its own check of a cached result
+       fails, are walked again from the top, so one miss can take up to 23 + 24 reads.
+   * - Entries made from a cached walk result
+     - The L2 walks again only for the waiters of a walk result. An L1 or L2 entry made from a
+       result that a walk-cache hit took part in is checked on later hits like any entry, so a
+       store that hits an entry made for a load over a stale walk-cache entry still faults
+       without a walk from memory, until a fence removes the entry.
+   * - Walks sent again ignore the walk caches
+     - Every walk that the L2 sends again, also one for a late waiter that needs an A or D update,
+       now reads every level from memory. With update off, a miss that finds an answered MSHR
+       takes SUM and MXR as 0 for its check of a cached result, so it may walk where its own bits
+       would have let it take the stored result. Neither cost was measured.
+   * - ITLB merge notice checked by directed tests only
+     - ``itlb_l2_merge`` is driven by the ITLB unit test ``itlb_hint_merge_late``, the L2 unit test
+       ``adue_hint_merge`` and the cluster test ``dir_svadu_hint_merge_fetch``. No random L2 unit
+       test drives it and no checker assertion covers it. A fetch that the ITLB sends again after
+       an ``RSN_A_CLEAR`` answer of its hint counts as an L2 demand miss and trains the
+       prefetcher, unlike a fetch kept on the hint's own MSHR.
+   * - Late store over a faulting final GPA, top-level cases
+     - ``dir_final_gpa_late_held`` and ``dir_final_gpa_late_sweep`` make the store join after the VS
+       leaf was decoded by holding a read or sweeping its delay behind an S-mode load, over tables
+       whose every level sits in its own G-stage region so that the first walk has no cache hit.
+       A prefetch walk promoted by a U-mode load, a load that needs A in the same position and a
+       failed update of the walk sent again are not built at the top level.
+       ``ptw_final_gpa_fault`` and ``adue_final_fault`` cover the walker and the L2 alone.
+   * - Update check of global entries
+     - The cluster scoreboard accepts a translation whose own tables still need an update when
+       another address space's tables translate the address to the same global page with no
+       update needed, because a global entry serves every ASID. The lookup's own leaf is then not
+       checked.
 
 Simulator cross-check differences
 ---------------------------------

@@ -102,8 +102,8 @@ flight.
 | Branch coverage of the same RTL | 90% | 98.2% (1,198 of 1,220 arms) | make coverage |
 | Cover points of the test plan | every bin hit | 245 of 245 bins, the 34 of the five covergroups of hardware A/D update among them | make coverage |
 | CI run time (.ci/run on a clean clone, 8 cores) | half an hour | 1,176 s with nothing else running, 505 checks passed and none failed, 7,006 processor-seconds. Held to two cores (`taskset -c 0,1`): 3,610 s and 7,103 processor-seconds. Largest checks by processor time: tests 4,275 s, planted faults 2,295 s, walk_reach 228 s, lint of the largest set 58 s, walk_kill 48 s, lint of the default set 20 s, l2_mark 18 s, iss 12 s, four-state 11 s, l1_fill 10 s | .ci/run |
-| Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met at one of three draws of the final RTL, with the port delays applied: +52.1 ps at draw 0, -20.3 ps at draw 1 (total -121.7 ps, the walker's context registers) and +8.9 ps at draw 2. 1,727,375 to 1,729,229 cells, 332,476 µm² at draw 0 (doc/known_issues.rst) | make synth (SYNTH_SEED=0, 1 and 2) |
-| The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | no figure with the port delays: two runs on the final RTL were stopped before their end, one when the machine ran out of memory and one to leave the machine to the CI run (doc/known_issues.rst) | make synth-large |
+| Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met at one of three draws of the RTL handed over, with the port delays applied: +27.3 ps at draw 0, -107.2 ps at draw 1 (total -19,390.0 ps, one slice's L2 replacement tree from the L3 stage) and +34.6 ps at draw 2. 1,731,462 to 1,734,251 cells, 333,277 µm² at draw 0 (doc/known_issues.rst) | make synth (SYNTH_SEED=0, 1 and 2) |
+| The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | no figure with the port delays: not run on this RTL, and the runs on earlier RTL were stopped before their end (doc/known_issues.rst) | make synth-large |
 | Layout of the small build (1 core, 16 DTLB entries, 2 contexts, depth 4) at 320 MHz, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | not met: hold -2.43 ps at BC (total -3.22 ps) on a port net that the layout keeps whole (see Layout). Worst setup slack +780.9 ps (WC) and +1,611.2 ps (BC), worst hold slack +36.7 ps (WC), 402,681 signal nets all routed, 0 router DRC violations, 400,381 cells and 12 macros, 74,875 µm², 42.1% of the core. The RTL with hardware A/D update before the timing changes met every criterion with the same settings: setup +719.8 ps (WC) and +1,573.3 ps (BC), hold +35.7 ps (WC) and +7.2 ps (BC), 392,798 cells | make pnr (pnr-layout, pnr-report) |
 | Hold buffers of the layout | none set | 3,744 inserted for the final RTL: 994 at the clock tree and 2,750 after global routing, each repair aiming at a 15 ps margin | make pnr (pnr-layout) |
 | Run time of the layout | none | 1,162 s on the final RTL on 2 threads, beside three full-size synthesis runs. Synthesis of the small build takes about 40 s | make pnr (pnr-layout) |
