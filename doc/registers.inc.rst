@@ -263,7 +263,8 @@ write counts on top of the written value. The rules for the pending register are
      - fences executed by the slice, local and delivered
    * - 13
      - ``WALKS_KILLED``
-     - fence starts that killed at least one walk
+     - fence starts that killed at least one walk, the flush-all of a wake among them. The release of
+       prefetch walks by a drain is not counted.
    * - 14
      - ``ATOMICS``
      - AtomicCompare transactions that the walker sent to set A or D in a PTE
