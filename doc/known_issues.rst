@@ -29,21 +29,6 @@ Rules and figures not met
        forming the match against the stored accesses in the L2 stage. ``make synth-large`` was not
        run on this RTL, so the largest set has no figure with the port delays. Its earlier runs
        were stopped before their end, once when the machine ran out of memory.
-   * - Hold at the fast corner of the layout
-     - ``make pnr`` of the final RTL routed every net with no router DRC violation and met setup
-       at both corners and hold at WC (+36.7 ps), but missed hold at BC with a worst slack of
-       -2.43 ps and a total of -3.22 ps, so it stopped at ``pnr-report`` (1,162 s for the layout).
-       The worst path runs from the input port ``core_tlb_ctx[58]`` to the DTLB miss queue's
-       ``ctx_prev_q[58]``. The floorplan hook keeps that net whole because the prefetcher, which
-       it also reaches, does not read the bit, and hold repair does not buffer a net that is kept,
-       so the endpoint kept its first slack through every repair iteration. This was the second
-       attempt: the first, on the RTL before hardware A/D update, missed by -2.8 ps with no hold
-       margin, and this one repaired to a 15 ps margin (``HOLD_SLACK_MARGIN`` in syn/config.mk),
-       with which the RTL with the update but before the timing changes met every criterion
-       (BC hold +7.2 ps). The next step is to keep an unread bit with a buffer of its own at the
-       unit's pin, in place of keeping the whole net, so that the repair can reach the other
-       loads. The routed-netlist proofs, the reset-from-X run and the netlist test were run on
-       this layout by hand and pass (README, Layout).
    * - CI run time
      - A clean-clone run of ``.ci/run`` held to two cores (``taskset -c 0,1``, empty HOME) took
        3,610 s and 7,103 processor-seconds, 505 checks passed and none failed. On 8 cores with

@@ -72,11 +72,11 @@ The identification register reads 0x5A54_0102 (major 1, minor 2), the minor vers
 hardware A/D update to 0x5A54_0101 (64 KiB pages), which added to release 1.0 (0x5A54_0100). This
 version has every feature listed above, and no data corruption or hang is known in it, but it is
 not a release. The 320 MHz clock after synthesis is met at two of three draws and missed by
-20.3 ps at the third (`make synth`), the largest set has no synthesis figure with the port delays,
-and the layout misses hold at the fast corner by 2.43 ps on one port net (`make pnr`). These and
-the other targets and checks it does not meet are listed in doc/known_issues.rst with their best
-figures and reasons, among them the 40-cycle broadcast while walks that the fence covers are in
-flight.
+107.2 ps at the third (`make synth`), and the largest set has no synthesis figure with the port
+delays. The layout of the small build meets every criterion at both corners and its routed netlist
+is proved equal to the RTL (`make pnr`). These and the other targets and checks it does not meet
+are listed in doc/known_issues.rst with their best figures and reasons, among them the 40-cycle
+broadcast while walks that the fence covers are in flight.
 
 ## Measured results
 
@@ -104,12 +104,12 @@ flight.
 | CI run time (.ci/run on a clean clone, 8 cores) | half an hour | 1,176 s with nothing else running, 505 checks passed and none failed, 7,006 processor-seconds. Held to two cores (`taskset -c 0,1`): 3,610 s and 7,103 processor-seconds. Largest checks by processor time: tests 4,275 s, planted faults 2,295 s, walk_reach 228 s, lint of the largest set 58 s, walk_kill 48 s, lint of the default set 20 s, l2_mark 18 s, iss 12 s, four-state 11 s, l1_fill 10 s | .ci/run |
 | Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met at one of three draws of the RTL handed over, with the port delays applied: +27.3 ps at draw 0, -107.2 ps at draw 1 (total -19,390.0 ps, one slice's L2 replacement tree from the L3 stage) and +34.6 ps at draw 2. 1,731,462 to 1,734,251 cells, 333,277 µm² at draw 0 (doc/known_issues.rst) | make synth (SYNTH_SEED=0, 1 and 2) |
 | The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | no figure with the port delays: not run on this RTL, and the runs on earlier RTL were stopped before their end (doc/known_issues.rst) | make synth-large |
-| Layout of the small build (1 core, 16 DTLB entries, 2 contexts, depth 4) at 320 MHz, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | not met: hold -2.43 ps at BC (total -3.22 ps) on a port net that the layout keeps whole (see Layout). Worst setup slack +780.9 ps (WC) and +1,611.2 ps (BC), worst hold slack +36.7 ps (WC), 402,681 signal nets all routed, 0 router DRC violations, 400,381 cells and 12 macros, 74,875 µm², 42.1% of the core. The RTL with hardware A/D update before the timing changes met every criterion with the same settings: setup +719.8 ps (WC) and +1,573.3 ps (BC), hold +35.7 ps (WC) and +7.2 ps (BC), 392,798 cells | make pnr (pnr-layout, pnr-report) |
-| Hold buffers of the layout | none set | 3,744 inserted for the final RTL: 994 at the clock tree and 2,750 after global routing, each repair aiming at a 15 ps margin | make pnr (pnr-layout) |
-| Run time of the layout | none | 1,162 s on the final RTL on 2 threads, beside three full-size synthesis runs. Synthesis of the small build takes about 40 s | make pnr (pnr-layout) |
-| Synthesized small build leaves reset from X | every control output known | on the final RTL, with the units kept: all 22 control outputs known in each of the 200 cycles after reset | make pnr-reset-x |
+| Layout of the small build (1 core, 16 DTLB entries, 2 contexts, depth 4) at 320 MHz, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | met on the RTL handed over: worst setup slack +719.4 ps (WC) and +1,548.1 ps (BC), worst hold slack +42.6 ps (WC) and +14.1 ps (BC), no negative total, 407,907 signal nets all routed, 0 router DRC violations, 409,680 cells and 12 macros, 75,377 µm², 42.2% of the core | make pnr (pnr-layout, pnr-report) |
+| Hold buffers of the layout | none set | 2,872 inserted: 761 at the clock tree and 2,111 after global routing, each repair aiming at a 15 ps margin | make pnr (pnr-layout) |
+| Run time of the layout | none | 488 s on 4 threads, beside a planted-fault run on 3 jobs. Synthesis of the small build (356,571 cells) takes about a minute | make pnr (pnr-layout) |
+| Synthesized small build leaves reset from X | every control output known | on the RTL handed over, with the units kept: all 22 control outputs known in each of the 200 cycles after reset | make pnr-reset-x |
 | One cluster test on the synthesized netlist | passes | on the same netlist: pwr_drain (seed 23) passes in 7,253 cycles | make pnr-netlist-test |
-| Routed netlist equal to the RTL | proved | proved: all 22 modules of the routed netlist of the final RTL, with the checker's guard against pulses on clocks and clears on in every one (see Layout) | make pnr-equiv |
+| Routed netlist equal to the RTL | proved | proved: all 23 modules of the routed netlist of the RTL handed over, with the checker's guard against pulses on clocks and clears on in every one (see Layout) | make pnr-equiv |
 | Replay ordering and the walk-kill rule, two cores, queue depth 4 | SymbiYosys proofs | proved without a bound by k-induction at depth 3 (replay 135 s and walk_kill 914 s in the last CI run, beside the other checks) | make formal (formal-replay, formal-walk_kill) |
 
 ## Running
@@ -194,9 +194,10 @@ At these parameters some bits at the units' borders are read by no unit. All of 
 of structs that several units share, such as fence requests, walk contexts, L2 answers, the
 prefetcher's training record and the AXI R beat. The flow's removal of dead logic and its
 buffering would leave them without a source, so the floorplan hook (syn/floorplan.tcl) keeps the
-net of each one. Its log lists them (3,630 in the layout of the final RTL). Such a net is also
-closed to hold repair, which is what leaves the one hold failure at BC of the final layout (see
-below).
+net of each one. Where a bit has other loads, the hook gives the unread pin a buffer of its own, so
+that hold repair can still reach the net. Its log lists them: 4,373 bits in the layout of the RTL
+handed over, 4,080 of them on a buffer of their own and 293 nets kept whole, none of which feeds a
+register.
 
 The target runs these steps in order and stops at the first failure:
 
@@ -219,39 +220,34 @@ The target runs these steps in order and stops at the first failure:
    fails on any unknown bit.
 6. The cluster test `pwr_drain` (seed 23) on the synthesized netlist in the same simulator.
 
-On the final RTL step 3 failed on hold at BC, with a worst slack of -2.43 ps and a total of
--3.22 ps. The worst path runs from the input port `core_tlb_ctx[58]` to the DTLB miss queue's
-`ctx_prev_q[58]`. The repair after global routing, which aims at a 15 ps margin
-(`HOLD_SLACK_MARGIN` in syn/config.mk), left that endpoint at its first value through every
-iteration. Its net is one that the floorplan hook keeps whole, because the prefetcher, which it
-also reaches, does not read that bit (`core_pref_ctx[58]` in the hook's log), so no buffer can be
-put on it. Steps 4 to 6 were run afterwards by hand and pass. The
-table gives the equivalence results of step 4 by module, two proofs at once, each on 2 threads,
-every one with the checker's guard against pulses on clocks and clears on.
+On the RTL handed over every step passes. The table gives the equivalence results of step 4 by
+module, two proofs at once, each on 4 threads, every one with the checker's guard against pulses on
+clocks and clears on.
 
 | Module | Result | Time (s) |
 |---|---|---|
-| zt_axi_guard | proved | 1 |
-| zt_dtlb | proved | 8 |
+| zt_axi_guard | proved | 2 |
+| zt_dtlb | proved | 10 |
 | zt_fence | proved | 1 |
-| zt_hub | proved | 0 |
-| zt_itlb | proved | 9 |
-| zt_l2tlb | proved | 134 |
-| zt_perf | proved | 2 |
+| zt_hub | proved | 1 |
+| zt_itlb | proved | 7 |
+| zt_l2tlb | proved | 480 |
+| zt_perf | proved | 1 |
 | zt_pref | proved | 1 |
-| zt_ptw (parts as boxes) | proved | 4 |
+| zt_ptw (parts as boxes) | proved | 2 |
 | zt_ptw_atomic | proved | 1 |
 | zt_ptw_beat | proved | 1 |
+| zt_ptw_ctx | proved | 2 |
 | zt_ptw_issue | proved | 1 |
 | zt_ptw_pte_decode | proved | 0 |
 | zt_ptw_step | proved | 2 |
-| zt_pwr | proved | 0 |
+| zt_pwr | proved | 1 |
 | zt_rst_sync (u_hold_core) | proved | 1 |
-| zt_rst_sync, copy for u_aon_rst_sync | proved | 1 |
-| zt_rst_sync, copy for u_hold_ret | proved | 0 |
-| zt_slice (units as boxes) | proved | 1 |
+| zt_rst_sync, copy for u_aon_rst_sync | proved | 0 |
+| zt_rst_sync, copy for u_hold_ret | proved | 1 |
+| zt_slice (units as boxes) | proved | 0 |
 | zt_slice_rst | proved | 1 |
-| zt_wcache | proved | 23 |
-| zt_cluster (units as boxes) | proved | 1 |
+| zt_wcache | proved | 17 |
+| zt_cluster (units as boxes) | proved | 5 |
 
 The tools behind each step and their versions are in tools/README.rst.
