@@ -30,17 +30,15 @@ Rules and figures not met
        run on this RTL, so the largest set has no figure with the port delays. Its earlier runs
        were stopped before their end, once when the machine ran out of memory.
    * - CI run time
-     - A clean-clone run of ``.ci/run`` held to two cores (``taskset -c 0,1``, empty HOME) took
-       3,610 s and 7,103 processor-seconds, 505 checks passed and none failed. On 8 cores with
-       nothing else running the same commit took 1,176 s (7,006 processor-seconds), within the
-       half-hour aim. The largest checks were the tests (4,275 s), the planted-fault table
-       (2,295 s), walk_reach (228 s) and the Verilator lint of the largest set (58 s).
-       ``make synth`` of this RTL ended only at draw 2 (``SYNTH_SEED=2``): 1,731,188 cells, no
-       negative slack, worst slack +44.8 ps on the walker's context registers from a context
-       register. Draws 0 and 1, run beside it and beside the CI run, were killed when the machine
-       ran out of memory. ``make pnr`` of this RTL stopped at ``pnr-reset-x``, which failed on its
-       netlist, so the proofs and the netlist test of that layout did not run. The clock and hold
-       entries above still give the figures of the RTL before this one.
+     - The one clean-clone run of ``.ci/run`` on the RTL handed over (8 cores, empty HOME) took
+       1,963 s and 10,637 processor-seconds, with 533 checks passed and none failed, over the
+       half-hour aim. For its first 20 minutes it shared the machine with the layout's
+       equivalence proofs (2 jobs of 4 threads) and a planted-fault run on 3 jobs, so neither the
+       time nor the processor time is that of a machine to itself. The largest checks were the
+       tests (6,364 s of processor time, against 4,275 s in the run of the RTL before, which was
+       alone on the machine) and the planted-fault table (3,538 s, against 2,295 s). The run was
+       not repeated held to two cores. Half the processor time, about 5,300 s, is the estimate
+       for two cores, where the run before took 3,610 s for 7,103 processor-seconds.
    * - Proofs under assumptions
      - ``make formal`` proves every property of dv/formal/ without a bound, replay ordering and
        the walk-kill rule by k-induction with invariants that the checkers also assert

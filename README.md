@@ -98,10 +98,10 @@ broadcast while walks that the fence covers are in flight.
 | Prefetch cost in demand walk throughput, random stream | at most 5% | none (8.20 to 8.41 walks per 100 cycles off, 8.41 to 8.55 on) | make test (pref_random_rate) |
 | Cycles added by the walker to each read | at most 7 | 7 | make test (ptw_latency) |
 | L2 hit latency at one lookup a cycle | 4 cycles | 4 | make test (hit_latency) |
-| Line coverage of the RTL in rtl/ and rtl/lib/, checkers and macro models left out | 90% | 99.3% (3,253 of 3,276 lines) | make coverage |
-| Branch coverage of the same RTL | 90% | 98.2% (1,198 of 1,220 arms) | make coverage |
+| Line coverage of the RTL in rtl/ and rtl/lib/, checkers and macro models left out | 90% | 99.2% (3,363 of 3,390 lines) | make coverage |
+| Branch coverage of the same RTL | 90% | 98.0% (1,229 of 1,254 arms) | make coverage |
 | Cover points of the test plan | every bin hit | 245 of 245 bins, the 34 of the five covergroups of hardware A/D update among them | make coverage |
-| CI run time (.ci/run on a clean clone, 8 cores) | half an hour | 1,176 s with nothing else running, 505 checks passed and none failed, 7,006 processor-seconds. Held to two cores (`taskset -c 0,1`): 3,610 s and 7,103 processor-seconds. Largest checks by processor time: tests 4,275 s, planted faults 2,295 s, walk_reach 228 s, lint of the largest set 58 s, walk_kill 48 s, lint of the default set 20 s, l2_mark 18 s, iss 12 s, four-state 11 s, l1_fill 10 s | .ci/run |
+| CI run time (.ci/run on a clean clone, 8 cores) | half an hour | not met in the one run of the RTL handed over: 1,963 s, 533 checks passed and none failed, 10,637 processor-seconds, with the layout's proofs and a planted-fault run on 3 jobs beside it for its first 20 minutes. Not run held to two cores. Largest checks by processor time: tests 6,364 s, planted faults 3,538 s, walk_reach 373 s, lint of the largest set 92 s, walk_kill 70 s, lint of the default set 48 s, l2_mark 44 s (doc/known_issues.rst) | .ci/run |
 | Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met at one of three draws of the RTL handed over, with the port delays applied: +27.3 ps at draw 0, -107.2 ps at draw 1 (total -19,390.0 ps, one slice's L2 replacement tree from the L3 stage) and +34.6 ps at draw 2. 1,731,462 to 1,734,251 cells, 333,277 µm² at draw 0 (doc/known_issues.rst) | make synth (SYNTH_SEED=0, 1 and 2) |
 | The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | no figure with the port delays: not run on this RTL, and the runs on earlier RTL were stopped before their end (doc/known_issues.rst) | make synth-large |
 | Layout of the small build (1 core, 16 DTLB entries, 2 contexts, depth 4) at 320 MHz, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | met on the RTL handed over: worst setup slack +719.4 ps (WC) and +1,548.1 ps (BC), worst hold slack +42.6 ps (WC) and +14.1 ps (BC), no negative total, 407,907 signal nets all routed, 0 router DRC violations, 409,680 cells and 12 macros, 75,377 µm², 42.2% of the core | make pnr (pnr-layout, pnr-report) |
@@ -110,7 +110,7 @@ broadcast while walks that the fence covers are in flight.
 | Synthesized small build leaves reset from X | every control output known | on the RTL handed over, with the units kept: all 22 control outputs known in each of the 200 cycles after reset | make pnr-reset-x |
 | One cluster test on the synthesized netlist | passes | on the same netlist: pwr_drain (seed 23) passes in 7,253 cycles | make pnr-netlist-test |
 | Routed netlist equal to the RTL | proved | proved: all 23 modules of the routed netlist of the RTL handed over, with the checker's guard against pulses on clocks and clears on in every one (see Layout) | make pnr-equiv |
-| Replay ordering and the walk-kill rule, two cores, queue depth 4 | SymbiYosys proofs | proved without a bound by k-induction at depth 3 (replay 135 s and walk_kill 914 s in the last CI run, beside the other checks) | make formal (formal-replay, formal-walk_kill) |
+| Replay ordering and the walk-kill rule, two cores, queue depth 4 | SymbiYosys proofs | proved without a bound by k-induction at depth 3 (replay 3 s and walk_kill 559 s in the last CI run, beside the other checks) | make formal (formal-replay, formal-walk_kill) |
 
 ## Running
 
@@ -148,13 +148,11 @@ the same commit took about 2,330 s. Neither was timed on an idle machine.
 `make ci` starts the two longest proofs (walk_kill and walk_reach) and the Verilator lint of the
 largest set in a make of their own at normal priority, and runs every other check beside them at
 nice 10 (`CI_NICE`). The walk-kill proof runs on Bitwuzla, which took a quarter of the processor
-time of yices (dv/README.rst, Formal proofs). The last clean-clone run of `.ci/run` took 2,363 s
-on 8 cores, with a load average of 16 at its start from a synthesis run of the largest set on 3
-threads, which was stopped after its first 30 minutes. In that run the planted-fault table took
-2,340 s, walk_reach 2,119 s, the Verilator lint of the default set 1,922 s and walk_kill 914 s.
-Without a CI run beside them, at a load average of 2 to 12, `make formal-walk_kill` took 68 s,
-`make formal-walk_reach` 221 s and `make lint-verilator-large` 69 s. Verilator's lint-only run
-goes through its whole optimization of the flattened design, which sets the lint's length.
+time of yices (dv/README.rst, Formal proofs). In the last clean-clone run of `.ci/run`, on 8 cores
+with other runs beside it for its first 20 minutes, the whole run took 1,963 s, the test run 1,123
+s, the planted-fault table 771 s, walk_reach 944 s, the Verilator lint of the largest set 628 s and
+walk_kill 559 s. Verilator's lint-only run goes through its whole optimization of the flattened
+design, which sets the lint's length.
 
 ## Layout
 
