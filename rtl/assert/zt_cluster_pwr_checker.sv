@@ -87,9 +87,11 @@ module zt_cluster_pwr_checker
         closed_report |-> drain_age_q == AGE_W'(REPORT_TRIP))
     else $error("zt_cluster: core %0d closed report older than its drain", core);
 
+    // Take the requested state from the cycle before the accept, because the controller may
+    // change it once it sees the answer
     a_sleep_after_closed :
     assert property (@(posedge clk) disable iff (!aon_rst_n || !reset_seen)
-        $rose(pwr_pctl_rsp[core].accept) && pctl_pwr_req[core].state != PWR_RUN &&
+        $rose(pwr_pctl_rsp[core].accept) && $past(pctl_pwr_req[core].state) != PWR_RUN &&
         $past(pwr_hub_state[core]) == CS_DRAINING && !$past(slice_clamp[core]) |->
         closed_seen_q)
     else $error("zt_cluster: core %0d sleep accepted without the closed report of its drain", core);

@@ -80,13 +80,14 @@ module zt_pwr_checker
       $stable(pctl_pwr_req.state))
   else $error("power controller changed the requested state before the answer");
 
-  // An accept matches the state reached
+  // An accept matches the state reached. The requested state is taken from the cycle before the
+  // accept, because the controller may change it as soon as it sees the answer.
   a_accept_state :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       $rose(pwr_pctl_rsp.accept) |->
-      (pctl_pwr_req.state == PWR_RUN && state_q == CS_AWAKE) ||
-      (pctl_pwr_req.state == PWR_RET && asleep) ||
-      (pctl_pwr_req.state == PWR_OFF && state_q == CS_ASLEEP_OFF))
+      ($past(pctl_pwr_req.state) == PWR_RUN && state_q == CS_AWAKE) ||
+      ($past(pctl_pwr_req.state) == PWR_RET && asleep) ||
+      ($past(pctl_pwr_req.state) == PWR_OFF && state_q == CS_ASLEEP_OFF))
   else $error("accept does not match the core state");
 
   // Accept sleep only from a closed, idle slice with no broadcast pending or in service and no
