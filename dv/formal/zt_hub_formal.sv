@@ -212,9 +212,11 @@ module zt_hub_formal
       end
     end
 
-    // Hold the requested state with req, and req until it is answered
+    // Hold the requested state from the rise of req until the answer, and let it change once the
+    // answer is seen
     always_comb begin
-      if (started_q && req_prev_q[core].req) begin
+      if (started_q && req_prev_q[core].req && !pwr_pctl_rsp[core].accept &&
+          !pwr_pctl_rsp[core].deny) begin
         assume (!pctl_pwr_req[core].req || (pctl_pwr_req[core].state == req_prev_q[core].state));
       end
     end
