@@ -858,6 +858,65 @@ module tb_pwr #(
     end
   endtask
 
+  // Raise a request until it is accepted, change the requested state in the cycle in which the
+  // accept is first seen, and drop req some cycles later
+  task automatic change_after_accept(input int core, input zt_pwr_state_e state,
+                                     input zt_pwr_state_e changed, input int hold,
+                                     input zt_core_state_e reached);
+    logic accepted;
+    int tries;
+
+    // Retry a deny as a power controller does
+    tries = 0;
+    do begin
+      @(negedge clk);
+      pctl_pwr_req[core] = '{req: 1'b1, state: state};
+      while (!pwr_pctl_rsp[core].accept && !pwr_pctl_rsp[core].deny) @(negedge clk);
+      accepted = pwr_pctl_rsp[core].accept;
+      tries++;
+      if (!accepted) begin
+        pctl_pwr_req[core].req = 1'b0;
+        while (pwr_pctl_rsp[core] != '0) @(negedge clk);
+        repeat ($urandom_range(20)) @(negedge clk);
+      end
+    end while (!accepted && tries < 200);
+    if (!accepted) begin
+      fail($sformatf("core %0d: %s never accepted", core, state.name()));
+      return;
+    end
+
+    // Change the state with req still raised
+    pctl_pwr_req[core].state = changed;
+    repeat (hold) begin
+      @(negedge clk);
+      if (!pwr_pctl_rsp[core].accept) fail("accept dropped while req is raised");
+    end
+    pctl_pwr_req[core].req = 1'b0;
+    while (pwr_pctl_rsp[core] != '0) @(negedge clk);
+
+    // Check that the agent acted on the accepted request only
+    repeat (10) @(negedge clk);
+    if (pwr_hub_state[core] != reached) begin
+      fail($sformatf("core %0d: %s after %s accepted and changed to state %0d", core,
+                     pwr_hub_state[core].name(), state.name(), changed));
+    end
+    $display("state_after_accept: %s accepted, core %s, state %0d in the accept cycle, req held %0d more cycles",
+             state.name(), reached.name(), changed, hold);
+  endtask
+
+  // Sleep and wake through RET and OFF, changing the state in each accept cycle
+  task automatic state_after_accept_test();
+    zt_pwr_state_e reserved;
+    reserved = zt_pwr_state_e'(2'd3);
+    for (int hold = 1; hold <= 3; hold++) begin
+      change_after_accept(0, PWR_RET, (hold == 2) ? PWR_OFF : PWR_RUN, hold, CS_ASLEEP_RET);
+      change_after_accept(0, PWR_RUN, (hold == 2) ? reserved : PWR_RET, hold, CS_AWAKE);
+      change_after_accept(0, PWR_OFF, PWR_RUN, hold, CS_ASLEEP_OFF);
+      change_after_accept(0, PWR_RUN, (hold == 3) ? reserved : PWR_OFF, hold, CS_AWAKE);
+      repeat (5) @(negedge clk);
+    end
+  endtask
+
   initial begin
     cycle = 0;
     errors = 0;
@@ -928,6 +987,7 @@ module tb_pwr #(
       "reset_ack": reset_ack_test();
       "deny_retry": deny_retry_test();
       "state_after_deny": state_after_deny_test();
+      "state_after_accept": state_after_accept_test();
       default: fail("unknown test");
     endcase
 
