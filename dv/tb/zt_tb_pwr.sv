@@ -84,6 +84,11 @@ package zt_tb_pwr;
     int unsigned deny_hold = 0;
     int unsigned hold_left;
 
+    // The same for an accept, from the cycle it reaches the port
+    int accept_state = -1;
+    int unsigned accept_hold = 0;
+    int unsigned accept_left;
+
     zt_pwr_action_t actions[$];
     zt_pwr_action_t current;
     zt_pwr_view_e view;
@@ -325,6 +330,7 @@ package zt_tb_pwr;
       if (!vif.rst_n) begin
         phase = 0;
         hold_left = 0;
+        accept_left = 0;
         set_view(PV_AWAKE);
         holding_core = 1'b0;
         holding_ret = 1'b0;
@@ -498,6 +504,19 @@ package zt_tb_pwr;
         req.req = (phase == 1);
       end
       req.state = state;
+
+      // Change the state in the cycle the accept arrives, half a cycle before sample() takes
+      // it. Only the port sees the new value, because the rules on the answer need the state
+      // that was requested.
+      if (accept_left == 0 && accept_state >= 0 && phase == 1 && vif.pwr_pctl_rsp[core].accept)
+        accept_left = accept_hold;
+      if (accept_left != 0 && phase != 0) begin
+        accept_left--;
+        req.req = 1'b1;
+        req.state = zt_pwr_state_e'(accept_state);
+      end else begin
+        accept_left = 0;
+      end
       vif.pctl_pwr_req[core] = req;
       if (holding_core) vif.core_rst_n[core] = 1'b0;
       if (holding_ret) vif.core_ret_rst_n[core] = 1'b0;
