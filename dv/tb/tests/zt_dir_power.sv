@@ -1528,4 +1528,157 @@ package zt_dir_power;
     endtask
   endclass
 
+  // A RET, RUN or OFF request (+request=ret, run or off) is accepted, and the controller drives
+  // each other state from the cycle the accept arrives, with req still high for a few cycles.
+  // The state needs to be stable only until the answer, so no check may fail, the sleep or wake
+  // must be that of the state requested, and the cluster must hold accept until req drops.
+  class zt_pwr_accept_change extends zt_power_test;
+    virtual function string name();
+      return "pwr_accept_change";
+    endfunction
+
+    static function zt_test_base make();
+      zt_pwr_accept_change test = new();
+      return test;
+    endfunction
+    static bit registered = zt_test_registry::add(make());
+
+    // Port samples of core 0, taken at the clock edge while recording
+    bit recording;
+    zt_pwr_req_t req_seen[$];
+    zt_pwr_rsp_t rsp_seen[$];
+
+    task watch_handshake();
+      fork
+        forever begin
+          @(posedge env.vif.clk);
+          if (recording) begin
+            req_seen.push_back(env.vif.pctl_pwr_req[0]);
+            rsp_seen.push_back(env.vif.pwr_pctl_rsp[0]);
+          end
+        end
+      join_none
+    endtask
+
+    function void start_recording();
+      req_seen.delete();
+      rsp_seen.delete();
+      recording = 1'b1;
+    endfunction
+
+    // Check the recorded handshake against the requested and the changed state
+    function void check_handshake(zt_pwr_state_e requested, int change, int unsigned cycles,
+                                  string when);
+      int rise = -1;
+      int answer = -1;
+      int fall = -1;
+      int drop = -1;
+      recording = 1'b0;
+
+      // find the rise of req, the answer, the fall of req and the drop of the answer
+      foreach (req_seen[i]) begin
+        if (rise < 0 && req_seen[i].req) rise = i;
+        if (rise >= 0 && answer < 0 && (rsp_seen[i].accept || rsp_seen[i].deny)) answer = i;
+        if (answer >= 0 && fall < 0 && !req_seen[i].req) fall = i;
+        if (answer >= 0 && drop < 0 && !rsp_seen[i].accept && !rsp_seen[i].deny) drop = i;
+      end
+      if (rise < 0 || answer < 0 || fall < 0 || drop < 0) begin
+        zt_error($sformatf("%s: handshake incomplete in %0d samples (req at %0d, answer at %0d, req low at %0d, answer low at %0d)",
+                           when, req_seen.size(), rise, answer, fall, drop));
+        return;
+      end
+      zt_info($sformatf("%s: accept %0d cycles after req, req low %0d cycles after the accept, accept low %0d cycles after req",
+                        when, answer - rise, fall - answer, drop - fall));
+
+      // state stable until the answer, changed in the cycle the accept is first seen
+      for (int i = rise; i < answer; i++)
+        require(req_seen[i].req && req_seen[i].state == requested,
+                $sformatf("%s: req %0b state %0d at %0d cycles after req, expected req with state %0d until the answer",
+                          when, req_seen[i].req, req_seen[i].state, i - rise, requested));
+      require(rsp_seen[answer].accept,
+              $sformatf("%s: %s request denied, expected accept", when, requested.name()));
+      require(fall - answer == cycles,
+              $sformatf("%s: req held %0d cycles from the accept, expected %0d", when,
+                        fall - answer, cycles));
+      for (int i = answer; i < fall; i++)
+        require(int'(req_seen[i].state) == change,
+                $sformatf("%s: state %0d at %0d cycles after the accept, expected %0d", when,
+                          req_seen[i].state, i - answer, change));
+
+      // accept held until req drops, then dropped two to three cycles later
+      for (int i = answer; i < drop; i++)
+        require(rsp_seen[i].accept && !rsp_seen[i].deny,
+                $sformatf("%s: answer accept %0b deny %0b at %0d cycles after the accept", when,
+                          rsp_seen[i].accept, rsp_seen[i].deny, i - answer));
+      require(drop - fall >= 2 && drop - fall <= 3,
+              $sformatf("%s: accept dropped %0d cycles after req, expected 2 to 3", when,
+                        drop - fall));
+    endfunction
+
+    virtual task run();
+      int unsigned holds[3] = '{1, 3, 6};
+      string request;
+      zt_pwr_state_e requested;
+      int changes[$];
+      longint unsigned reads;
+      string when;
+      bit accepted;
+      request = "ret";
+      void'($value$plusargs("request=%s", request));
+      case (request)
+        "ret": requested = PWR_RET;
+        "run": requested = PWR_RUN;
+        "off": requested = PWR_OFF;
+        default: $fatal(1, "+request=%s names no request, use ret, run or off", request);
+      endcase
+      for (int value = 0; value <= PWR_STATE_UNUSED; value++)
+        if (value != int'(requested)) changes.push_back(value);
+      setup(1);
+      watch_handshake();
+
+      foreach (changes[n]) begin
+        when = $sformatf("%s accepted, then %s for %0d cycles", requested.name(),
+                         state_text(zt_pwr_state_e'(changes[n])), holds[n]);
+        hold(0, 8 * n, 4);
+        reads = ar_reads(0);
+
+        // accept with a changed state
+        if (requested == PWR_RUN) begin
+          sleep_now(0, PWR_RET);
+          expect_status(0, CS_ASLEEP_RET, 0, 0, $sformatf("%s: before the wake", when));
+        end
+        ctl(0).accept_state = changes[n];
+        ctl(0).accept_hold = holds[n];
+        start_recording();
+        if (requested == PWR_RUN) begin
+          wake_wait(0);
+        end else begin
+          sleep_wait(0, requested, 1, accepted);
+        end
+        ctl(0).accept_state = -1;
+        ctl(0).accept_hold = 0;
+        check_handshake(requested, changes[n], holds[n], when);
+        zt_info(when);
+
+        // the sleep is that of the state requested
+        if (requested != PWR_RUN) begin
+          expect_status(0, (requested == PWR_RET) ? CS_ASLEEP_RET : CS_ASLEEP_OFF, 0, 0, when);
+          wait_cycles(40);
+          wake_wait(0);
+        end
+        expect_status(0, CS_AWAKE, 0, 0, $sformatf("%s: after the wake", when));
+
+        // translation after the wake
+        if (requested == PWR_OFF) begin
+          check_walked(0, 8 * n, 4, when);
+        end else begin
+          check_pages(0, 8 * n, 4, when);
+          require(ar_reads(0) == reads,
+                  $sformatf("%s: core 0 walked %0d times for pages its L1s held through RET",
+                            when, ar_reads(0) - reads));
+        end
+      end
+    endtask
+  endclass
+
 endpackage
