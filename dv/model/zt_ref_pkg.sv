@@ -150,6 +150,10 @@ package zt_ref_pkg;
     zt_pa_range_t atomic_r_errors[$];
     zt_pa_range_t atomic_b_errors[$];
 
+    // Errors and PMP denials of the read again that follows a compare mismatch on a PTE
+    zt_pa_range_t reread_errors[$];
+    zt_pa_range_t reread_denies[$];
+
     function new();
       next_free = POOL_BASE;
     endfunction
@@ -383,6 +387,26 @@ package zt_ref_pkg;
       return atomic_resp(pa, 1'b0)[1] || atomic_resp(pa, 1'b1)[1];
     endfunction
 
+    function void add_reread_error(logic [PA_W-1:0] lo, logic [PA_W-1:0] hi, logic [1:0] resp);
+      reread_errors.push_back('{lo: lo, hi: hi, resp: resp});
+    endfunction
+
+    function void add_reread_deny(logic [PA_W-1:0] lo, logic [PA_W-1:0] hi);
+      reread_denies.push_back('{lo: lo, hi: hi, resp: 2'd0});
+    endfunction
+
+    function logic [1:0] reread_resp(logic [PA_W-1:0] pa);
+      foreach (reread_errors[i])
+        if (pa >= reread_errors[i].lo && pa <= reread_errors[i].hi) return reread_errors[i].resp;
+      return AXI_RESP_OKAY;
+    endfunction
+
+    function bit reread_allow(logic [PA_W-1:0] pa);
+      foreach (reread_denies[i])
+        if (pa >= reread_denies[i].lo && pa <= reread_denies[i].hi) return 1'b0;
+      return 1'b1;
+    endfunction
+
     // Set and clear bits of one word, as software edits a PTE
     function void modify64(logic [PA_W-1:0] pa, logic [63:0] set, logic [63:0] clear);
       write64(pa, (read64(pa) | set) & ~clear);
@@ -433,10 +457,19 @@ package zt_ref_pkg;
     // its PMP and bus checks are applied.
     bit from_walk;
 
+    // Compare the G leaf of the VS leaf's table as the walk read it with the word as it is
+    // now, when the VS leaf's update needs its D. On a difference the atomic mismatches, and
+    // the G stage is walked again for the write from that leaf's level, with the current
+    // tables. vs_write_changed tells that a translation met such a difference, whether or not
+    // compare_now was set.
+    bit compare_now;
+    bit vs_write_changed;
+
     function new(zt_mem_image mem);
       this.mem = mem;
       final_g_first = 1'b0;
       from_walk = 1'b0;
+      compare_now = 1'b0;
       first_stage_version = -1;
       gstage_version = -1;
     endfunction
@@ -464,11 +497,12 @@ package zt_ref_pkg;
 
     // Read one PTE at a host address from the version of its stage
     function zt_reason_e read_pte(logic [PA_W-1:0] pa, bit gstage, int unsigned level,
-                                  output logic [63:0] pte);
+                                  output logic [63:0] pte, input bit reread = 1'b0);
       longint signed at;
       pte = '0;
-      if (!mem.pmp_allow(pa)) return RSN_PMP;
-      if (mem.bus_resp(pa) == AXI_RESP_SLVERR || mem.bus_resp(pa) == AXI_RESP_DECERR)
+      if (!mem.pmp_allow(pa) || (reread && !mem.reread_allow(pa))) return RSN_PMP;
+      if (mem.bus_resp(pa) == AXI_RESP_SLVERR || mem.bus_resp(pa) == AXI_RESP_DECERR ||
+          (reread && mem.reread_resp(pa)[1]))
         return RSN_BUS_ERROR;
       at = gstage ? gstage_version : first_stage_version;
       pte = (at < 0) ? mem.read64(pa) : mem.read64_at(pa, longint'(at));
@@ -488,23 +522,27 @@ package zt_ref_pkg;
     endfunction
 
     // Walk the G stage for one guest-physical address (range already checked); with update
-    // on, a leaf with A clear is returned for the caller to update
+    // on, a leaf with A clear is returned for the caller to update. A walk from a given level
+    // starts with the read again of the PTE at from_pa, as after a compare mismatch.
     function zt_stage_walk_t gwalk(zt_hgatp_t hgatp, logic [63:0] gpa, bit pbmte,
-                                   bit update_on = 1'b0);
+                                   bit update_on = 1'b0, int from_level = -1,
+                                   logic [PA_W-1:0] from_pa = '0);
       zt_stage_walk_t walk;
       int unsigned levels;
+      int top;
       logic [PPN_W-1:0] table_ppn;
       zt_reason_e reason;
       walk = '0;
       walk.exc = EXC_NONE;
       walk.reason = RSN_NONE;
       levels = mode_levels(hgatp.mode);
-      table_ppn = hgatp.ppn;
-      for (int i = levels - 1; i >= 0; i--) begin
+      table_ppn = (from_level < 0) ? hgatp.ppn : from_pa[PA_W-1:12];
+      top = (from_level < 0) ? int'(levels) - 1 : from_level;
+      for (int i = top; i >= 0; i--) begin
         walk.pte_pa = {table_ppn, 12'd0} + PA_W'({table_index(gpa, i, levels, 1'b1), 3'd0});
         walk.level = i[1:0];
         walk.reads++;
-        reason = read_pte(walk.pte_pa, 1'b1, i, walk.pte);
+        reason = read_pte(walk.pte_pa, 1'b1, i, walk.pte, from_level >= 0 && i == from_level);
         if (reason != RSN_NONE) begin
           walk.exc = EXC_ACCESS;
           walk.reason = reason;
@@ -616,6 +654,7 @@ package zt_ref_pkg;
 
       result = '0;
       walk_reads.delete();
+      vs_write_changed = 1'b0;
       if (!from_walk) begin
         updates.delete();
         shadow.delete();
@@ -874,18 +913,47 @@ package zt_ref_pkg;
                                        zt_stage_walk_t s1, logic [PA_W-1:0] host_pa,
                                        logic [63:0] pte_gpa, logic [63:0] new_pte);
       zt_reason_e reason;
+      zt_stage_walk_t again;
+      longint signed read_at;
       if (!g_bare) begin
         if (!access_allowed(last_g.pte, ACC_STORE, PRIV_U, 1'b0, 1'b0, 1'b1))
           return implicit_fault(EXC_GUEST_PAGE, RSN_PERMISSION, pte_gpa);
+
+        // walk the G stage again for the write after a compare mismatch on its leaf; a fault
+        // there is the fault of the failed update
+        if (!last_g.pte[BIT_D] && last_g.pte != word_now(last_g.pte_pa)) begin
+          vs_write_changed = 1'b1;
+          if (compare_now) begin
+            read_at = gstage_version;
+            gstage_version = -1;
+            again = gwalk(ctx.hgatp, pte_gpa, ctx.menv_pbmte, ctx.menv_adue,
+                          32'(last_g.level), last_g.pte_pa);
+            gstage_version = read_at;
+            if (again.exc != EXC_NONE) return implicit_fault(again.exc, again.reason, pte_gpa);
+            if (!access_allowed(again.pte, ACC_STORE, PRIV_U, 1'b0, 1'b0, 1'b1))
+              return implicit_fault(EXC_GUEST_PAGE, RSN_PERMISSION, pte_gpa);
+            last_g = again;
+          end
+        end
         if (!last_g.pte[BIT_D]) begin
           reason = update_pte(last_g.pte_pa, 1'b1, 32'(last_g.level), last_g.pte,
-                              last_g.pte | (64'd1 << BIT_D));
+                              last_g.pte | (64'd1 << BIT_A) | (64'd1 << BIT_D));
           if (reason != RSN_NONE) return access_fault(reason);
         end
       end
       reason = update_pte(host_pa, 1'b0, 32'(s1.level), s1.pte, new_pte);
       if (reason != RSN_NONE) return access_fault(reason);
       return '0;
+    endfunction
+
+    // Word of a PTE as the memory holds it now, with the swaps of this translation
+    function logic [63:0] word_now(logic [PA_W-1:0] pa);
+      logic [63:0] word;
+      if (shadow.exists(pa[PA_W-1:3])) return shadow[pa[PA_W-1:3]];
+      word = mem.read64(pa);
+      if (without_updates && mem.hardware_set.exists(pa[PA_W-1:3]))
+        word &= ~mem.hardware_set[pa[PA_W-1:3]];
+      return word;
     endfunction
 
     // Translate with each stage's tables as they were after the given number of writes to the
@@ -938,6 +1006,18 @@ package zt_ref_pkg;
                                  accesses[i].nonspec);
       from_walk = 1'b0;
       walk_reads = reads;
+    endfunction
+
+    // Translate a shared walk with both stages read as they were after the given number of
+    // writes to the image
+    function void translate_walk_at(zt_ctx_t ctx, logic virt, logic [63:0] va,
+                                    zt_ref_access_t accesses[$], longint signed at,
+                                    output zt_ref_result_t results[$]);
+      first_stage_version = at;
+      gstage_version = at;
+      translate_walk(ctx, virt, va, accesses, results);
+      first_stage_version = -1;
+      gstage_version = -1;
     endfunction
 
     // Value a PTE holds once the atomics of the last translation have been written
