@@ -689,6 +689,7 @@ package zt_tb_pkg;
     // lookup's walk found clear, and which of the two came first is free.
     function bit recent(zt_lookup lookup, zt_outcome_t seen, bit miss_rsp);
       zt_ref_result_t result;
+      bit changed;
       foreach (versions[i]) begin
         if (versions[i].cycle + version_window < lookup.cycle) continue;
         result = world.model.translate_at(lookup.ctx, lookup.req.virt, lookup.req.priv,
@@ -696,6 +697,19 @@ package zt_tb_pkg;
                                           longint'(versions[i].version),
                                           longint'(versions[i].version), lookup.nonspec());
         note_allowed();
+        changed = world.model.vs_write_changed;
+        if (!same(seen, from_model(result), miss_rsp) && changed) begin
+
+          // the G leaf of the VS leaf's table changed after the walk read it, so the atomic
+          // for the VS leaf's write may have mismatched and the G stage been walked again
+          world.model.compare_now = 1'b1;
+          result = world.model.translate_at(lookup.ctx, lookup.req.virt, lookup.req.priv,
+                                            lookup.req.access, lookup.req.va,
+                                            longint'(versions[i].version),
+                                            longint'(versions[i].version), lookup.nonspec());
+          world.model.compare_now = 1'b0;
+          note_allowed();
+        end
         if (!same(seen, from_model(result), miss_rsp)) continue;
         if (zt_trace)
           zt_info($sformatf("answer accepted for %s from the tables at write %0d, read%s",
@@ -1328,6 +1342,18 @@ package zt_tb_pkg;
     logic [63:0] clear;
   } zt_read_edit_t;
 
+  // A PTE edit the testbench makes when the memory takes a read of another word (the
+  // trigger), so that it lands while the walk that made that read holds the PTE as it read
+  // it. The memory notes the cycle and the image's write count before the edit.
+  typedef struct packed {
+    logic [PA_W-1:0] trigger;
+    logic [PA_W-1:0] pa;
+    logic [63:0] set;
+    logic [63:0] clear;
+    longint unsigned cycle;
+    longint unsigned version;
+  } zt_ar_edit_t;
+
   // AXI memory of one core: fixed latency reads returned out of order, AR back-pressure, and
   // AXI5 AtomicCompare of one PTE on AW and W, answered on R and B in either order
   class zt_axi_mem;
@@ -1376,6 +1402,16 @@ package zt_tb_pkg;
     zt_read_edit_t read_edits[$];
     int unsigned race_pct;
     longint unsigned races;
+
+    // one-shot edits made at the AR of their trigger, and those made so far
+    zt_ar_edit_t ar_edits[$];
+    zt_ar_edit_t ar_edits_made[$];
+
+    // Words whose last atomic mismatched on an OKAY answer, until their next read, which
+    // is the walker's read again and takes the image's reread faults
+    bit mismatched[bit [PA_W-4:0]];
+    bit reread[1 << AXI_ID_W];
+    longint unsigned rereads;
 
     // PMP checks for a write that allowed the address, each taken by one atomic
     int unsigned write_checks[bit [PA_W-4:0]];
@@ -1435,7 +1471,13 @@ package zt_tb_pkg;
           addr[ar.id] = ar.addr;
           due[ar.id] = latency();
           holding[ar.id] = hold_at.exists(ar.addr[PA_W-1:3]);
+          reread[ar.id] = mismatched.exists(ar.addr[PA_W-1:3]);
+          if (reread[ar.id]) begin
+            mismatched.delete(ar.addr[PA_W-1:3]);
+            rereads++;
+          end
           reads++;
+          edit_at_ar(ar.addr);
         end else begin
           held = 1'b1;
           held_ar = ar;
@@ -1523,7 +1565,10 @@ package zt_tb_pkg;
         atomic.old = world.mem.read64(aw.addr);
         atomic.written = atomic.old == compare.data && !world.mem.atomic_fails(aw.addr);
         if (atomic.old != compare.data) atomic_mismatches++;
-        if (atomic.old != compare.data && !world.mem.atomic_fails(aw.addr)) compare_mismatches++;
+        if (atomic.old != compare.data && !world.mem.atomic_fails(aw.addr)) begin
+          compare_mismatches++;
+          mismatched[aw.addr[PA_W-1:3]] = 1'b1;
+        end
         if (atomic.written) begin
           sb.note_version();
           world.mem.update64(aw.addr, swap.data);
@@ -1567,6 +1612,8 @@ package zt_tb_pkg;
           if (beat.resp[1]) atomic_errors++;
         end else begin
           beat.resp = world.mem.bus_resp(addr[id]);
+          if (reread[id] && !beat.resp[1]) beat.resp = world.mem.reread_resp(addr[id]);
+          reread[id] = 1'b0;
           beat.data = (beat.resp[1]) ? {$urandom, $urandom} : world.mem.read64(addr[id]);
           outstanding[id] = 1'b0;
           if (beat.resp[1]) errors_returned++;
@@ -1634,6 +1681,24 @@ package zt_tb_pkg;
       world.mem.modify64(pa, set, clear);
     endfunction
 
+    // Make the edit whose trigger a read just named
+    function void edit_at_ar(logic [PA_W-1:0] pa);
+      zt_ar_edit_t edit;
+      int found[$];
+      found = ar_edits.find_first_index(item) with (item.trigger[PA_W-1:3] == pa[PA_W-1:3]);
+      if (found.size() == 0) return;
+      edit = ar_edits[found[0]];
+      ar_edits.delete(found[0]);
+      edit.cycle = zt_cycle;
+      edit.version = world.mem.writes;
+      sb.note_version();
+      world.mem.modify64(edit.pa, edit.set, edit.clear);
+      ar_edits_made.push_back(edit);
+      if (zt_trace)
+        zt_info($sformatf("core %0d read of %h: PTE at %h edited to %h", core, pa, edit.pa,
+                          world.mem.read64(edit.pa)));
+    endfunction
+
     // Hold every later read of a word, and answer the held ones after the usual latency from
     // their release
     function void hold_reads(logic [PA_W-1:0] pa);
@@ -1660,6 +1725,7 @@ package zt_tb_pkg;
       for (int i = 0; i < (1 << AXI_ID_W); i++) begin
         outstanding[i] = 1'b0;
         holding[i] = 1'b0;
+        reread[i] = 1'b0;
         atomic_out[i] = 1'b0;
         r_due_set[i] = 1'b0;
         b_due_set[i] = 1'b0;
@@ -1671,6 +1737,7 @@ package zt_tb_pkg;
       w_held = 1'b0;
       bvalid = 1'b0;
       write_checks.delete();
+      mismatched.delete();
     endfunction
 
     function bit idle();
@@ -1692,6 +1759,7 @@ package zt_tb_pkg;
     zt_pmp_rsp_t answer;
     longint unsigned denials;
     longint unsigned write_checks;
+    longint unsigned reread_denials;
     zt_axi_mem axi;
 
     function new(zt_vif_t vif, zt_world world, int unsigned core, zt_axi_mem axi);
@@ -1709,6 +1777,14 @@ package zt_tb_pkg;
       if (vif.rst_n && req.valid) begin
         answer.valid = 1'b1;
         answer.allow = world.mem.pmp_allow(req.addr, req.write);
+
+        // deny the read again after a compare mismatch where the image asks for it
+        if (!req.write && answer.allow && axi.mismatched.exists(req.addr[PA_W-1:3]) &&
+            !world.mem.reread_allow(req.addr)) begin
+          answer.allow = 1'b0;
+          axi.mismatched.delete(req.addr[PA_W-1:3]);
+          reread_denials++;
+        end
         if (req.write) write_checks++;
         if (!answer.allow) denials++;
         if (req.write && answer.allow) begin
