@@ -36,4 +36,5 @@ dv/tb/tests/zt_dir_svadu_faults.sv
 dv/tb/tests/zt_dir_svadu_spec.sv
 dv/tb/tests/zt_dir_rewalk.sv
 dv/tb/tests/zt_dir_late_sweep.sv
+dv/tb/tests/zt_dir_gwrite.sv
 dv/tb/tb_cluster.sv
