@@ -28,6 +28,7 @@ module zt_ptw_beat
   logic beat_ok;
   logic beat_update;
   logic beat_g_write;
+  logic beat_write_fault;
   logic keep_gleaf;
   logic leaf_a_clear;
   logic fill_allowed;
@@ -78,6 +79,10 @@ module zt_ptw_beat
   assign leaf_a_clear = pte_leaf && beat_walk.decided && (pte_reason == RSN_A_CLEAR) &&
       ((beat_walk.stage == STAGE_S1) || beat_walk.g_final);
   assign leaf_reason = leaf_a_clear ? RSN_NONE : pte_reason;
+  // A fault of the G-stage walk for the VS leaf's write resumes the VS leaf, still decided
+  assign beat_write_fault = beat_walk.g_write && !beat_walk.g_write_cached &&
+      !beat_walk.restart && !beat_walk.drop &&
+      (beat_error || (!beat_g_write && (leaf_reason != RSN_NONE)));
   assign keep_gleaf = pte_leaf && (beat_walk.stage == STAGE_G) && !beat_walk.g_final &&
       !beat_walk.restart && !beat_walk.drop && !beat_error && beat_walk.ctx.menv_adue &&
       beat_walk.ctx.henv_adue;
@@ -89,7 +94,7 @@ module zt_ptw_beat
     end else if (beat_walk.drop) begin
       next = finish_fault(beat_walk, EXC_ACCESS, RSN_NONE);
     end else if (beat_error) begin
-      next = finish_fault(beat_walk, EXC_ACCESS, RSN_BUS_ERROR);
+      next = fault_walk(beat_walk, EXC_ACCESS, RSN_BUS_ERROR);
     end else if (beat_g_write) begin
       next.state = CTX_DECIDE;
       next.stage = STAGE_S1;
@@ -100,7 +105,7 @@ module zt_ptw_beat
       next.state = CTX_DECIDE;
       next.pte = mem_ptw_r.data;
     end else if (leaf_reason != RSN_NONE) begin
-      next = finish_fault(beat_walk, beat_exc, pte_reason);
+      next = fault_walk(beat_walk, beat_exc, pte_reason);
     end else if (pte_leaf && beat_walk.nested && (beat_walk.stage == STAGE_G) &&
                  !beat_walk.g_final) begin
       // The G leaf of a VS table must allow a user read, then the VS PTE is read
@@ -142,7 +147,7 @@ module zt_ptw_beat
       next.gleaf_perm = pte_perm;
     end
     if (leaf_a_clear && !beat_walk.restart && !beat_walk.drop && !beat_error) next.nofill = 1'b1;
-    next.decided = 1'b0;
+    next.decided = beat_write_fault;
 
     // A continuing walk takes the step pipeline at once
     beat_step = beat_valid && (next.state == CTX_STEP);

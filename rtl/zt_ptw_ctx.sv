@@ -330,7 +330,7 @@ module zt_ptw_ctx
       answer_pass[i] = ctx_q[i];
       if (ctx_q[i].state == CTX_PMP) begin
         answer_pass[i].state = CTX_ARQ;
-        answer_deny[i] = finish_fault(ctx_q[i], EXC_ACCESS, RSN_PMP);
+        answer_deny[i] = fault_walk(ctx_q[i], EXC_ACCESS, RSN_PMP);
       end else begin
         answer_pass[i].state = CTX_AWQ;
         answer_deny[i] = fail_update(ctx_q[i], ctx_q[i].update_need,

@@ -44,6 +44,7 @@ package zt_ptw_pkg;
   // after a restart.
   // pte holds a leaf between its read and its update, decided marks it as decided, and
   // g_write walks the G stage for the implicit write of the VS leaf, ignoring leaf hits.
+  // g_write_cached: a G-stage pointer hit took part in that walk.
   // The kept G leaf is the last one that translated a VS table page (gleaf_valid when it was
   // read, not taken from the leaf cache).
   typedef struct packed {
@@ -77,6 +78,7 @@ package zt_ptw_pkg;
     zt_access_set_t   access;
     logic             decided;
     logic             g_write;
+    logic             g_write_cached;
     logic [PTE_W-1:0] pte;
     logic             update_gleaf;
     logic             update_a;
@@ -309,6 +311,7 @@ package zt_ptw_pkg;
     next.restart = 1'b0;
     next.decided = 1'b0;
     next.g_write = 1'b0;
+    next.g_write_cached = 1'b0;
     next.gleaf_valid = 1'b0;
     next.update_failures = '0;
     next.g_final = walk_vs_bare(walk);
@@ -333,24 +336,25 @@ package zt_ptw_pkg;
         !walk.drop;
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Fault met in the stage being read. A guest-page fault names the final GPA's page, or the
+  // full GPA of a VS table entry, which is then implicit.
+  function automatic zt_fault_t stage_fault(input walk_ctx_t walk, input zt_exc_e exc,
+                                            input zt_reason_e reason);
+    if (exc != EXC_GUEST_PAGE) return make_fault(exc, reason, '0, 1'b0);
+    return make_fault(exc, reason,
+                      walk.g_final ? page_base(walk.gpa[GPA_W-1:OFFSET_W]) : walk.gpa,
+                      !walk.g_final);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic walk_ctx_t finish_fault(input walk_ctx_t walk, input zt_exc_e exc,
                                              input zt_reason_e reason);
     walk_ctx_t next;
     next = walk;
     next.state = CTX_DONE;
     next.lookup = 1'b0;
-    if (exc == EXC_GUEST_PAGE) begin
-      next.fault = make_fault(
-          exc,
-          reason,
-          walk.g_final ? page_base(
-              walk.gpa[GPA_W-1:OFFSET_W]
-          ) : walk.gpa,
-          !walk.g_final
-      );
-    end else begin
-      next.fault = make_fault(exc, reason, '0, 1'b0);
-    end
+    next.fault = stage_fault(walk, exc, reason);
     next.leaf = '0;
     next.size = SIZE_4K;
     next.glob = 1'b0;
@@ -468,6 +472,7 @@ package zt_ptw_pkg;
       level = g.node_level - 2'd1;
       next.addr = pte_address(g.node_ppn, gpa_vpn, level, 1'b0);
       next.cache_used = 1'b1;
+      next.g_write_cached = walk.g_write_cached || walk.g_write;
     end else begin
       level = top_level(walk.ctx.hgatp.mode);
       next.addr = pte_address(walk.ctx.hgatp.ppn, gpa_vpn, level, 1'b1);
@@ -588,6 +593,22 @@ package zt_ptw_pkg;
     return next;
   endfunction
 
+  // End the walk with a fault, except one met in the G-stage walk for the write of the VS
+  // leaf. That one fails the update of the accesses that needed the write, and the walk goes
+  // back to the VS leaf as read. After a G-stage pointer hit in that walk the fault ends the
+  // walk all the same, so that it is walked again without the walk caches, because the
+  // pointer may be stale.
+  function automatic walk_ctx_t fault_walk(input walk_ctx_t walk, input zt_exc_e exc,
+                                           input zt_reason_e reason);
+    walk_ctx_t next;
+    if (!walk.g_write || walk.g_write_cached) return finish_fault(walk, exc, reason);
+    next = walk;
+    next.stage = STAGE_S1;
+    next.level = walk.vs_level;
+    next.g_write = 1'b0;
+    return fail_update(next, walk.update_need, stage_fault(walk, exc, reason));
+  endfunction
+
   // Decide the update of the held leaf. An access takes part when it passed every earlier
   // stage and this leaf's checks other than A and D. The VS leaf's update is a write through
   // the kept G leaf, which must grant W and gets D first.
@@ -635,8 +656,9 @@ package zt_ptw_pkg;
     end
     if (walk.gleaf_perm.a && walk.gleaf_perm.d) return next;
     if (!walk.gleaf_valid) begin
-      next = start_g(walk, PA_W'(walk.gpa), 1'b0);
+      next = start_g(next, PA_W'(walk.gpa), 1'b0);
       next.g_write = 1'b1;
+      next.g_write_cached = 1'b0;
       return next;
     end
     next.update_gleaf = 1'b1;

@@ -399,6 +399,13 @@ module zt_ptw_checker
         !ctx_idle[i] && resent_q[i] |-> ctx_q[i].uncached && !ctx_q[i].cache_used)
     else $error("walk context %0d sent again used a walk-cache hit", i);
 
+    // A fault after a pointer hit in the G-stage walk for the VS leaf's write ends the walk so
+    // that it is walked again, which needs the walk's own cache mark
+    a_write_cached_marked :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        !ctx_idle[i] && ctx_q[i].g_write_cached |-> ctx_q[i].cache_used)
+    else $error("walk context %0d met a pointer hit for the write without its cache mark", i);
+
     a_ctx_walk_open :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         !ctx_idle[i] |-> walk_open_q[ctx_q[i].mshr])
