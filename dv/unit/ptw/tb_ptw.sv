@@ -301,6 +301,16 @@ module tb_ptw;
     logic [1:0] atomic_b_error[logic [PA_W-4:0]];
     logic [63:0] change_before_atomic[logic [PA_W-4:0]];
 
+    // One read of a word, or one read check of a page, answered otherwise, as when another
+    // agent writes a PTE and puts it back. The after_atomic maps arm these once an atomic
+    // reaches the word.
+    logic [63:0] value_once[logic [PA_W-4:0]];
+    logic [1:0] bus_error_once[logic [PA_W-4:0]];
+    bit pmp_deny_once[logic [PA_W-13:0]];
+    logic [63:0] value_after_atomic[logic [PA_W-4:0]];
+    logic [1:0] bus_error_after_atomic[logic [PA_W-4:0]];
+    bit pmp_deny_after_atomic[logic [PA_W-4:0]];
+
     zt_ppn_t next_free;
     int model_reads;
 
@@ -1205,7 +1215,11 @@ module tb_ptw;
       // PMP answers one cycle later; a denied read must never reach AR
       pmp_ptw_rsp.valid <= ptw_pmp_req.valid;
       pmp_ptw_rsp.allow <= !tables.pmp_deny.exists(ptw_pmp_req.addr[PA_W-1:12]) &&
-          !(ptw_pmp_req.write && tables.pmp_write_deny.exists(ptw_pmp_req.addr[PA_W-1:12]));
+          !(ptw_pmp_req.write && tables.pmp_write_deny.exists(ptw_pmp_req.addr[PA_W-1:12])) &&
+          !(!ptw_pmp_req.write && tables.pmp_deny_once.exists(ptw_pmp_req.addr[PA_W-1:12]));
+      if (ptw_pmp_req.valid && !ptw_pmp_req.write) begin
+        tables.pmp_deny_once.delete(ptw_pmp_req.addr[PA_W-1:12]);
+      end
       if (ptw_pmp_req.valid && ptw_pmp_req.write) write_checks++;
       if (ptw_guard_arvalid && guard_ptw_arready) begin
         int m;
@@ -1235,6 +1249,14 @@ module tb_ptw;
         rd.data = tables.read_word(guard_mem_ar.addr);
         rd.resp = tables.bus_error.exists(guard_mem_ar.addr[PA_W-1:3]) ?
             tables.bus_error[guard_mem_ar.addr[PA_W-1:3]] : AXI_RESP_OKAY;
+        if (tables.value_once.exists(guard_mem_ar.addr[PA_W-1:3])) begin
+          rd.data = tables.value_once[guard_mem_ar.addr[PA_W-1:3]];
+          tables.value_once.delete(guard_mem_ar.addr[PA_W-1:3]);
+        end
+        if (tables.bus_error_once.exists(guard_mem_ar.addr[PA_W-1:3])) begin
+          rd.resp = tables.bus_error_once[guard_mem_ar.addr[PA_W-1:3]];
+          tables.bus_error_once.delete(guard_mem_ar.addr[PA_W-1:3]);
+        end
         rd.due = cycle + MEM_LATENCY + ((jitter > 0) ? $urandom_range(jitter, 0) : 0);
         foreach (reads[i]) begin
           if (reads[i].id == rd.id) fail($sformatf("second read on ID %0d", rd.id));
@@ -1345,6 +1367,18 @@ module tb_ptw;
       if (tables.change_before_atomic.exists(word)) begin
         tables.write_word(aw.addr, tables.read_word(aw.addr) | tables.change_before_atomic[word]);
         tables.change_before_atomic.delete(word);
+      end
+      if (tables.value_after_atomic.exists(word)) begin
+        tables.value_once[word] = tables.value_after_atomic[word];
+        tables.value_after_atomic.delete(word);
+      end
+      if (tables.bus_error_after_atomic.exists(word)) begin
+        tables.bus_error_once[word] = tables.bus_error_after_atomic[word];
+        tables.bus_error_after_atomic.delete(word);
+      end
+      if (tables.pmp_deny_after_atomic.exists(word)) begin
+        tables.pmp_deny_once[aw.addr[PA_W-1:12]] = 1'b1;
+        tables.pmp_deny_after_atomic.delete(word);
       end
       at.old = tables.read_word(aw.addr);
       if (at.old != compare && at.r_resp == AXI_RESP_OKAY && at.b_resp == AXI_RESP_OKAY) begin
@@ -4593,6 +4627,188 @@ module tb_ptw;
     end
   endtask
 
+  // Nested Sv39 over Sv39x4 page whose VS table pages and data page each lie in a 1 GiB
+  // G-stage region of their own, mapped by a 1 GiB G leaf, so that the G stage has no pointer
+  // for the walk caches to hold. The VS leaf takes flags, the G leaf of the VS leaf's table
+  // page table_flags.
+  task automatic gig_page(input logic [7:0] flags, input logic [7:0] table_flags,
+                          output zt_ctx_t ctx, output zt_vpn_t vpn, output logic [PA_W-1:0] leaf,
+                          output logic [PA_W-1:0] table_g_leaf);
+    zt_ppn_t g_root;
+    zt_ppn_t host[3];
+    zt_ppn_t guest[3];
+    zt_ppn_t data_gpa;
+    logic [PA_W-1:0] g_leaf;
+    g_root = new_root(KIND_G);
+    vpn = tables.random_vpn(MODE_SV39);
+
+    // map each VS table page, root first, through a G leaf of its own region
+    for (int level = 2; level >= 0; level--) begin
+      logic [7:0] g_flags;
+      host[level] = tables.new_table();
+      guest[level] = (zt_ppn_t'(3 - level) << 18) | (host[level] & zt_ppn_t'(18'h3ffff));
+      tables.guest_host[guest[level]] = host[level];
+      g_flags = (level == 0) ? table_flags : (PTE_V | PTE_R | PTE_W | PTE_U | PTE_A | PTE_D);
+      g_leaf = tables.map_page(g_root, MODE_SV39, zt_vpn_t'(guest[level]), 2, tables.make_pte(
+                               host[level] & ~zt_ppn_t'(18'h3ffff), g_flags, 2'd0), 1);
+      if (level == 0) table_g_leaf = g_leaf;
+    end
+
+    // link the VS tables and map the data page in region 4
+    data_gpa = (zt_ppn_t'(4) << 18) | zt_ppn_t'($urandom_range(18'h3ffff, 0));
+    tables.write_word(tables.entry_address(host[2], vpn, 2, 0), tables.make_pte(guest[1], PTE_V,
+                                                                                2'd0));
+    tables.write_word(tables.entry_address(host[1], vpn, 1, 0), tables.make_pte(guest[0], PTE_V,
+                                                                                2'd0));
+    leaf = tables.entry_address(host[0], vpn, 0, 0);
+    tables.write_word(leaf, tables.make_pte(data_gpa, flags, 2'd0));
+    void'(tables.map_page(g_root, MODE_SV39, zt_vpn_t'(data_gpa), 2, tables.make_pte(
+                          tables.random_ppn(2), PTE_RWX | PTE_U | PTE_A | PTE_D, 2'd0), 1));
+    ctx = update_ctx(3, guest[2], g_root);
+  endtask
+
+  // The G-stage walk that the write of a VS leaf's D needs meets a fault. A U-mode load and a
+  // non-speculative U-mode store share the walk, and the VS leaf has A set and D clear. In
+  // cases 0 to 2 the G leaf kept for the VS leaf's table page has D clear, a software bit is
+  // written into it before its atomic, and the read of it again for the write is answered
+  // SLVERR, denied by the PMP check, or finds V clear. In case 3 that G leaf comes from the
+  // G-stage leaf cache, so the write walks the G stage from its root, whose entry then reads
+  // as a pointer with A set. The store must take the fault of that G-stage walk as a failed
+  // update, and the load its translation.
+  task automatic ad_write_fault(input int which);
+    zt_access_set_t load;
+    zt_access_set_t store;
+    zt_ctx_t ctx;
+    zt_vpn_t vpn;
+    logic [PA_W-1:0] leaf;
+    logic [PA_W-1:0] table_g_leaf;
+    logic [PA_W-1:0] vs_gpa;
+    logic [PA_W-4:0] word;
+    logic [63:0] pte;
+    logic [63:0] table_pte;
+    zt_update_failures_t failures;
+    zt_fault_t fault;
+    zt_mq_answer_t answer;
+    zt_walk_rsp_t rsp;
+    string label;
+    int mshr;
+    int reads[4] = '{8, 7, 8, 2};
+    load = zt_access_one(ACC_LOAD, PRIV_U, 1'b0);
+    store = zt_access_one(ACC_STORE, PRIV_U, 1'b1);
+    gig_page(PTE_RWX | PTE_U | PTE_A, PTE_V | PTE_R | PTE_W | PTE_U | PTE_A, ctx, vpn, leaf,
+             table_g_leaf);
+    vs_gpa = vs_pte_gpa(ctx.vsatp.ppn, MODE_SV39, vpn, 0);
+    word = table_g_leaf[PA_W-1:3];
+    fault = '0;
+    fault.exc = EXC_GUEST_PAGE;
+    fault.gpa = GPA_W'(vs_gpa);
+    fault.implicit = 1'b1;
+
+    // plant the change and the fault of the G-stage walk
+    unique case (which)
+      0: begin
+        label = "re-read of the kept G leaf answered SLVERR";
+        tables.change_before_atomic[word] = PTE_SOFT_BIT;
+        tables.bus_error_after_atomic[word] = AXI_RESP_SLVERR;
+        fault = access_fault(RSN_BUS_ERROR);
+      end
+      1: begin
+        label = "re-read of the kept G leaf denied by PMP";
+        tables.change_before_atomic[word] = PTE_SOFT_BIT;
+        tables.pmp_deny_after_atomic[word] = 1'b1;
+        fault = access_fault(RSN_PMP);
+      end
+      2: begin
+        label = "re-read of the kept G leaf finds V clear";
+        tables.change_before_atomic[word] = PTE_SOFT_BIT;
+        tables.value_after_atomic[word] = (tables.read_word(table_g_leaf) | PTE_SOFT_BIT) &
+            ~64'(PTE_V);
+        fault.reason = RSN_INVALID;
+      end
+      default: begin
+        label = "G-stage walk from the root meets a pointer with A set";
+        update_walk("load fills the walk caches", ctx, vpn, 1'b1, load, 7, 0, 0, '0, '0);
+        tables.value_once[word] = tables.make_pte(tables.read_word(table_g_leaf) >> 10,
+                                                  PTE_V | PTE_A, 2'd0);
+        fault.reason = RSN_RESERVED_BITS;
+      end
+    endcase
+    failures = '0;
+    failures[0].access = store;
+    failures[0].fault = fault;
+    pte = tables.read_word(leaf);
+    table_pte = tables.read_word(table_g_leaf);
+
+    // walk, then check both PTEs and each access's answer
+    mshr = free_mshr();
+    update_walk_failures(label, ctx, vpn, 1'b1, load | store, reads[which],
+                         (which < 3) ? 1 : 0, (which < 3) ? 1 : 0, failures);
+    rsp = last_rsp[mshr];
+    check_pte({label, ", VS leaf"}, leaf, pte);
+    check_pte({label, ", G leaf of the VS leaf's table"}, table_g_leaf,
+              table_pte | ((which < 3) ? PTE_SOFT_BIT : 64'd0));
+    if (rsp.fault.exc !== EXC_NONE) begin
+      fail($sformatf("%s: walk answered %s/%s", label, rsp.fault.exc.name(),
+                     rsp.fault.reason.name()));
+    end
+    if (rsp.cached !== (which == 3)) fail($sformatf("%s: cached %0b", label, rsp.cached));
+    answer = walk_mq_answer(rsp, vpn, 1'b1, ACC_LOAD, PRIV_U, 1'b0, ctx);
+    if (answer.fault.exc !== EXC_NONE) begin
+      fail($sformatf("%s: load answered %s/%s, expected its translation", label,
+                     answer.fault.exc.name(), answer.fault.reason.name()));
+    end
+    answer = walk_mq_answer(rsp, vpn, 1'b1, ACC_STORE, PRIV_U, 1'b1, ctx);
+    if (answer.fault !== fault) begin
+      fail($sformatf("%s: store fault %s/%s gpa %h implicit %0b, expected %s/%s gpa %h implicit %0b",
+                     label, answer.fault.exc.name(), answer.fault.reason.name(),
+                     answer.fault.gpa, answer.fault.implicit, fault.exc.name(),
+                     fault.reason.name(), fault.gpa, fault.implicit));
+    end
+    if (zt_cause(answer.fault.exc, ACC_STORE) != ((which < 2) ? 5'd7 : 5'd23)) begin
+      fail($sformatf("%s: store cause %0d", label, zt_cause(answer.fault.exc, ACC_STORE)));
+    end
+    $display("[%0d] %s: load %s, store cause %0d", cycle, label,
+             (walk_mq_answer(rsp, vpn, 1'b1, ACC_LOAD, PRIV_U, 1'b0, ctx).fault.exc == EXC_NONE) ?
+             "translated" : "faulted", zt_cause(answer.fault.exc, ACC_STORE));
+  endtask
+
+  // The G-stage walk for the write of a VS leaf's D starts below a G-stage pointer from the
+  // walk caches, and the G leaf it reads has V clear once. The fault may come from a stale
+  // pointer, so the walk is walked again without the walk caches, and that walk sets D in the
+  // G leaf and in the VS leaf.
+  task automatic test_ad_write_cached();
+    zt_access_set_t load;
+    zt_access_set_t store;
+    zt_ctx_t ctx;
+    zt_vpn_t vpn;
+    logic [PA_W-1:0] leaf;
+    logic [PA_W-1:0] g_leaf;
+    logic [PA_W-1:0] table_g_leaf;
+    logic [63:0] pte;
+    logic [63:0] table_pte;
+    int mshr;
+    load = zt_access_one(ACC_LOAD, PRIV_S, 1'b0);
+    store = zt_access_one(ACC_STORE, PRIV_S, 1'b1);
+    update_page(3, PTE_RWX | PTE_A, PTE_RWX | PTE_U | PTE_A | PTE_D, ctx, vpn, leaf, g_leaf);
+    table_g_leaf = tables.path_address(ctx.hgatp.ppn, MODE_SV39,
+                                       zt_vpn_t'(vs_pte_gpa(ctx.vsatp.ppn, MODE_SV39, vpn, 0) >> 12),
+                                       0, 1);
+    tables.write_word(table_g_leaf, tables.read_word(table_g_leaf) & ~64'(PTE_D));
+    update_walk("load fills the walk caches", ctx, vpn, 1'b1, load, -1, 0, 0, '0, '0);
+
+    // the write's G-stage walk reads the G leaf with V clear, then memory holds it as before
+    table_pte = tables.read_word(table_g_leaf);
+    pte = tables.read_word(leaf);
+    tables.value_once[table_g_leaf[PA_W-1:3]] = table_pte & ~64'(PTE_V);
+    mshr = free_mshr();
+    update_walk("G leaf under a cached pointer reads V clear", ctx, vpn, 1'b1, load | store, -1,
+                2, 0, '0, '0);
+    if (last_rsp[mshr].cached !== 1'b0) fail("the walk taken again answered cached");
+    if (tables.value_once.exists(table_g_leaf[PA_W-1:3])) fail("the G leaf was not read");
+    check_pte("G leaf of the VS leaf's table D set", table_g_leaf, table_pte | 64'(PTE_D));
+    check_pte("VS leaf D set", leaf, pte | 64'(PTE_D));
+  endtask
+
   // An access fault on the read of the final G leaf goes only to the accesses that the VS leaf
   // allows. Each case walks one page whose final G leaf read is answered SLVERR or DECERR, or
   // denied by the PMP check, and checks the answers of a denied and an allowed access.
@@ -5118,6 +5334,11 @@ module tb_ptw;
       "ad_resent": test_ad_resent();
       "ad_gleaf_cache": test_ad_gleaf_cache();
       "ad_two_failures": test_ad_two_failures();
+      "ad_write_slverr": ad_write_fault(0);
+      "ad_write_pmp": ad_write_fault(1);
+      "ad_write_invalid": ad_write_fault(2);
+      "ad_write_root": ad_write_fault(3);
+      "ad_write_cached": test_ad_write_cached();
       "final_gpa_fault": test_final_gpa_fault();
       "promote_answer": test_promote_answer();
       "kill_finished": test_kill_finished();
