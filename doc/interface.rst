@@ -1605,6 +1605,12 @@ kill restarts it, and answers with ``cached`` 0. A fault is therefore always fou
 walk read from memory, even when software has changed a pointer and not yet fenced it. A TLB entry
 written from an answer with ``cached`` 1 is checked on later hits as any entry is.
 
+A failed update (see `Failed updates`_) does not count as such a fault, because its fault is found
+in a PTE or an answer that the walk itself read or wrote, and the walk goes on with the PTE as read.
+The one exception is a fault that the G-stage walk for the write of a VS leaf meets after a G-stage
+pointer hit within that G-stage walk. It ends the walk, which is then walked again from the top as
+above.
+
 Fills and replacement
 ~~~~~~~~~~~~~~~~~~~~~
 
