@@ -2688,6 +2688,138 @@ module tb_l2tlb
     if (resent == 0) fail("adue_final_fault: no store was kept and walked again");
   endtask
 
+  // Cycle at which a fill of one MSHR and a late lookup of one tag first reach L3
+  int watch_mshr = -1;
+  int watch_port;
+  int watch_tag;
+  int unsigned watch_fill_cycle;
+  int unsigned watch_lookup_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.op_l3.valid) begin
+      if (dut.op_l3.kind == L2OP_FILL && int'(dut.op_l3.mshr) == watch_mshr &&
+          watch_fill_cycle == 0) begin
+        watch_fill_cycle = cycle;
+      end
+      if (dut.op_l3.kind == L2OP_LOOKUP && int'(dut.op_l3.itlb) == watch_port &&
+          int'(dut.op_l3.tag) == watch_tag && watch_lookup_cycle == 0) begin
+        watch_lookup_cycle = cycle;
+      end
+    end
+  end
+
+  // Send a late lookup at every cycle offset around the first answer of an MSHR whose result
+  // the late access fails on: a store after a cached load walk without W (stale), a fetch after
+  // a hint walk that left A clear (late A) and a non-speculative store after a load walk that
+  // left D clear (late D). Every answer is checked, and every offset of the lookup's L3 cycle
+  // from the fill's in the range below must be seen.
+  task automatic test_late_answer();
+    string kinds[3] = '{"stale", "late A", "late D"};
+    int unsigned delay;
+    int unsigned sent_again;
+    int unsigned own_walk;
+    int unsigned array_hits;
+    delay = 20;
+    array_hits = 0;
+    sent_again = 0;
+    own_walk = 0;
+    foreach (kinds[kind]) begin
+      bit seen[int];
+      int ctx_id;
+      int port;
+      zt_access_e first_access;
+      zt_access_e late_access;
+      bit first_hint;
+      ctx_id = (kind == 0) ? 0 : CTX_ADUE;
+      port = (kind == 1) ? 1 : 0;
+      first_access = (kind == 1) ? ACC_FETCH : ACC_LOAD;
+      late_access = (kind == 1) ? ACC_FETCH : ACC_STORE;
+      first_hint = (kind == 1);
+      for (int unsigned wait_after = delay - 6; wait_after <= delay + 16; wait_after++) begin
+        zt_vpn_t vpn;
+        longint unsigned key;
+        int unsigned walks_before;
+        int unsigned first;
+        int offset;
+        zt_mq_answer_t answer;
+        zt_perm_t perm;
+        vpn = vpn_of(100 + kind * 32 + int'(wait_after), 802);
+        key = page_key(ctx_id, vpn);
+        if (kind == 0) stale_vs[key] = '{d: 1'b0, a: 1'b0, g: 1'b0, u: 1'b0, x: 1'b0, w: 1'b1,
+                                         r: 1'b0};
+        if (kind == 1) clear_a(key);
+        if (kind == 2) d_clear[key] = 1'b1;
+        set_walk_delay(delay, 0);
+        walks_before = walk_count;
+        first = walk_log.size();
+        watch_mshr = -1;
+        watch_port = port;
+        watch_tag = 0;
+        watch_fill_cycle = 0;
+        watch_lookup_cycle = 0;
+
+        // first lookup and its walk
+        send(port, 1, ctx_id, vpn, first_access, 1'b0, first_hint);
+        while (walk_log.size() == first) @(posedge clk);
+        watch_mshr = int'(walk_log[first].mshr);
+
+        // late lookup
+        wait_cycles(wait_after);
+        send(port, 0, ctx_id, vpn, late_access);
+        wait_quiet();
+        restore_walk_delay();
+        offset = int'(watch_lookup_cycle) - int'(watch_fill_cycle);
+        seen[offset] = 1'b1;
+        if (walk_count == walks_before + 2) begin
+          if (walk_log[first+1].resent) sent_again++;
+          else own_walk++;
+        end
+        $display("late_answer: %s, lookup at L3 %0d cycles after the fill, %0d walks, latency %0d",
+                 kinds[kind], offset, walk_count - walks_before, last_latency[port][0]);
+
+        // check both answers
+        answer = l1_answer(port, 1);
+        if (kind == 1) begin
+          // a fetch merged ahead of the leaf decode sets A in the hint's walk
+          if (last_rsp[port][1].fault.exc != EXC_NONE &&
+              last_rsp[port][1].fault.reason != RSN_A_CLEAR)
+            fail($sformatf("late_answer: %s, offset %0d, hint answered with reason %0d",
+                           kinds[kind], offset, last_rsp[port][1].fault.reason));
+        end else if (answer.fault.exc != EXC_NONE) begin
+          fail($sformatf("late_answer: %s, offset %0d, first lookup answered with exception %0d",
+                         kinds[kind], offset, answer.fault.exc));
+        end
+        answer = l1_answer(port, 0);
+        perm = last_rsp[port][0].entry.leaf.perm_vs;
+        if (kind == 0 && last_latency[port][0] == 4) begin
+          // a hit on the filled entry answers from the array, as any later lookup would
+          array_hits++;
+        end else if (answer.fault.exc != EXC_NONE) begin
+          fail($sformatf("late_answer: %s, offset %0d, late lookup answered with exception %0d reason %0d",
+                         kinds[kind], offset, answer.fault.exc, answer.fault.reason));
+        end
+        if ((kind == 0 && !perm.w && last_latency[port][0] != 4) || (kind == 1 && !perm.a) || (kind == 2 && !perm.d)) begin
+          fail($sformatf("late_answer: %s, offset %0d, late lookup answered without the bit it needs",
+                         kinds[kind], offset));
+        end
+        if (kind == 1 && a_clear.exists(key)) fail("late_answer: late A, A never set");
+        if (kind == 2 && d_clear.exists(key)) fail("late_answer: late D, D never set");
+      end
+
+      // Require every offset from 3 cycles ahead of the fill to 6 after it. Offset 4 cannot
+      // occur after a fill that writes the array, because the write takes the next L0 slot.
+      for (int offset = -3; offset <= 6; offset++) begin
+        if (offset != 0 && !(offset == 4 && kind != 1) && !seen.exists(offset))
+          fail($sformatf("late_answer: %s, no lookup reached L3 %0d cycles after the fill",
+                         kinds[kind], offset));
+      end
+    end
+    watch_mshr = -1;
+    $display("late_answer: %0d late lookups kept and walked again, %0d walked in an MSHR of their own, %0d stale array hits",
+             sent_again, own_walk, array_hits);
+    if (sent_again == 0 || own_walk == 0) fail("late_answer: a way of walking again was never taken");
+  endtask
+
   // Random lookups on contexts with update on, with A and D cleared, updates denied and
   // late merges, checking every answer against the page table model
   task automatic test_random_adue();
@@ -2815,6 +2947,7 @@ module tb_l2tlb
       "adue_final_fault": test_adue_final_fault();
       "random_adue": test_random_adue();
       "stale_cache": test_stale_cache();
+      "late_answer": test_late_answer();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_quiet();
