@@ -84,6 +84,8 @@ module zt_l2tlb
   logic [L2_WAYS-1:0] fence_hit_d;
   logic [L2_SP_WAYS-1:0] fence_hit_sp_d;
   logic [L2_MSHRS-1:0] mshr_match_d;
+  zt_access_set_t access_l2;
+  logic [L2_MSHRS-1:0] mshr_late_keep_d;
 
   // L3 stage
   zt_entry_t [L2_WAYS-1:0] entry_l3;
@@ -97,6 +99,7 @@ module zt_l2tlb
   logic [L2_WAYS-1:0] fence_hit_l3;
   logic [L2_SP_WAYS-1:0] fence_hit_sp_l3;
   logic [L2_MSHRS-1:0] mshr_match_l3;
+  logic [L2_MSHRS-1:0] mshr_late_keep_l3;
 
   // L3 decisions
   logic nofill_l3;
@@ -137,9 +140,6 @@ module zt_l2tlb
   logic [ITLB_MQ_DEPTH-1:0] resend_itlb_l3;
   logic [DTLB_MQ_DEPTH-1:0] keep_dtlb_l3;
   logic [ITLB_MQ_DEPTH-1:0] keep_itlb_l3;
-  logic [L2_MSHRS-1:0] mshr_late_a;
-  logic [L2_MSHRS-1:0] mshr_late_d;
-  zt_access_set_t [L2_MSHRS-1:0] mshr_stale;
   logic retire_l3;
   logic [L2_MSHRS-1:0] release_l3;
   logic [L2_MSHRS-1:0] mshr_releasable;
@@ -303,6 +303,7 @@ module zt_l2tlb
       fence_hit_sp_d[way] = valid_sp_l2[way] &&
           zt_fence_hits_entry(op_l2.fence, entry_sp_l2[way].tag, entry_sp_l2[way].leaf.vs_size);
     end
+    access_l2 = zt_access_one(op_l2.access, op_l2.priv, op_l2.nonspec);
   end
 
   zt_l2tlb_mshr u_mshr (
@@ -314,6 +315,9 @@ module zt_l2tlb
       .s1_bare_l2       (op_l2.s1_bare),
       .g_bare_l2        (op_l2.g_bare),
       .match_l2         (mshr_match_d),
+      .access_l2        (access_l2),
+      .hint_l2          (op_l2.hint),
+      .late_keep_l2     (mshr_late_keep_d),
       .alloc_l3         (alloc_l3),
       .alloc_virt_l3    (op_l3.virt),
       .alloc_vpn_l3     (op_l3.vpn),
@@ -371,9 +375,6 @@ module zt_l2tlb
       .mshr_s1_bare     (mshr_s1_bare),
       .mshr_g_bare      (mshr_g_bare),
       .mshr_result      (mshr_result),
-      .mshr_late_a      (mshr_late_a),
-      .mshr_late_d      (mshr_late_d),
-      .mshr_stale       (mshr_stale),
       .free_count       (free_count),
       .pref_count       (pref_count),
       .l2_ptw_req       (l2_ptw_req),
@@ -398,67 +399,66 @@ module zt_l2tlb
       fence_hit_l3 <= fence_hit_d;
       fence_hit_sp_l3 <= fence_hit_sp_d;
       mshr_match_l3 <= mshr_match_d;
+      mshr_late_keep_l3 <= mshr_late_keep_d;
     end
   end
 
   // Decide at L3
   zt_l2tlb_l3 u_l3 (
-      .op_l3          (op_l3),
-      .entry_l3       (entry_l3),
-      .pref_l3        (pref_l3),
-      .entry_sp_l3    (entry_sp_l3),
-      .pref_sp_l3     (pref_sp_l3),
-      .match_l3       (match_l3),
-      .match_sp_l3    (match_sp_l3),
-      .fence_hit_l3   (fence_hit_l3),
-      .fence_hit_sp_l3(fence_hit_sp_l3),
-      .mshr_match_l3  (mshr_match_l3),
-      .fence_start    (fence_start),
-      .fence          (fence_l2_req.fence),
-      .drain          (pwr_l2_drain),
-      .mshr_open      (mshr_open),
-      .mshr_answered  (mshr_answered),
-      .mshr_pref      (mshr_pref),
-      .mshr_nofill    (mshr_nofill),
-      .mshr_wait_dtlb (mshr_wait_dtlb),
-      .mshr_wait_itlb (mshr_wait_itlb),
-      .mshr_result    (mshr_result),
-      .mshr_releasable(mshr_releasable),
-      .mshr_late_a    (mshr_late_a),
-      .mshr_late_d    (mshr_late_d),
-      .mshr_stale     (mshr_stale),
-      .keep_dtlb_l3   (keep_dtlb_l3),
-      .keep_itlb_l3   (keep_itlb_l3),
-      .nofill_l3      (nofill_l3),
-      .alloc_l3       (alloc_l3),
-      .alloc_pref_l3  (alloc_pref_l3),
-      .merge_l3       (merge_l3),
-      .merge_id_l3    (merge_id_l3),
-      .wait_dtlb_l3   (wait_dtlb_l3),
-      .wait_itlb_l3   (wait_itlb_l3),
-      .access_l3      (access_l3),
-      .close_l3       (close_l3),
-      .answer_l3      (answer_l3),
-      .resend_l3      (resend_l3),
-      .resend_dtlb_l3 (resend_dtlb_l3),
-      .resend_itlb_l3 (resend_itlb_l3),
-      .retire_l3      (retire_l3),
-      .release_l3     (release_l3),
-      .fill_l3        (fill_l3),
-      .fill_entry_l3  (fill_entry_l3),
-      .fill_pref_l3   (fill_pref_l3),
-      .clear_l3       (clear_l3),
-      .clear_sp_l3    (clear_sp_l3),
-      .used_l3        (used_l3),
-      .used_sp_l3     (used_sp_l3),
-      .hit_touch_l3   (hit_touch_l3),
-      .hit_touch_sp_l3(hit_touch_sp_l3),
-      .hit_way_l3     (hit_way_l3),
-      .array_useless  (array_useless),
-      .dtlb_rsp_d     (dtlb_rsp_d),
-      .itlb_rsp_d     (itlb_rsp_d),
-      .train_d        (train_d),
-      .event_miss_d   (event_miss_d)
+      .op_l3            (op_l3),
+      .entry_l3         (entry_l3),
+      .pref_l3          (pref_l3),
+      .entry_sp_l3      (entry_sp_l3),
+      .pref_sp_l3       (pref_sp_l3),
+      .match_l3         (match_l3),
+      .match_sp_l3      (match_sp_l3),
+      .fence_hit_l3     (fence_hit_l3),
+      .fence_hit_sp_l3  (fence_hit_sp_l3),
+      .mshr_match_l3    (mshr_match_l3),
+      .mshr_late_keep_l3(mshr_late_keep_l3),
+      .fence_start      (fence_start),
+      .fence            (fence_l2_req.fence),
+      .drain            (pwr_l2_drain),
+      .mshr_open        (mshr_open),
+      .mshr_answered    (mshr_answered),
+      .mshr_pref        (mshr_pref),
+      .mshr_nofill      (mshr_nofill),
+      .mshr_wait_dtlb   (mshr_wait_dtlb),
+      .mshr_wait_itlb   (mshr_wait_itlb),
+      .mshr_result      (mshr_result),
+      .mshr_releasable  (mshr_releasable),
+      .keep_dtlb_l3     (keep_dtlb_l3),
+      .keep_itlb_l3     (keep_itlb_l3),
+      .nofill_l3        (nofill_l3),
+      .alloc_l3         (alloc_l3),
+      .alloc_pref_l3    (alloc_pref_l3),
+      .merge_l3         (merge_l3),
+      .merge_id_l3      (merge_id_l3),
+      .wait_dtlb_l3     (wait_dtlb_l3),
+      .wait_itlb_l3     (wait_itlb_l3),
+      .access_l3        (access_l3),
+      .close_l3         (close_l3),
+      .answer_l3        (answer_l3),
+      .resend_l3        (resend_l3),
+      .resend_dtlb_l3   (resend_dtlb_l3),
+      .resend_itlb_l3   (resend_itlb_l3),
+      .retire_l3        (retire_l3),
+      .release_l3       (release_l3),
+      .fill_l3          (fill_l3),
+      .fill_entry_l3    (fill_entry_l3),
+      .fill_pref_l3     (fill_pref_l3),
+      .clear_l3         (clear_l3),
+      .clear_sp_l3      (clear_sp_l3),
+      .used_l3          (used_l3),
+      .used_sp_l3       (used_sp_l3),
+      .hit_touch_l3     (hit_touch_l3),
+      .hit_touch_sp_l3  (hit_touch_sp_l3),
+      .hit_way_l3       (hit_way_l3),
+      .array_useless    (array_useless),
+      .dtlb_rsp_d       (dtlb_rsp_d),
+      .itlb_rsp_d       (itlb_rsp_d),
+      .train_d          (train_d),
+      .event_miss_d     (event_miss_d)
   );
 
   // Choose the fill way and hold the write for the next slot

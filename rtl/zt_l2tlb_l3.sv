@@ -17,6 +17,7 @@ module zt_l2tlb_l3
     input logic      [   L2_WAYS-1:0] fence_hit_l3,
     input logic      [L2_SP_WAYS-1:0] fence_hit_sp_l3,
     input logic      [  L2_MSHRS-1:0] mshr_match_l3,
+    input logic      [  L2_MSHRS-1:0] mshr_late_keep_l3,
 
     // fence start in this cycle
     input logic      fence_start,
@@ -34,9 +35,6 @@ module zt_l2tlb_l3
     input logic         [L2_MSHRS-1:0][ITLB_MQ_DEPTH-1:0] mshr_wait_itlb,
     input zt_walk_rsp_t [L2_MSHRS-1:0]                    mshr_result,
     input logic         [L2_MSHRS-1:0]                    mshr_releasable,
-    input logic         [L2_MSHRS-1:0]                    mshr_late_a,
-    input logic         [L2_MSHRS-1:0]                    mshr_late_d,
-    input zt_access_set_t [L2_MSHRS-1:0]                    mshr_stale,
     input logic         [DTLB_MQ_DEPTH-1:0]               keep_dtlb_l3,
     input logic         [ITLB_MQ_DEPTH-1:0]               keep_itlb_l3,
 
@@ -167,11 +165,8 @@ module zt_l2tlb_l3
 
     // A lookup whose access may set a bit that an answered result lacks, or may fail on a
     // result that a walk-cache hit took part in, walks again in an MSHR of its own, and the
-    // answered MSHR takes no more merges
-    late_keep_l3 = mshr_answered[merge_id_l3] && !op_l3.hint && (mshr_late_a[merge_id_l3] ||
-        ((op_l3.access == ACC_STORE) && op_l3.nonspec && mshr_late_d[merge_id_l3]));
-    late_keep_l3 |= mshr_answered[merge_id_l3] && !op_l3.hint &&
-        zt_access_in(mshr_stale[merge_id_l3], op_l3.access, op_l3.priv, op_l3.nonspec);
+    // answered MSHR takes no more merges. The match against every MSHR is formed at L2.
+    late_keep_l3 = mshr_late_keep_l3[merge_id_l3];
     access_l3 = '0;
     if (op_l3.kind == L2OP_LOOKUP && !op_l3.hint) begin
       access_l3 = zt_access_one(op_l3.access, op_l3.priv, op_l3.nonspec);

@@ -6,13 +6,16 @@ module zt_l2tlb_mshr
     input logic clk,
     input logic rst_n,
 
-    // key lookup at L2
+    // key and late keep of the lookup at L2
     input  logic                   virt_l2,
     input  zt_vpn_t                vpn_l2,
     input  zt_ctx_t                ctx_l2,
     input  logic                   s1_bare_l2,
     input  logic                   g_bare_l2,
     output logic    [L2_MSHRS-1:0] match_l2,
+    input  zt_access_set_t         access_l2,
+    input  logic                   hint_l2,
+    output logic    [L2_MSHRS-1:0] late_keep_l2,
 
     // allocate or merge at L3
     input logic                            alloc_l3,
@@ -90,9 +93,6 @@ module zt_l2tlb_mshr
     output logic         [          L2_MSHRS-1:0]                    mshr_s1_bare,
     output logic         [          L2_MSHRS-1:0]                    mshr_g_bare,
     output zt_walk_rsp_t [          L2_MSHRS-1:0]                    mshr_result,
-    output logic         [          L2_MSHRS-1:0]                    mshr_late_a,
-    output logic         [          L2_MSHRS-1:0]                    mshr_late_d,
-    output zt_access_set_t [        L2_MSHRS-1:0]                    mshr_stale,
     output logic         [$clog2(L2_MSHRS+1)-1:0]                    free_count,
     output logic         [$clog2(L2_MSHRS+1)-1:0]                    pref_count,
 
@@ -720,6 +720,23 @@ module zt_l2tlb_mshr
     end
   end
 
+  // Match the lookup at L2 against every answered result that it must walk again for
+  // The match is read at L3, so it is formed from the state that the entries will have then. An
+  // answer decided at L3 in this cycle is taken in, and an allocation clears its entry's answer.
+  // The result and its late and stale flags do not change while an entry is answered, because
+  // no walk is out for it. A close, retire, kill or release changes only whether the entry is
+  // open, which L3 reads from the entries itself.
+  always_comb begin
+    logic [L2_MSHRS-1:0] answered_next;
+    answered_next = answered_q;
+    if (alloc_l3) answered_next[free_id] = 1'b0;
+    if (answer_l3) answered_next[answer_id_l3] = 1'b1;
+    for (int i = 0; i < L2_MSHRS; i++) begin
+      late_keep_l2[i] = answered_next[i] && !hint_l2 && (late_a_q[i] ||
+          ((access_l2.store != '0) && late_d_q[i]) || ((stale_q[i] & access_l2) != '0));
+    end
+  end
+
   // State seen by the pipeline
   always_comb begin
     mshr_valid = valid_q;
@@ -738,9 +755,6 @@ module zt_l2tlb_mshr
     mshr_s1_bare = s1_bare_q;
     mshr_g_bare = g_bare_q;
     mshr_result = result_data_q;
-    mshr_late_a = late_a_q;
-    mshr_late_d = late_d_q;
-    mshr_stale = stale_q;
   end
 
 endmodule
