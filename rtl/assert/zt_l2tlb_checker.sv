@@ -49,7 +49,15 @@ module zt_l2tlb_checker
     input zt_walk_rsp_t [        L2_MSHRS-1:0] mshr_result,
     input logic                                rsp_store,
     input zt_l2_rsp_t                          dtlb_rsp_d,
-    input zt_l2_rsp_t                          itlb_rsp_d
+    input zt_l2_rsp_t                          itlb_rsp_d,
+
+    input zt_l2_op_t                             op_l3,
+    input zt_mshr_id_t                           merge_id_l3,
+    input logic                                  late_keep_l3,
+    input logic           [        L2_MSHRS-1:0] mshr_late_keep_l3,
+    input logic           [        L2_MSHRS-1:0] mshr_late_a,
+    input logic           [        L2_MSHRS-1:0] mshr_late_d,
+    input zt_access_set_t [        L2_MSHRS-1:0] mshr_stale
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -70,6 +78,7 @@ module zt_l2tlb_checker
   logic [DTLB_MQ_DEPTH-1:0] resent_dtlb_q;
   logic [ITLB_MQ_DEPTH-1:0] resent_itlb_q;
   logic [L2_MSHRS-1:0] stale_resend_q;
+  logic [L2_MSHRS-1:0] late_keep_now;
 
   // Hold the checks off until a reset has been seen, because the start state is random
   /* verilator lint_off PROCASSINIT */
@@ -315,6 +324,30 @@ module zt_l2tlb_checker
       l2_ptw_req.ctx.menv_adue || stale_resend_q[l2_ptw_req.mshr])
   else $error("zt_l2tlb: walk of MSHR %0d sent again with update off", l2_ptw_req.mshr);
 
+  // Form the late keep of the lookup at L3 from the MSHR state of this cycle
+  always_comb begin
+    for (int i = 0; i < L2_MSHRS; i++) begin
+      late_keep_now[i] = mshr_answered[i] && !op_l3.hint && (mshr_late_a[i] ||
+          ((op_l3.access == ACC_STORE) && op_l3.nonspec && mshr_late_d[i]));
+      late_keep_now[i] |= mshr_answered[i] && !op_l3.hint &&
+          zt_access_in(mshr_stale[i], op_l3.access, op_l3.priv, op_l3.nonspec);
+    end
+  end
+
+  // The late keep formed at L2 and registered is the one formed from the state at L3, for the
+  // MSHR that the lookup merges into and for every other
+  a_late_keep_decision :
+  assert property (@(posedge clk) disable iff (checks_off)
+      lookup_l3 |-> late_keep_l3 == late_keep_now[merge_id_l3])
+  else $error("zt_l2tlb: late keep %b at L3 for MSHR %0d, %b from the state at L3", late_keep_l3,
+              merge_id_l3, late_keep_now[merge_id_l3]);
+
+  a_late_keep_match :
+  assert property (@(posedge clk) disable iff (checks_off)
+      lookup_l3 |-> mshr_late_keep_l3 == late_keep_now)
+  else $error("zt_l2tlb: late keep match %b registered at L2, %b from the state at L3",
+              mshr_late_keep_l3, late_keep_now);
+
   // Ready only toward a valid request
   a_fence_ready :
   assert property (@(posedge clk) disable iff (checks_off) l2_fence_ready |-> fence_l2_req.valid)
@@ -363,5 +396,12 @@ bind zt_l2tlb zt_l2tlb_checker u_checker (
     .mshr_result      (mshr_result),
     .rsp_store        (u_mshr.rsp_store),
     .dtlb_rsp_d       (dtlb_rsp_d),
-    .itlb_rsp_d       (itlb_rsp_d)
+    .itlb_rsp_d       (itlb_rsp_d),
+    .op_l3            (op_l3),
+    .merge_id_l3      (merge_id_l3),
+    .late_keep_l3     (u_l3.late_keep_l3),
+    .mshr_late_keep_l3(mshr_late_keep_l3),
+    .mshr_late_a      (u_mshr.late_a_q),
+    .mshr_late_d      (u_mshr.late_d_q),
+    .mshr_stale       (u_mshr.stale_q)
 );
