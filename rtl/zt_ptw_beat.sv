@@ -28,7 +28,6 @@ module zt_ptw_beat
   logic beat_ok;
   logic beat_update;
   logic beat_g_write;
-  logic beat_write_fault;
   logic keep_gleaf;
   logic leaf_a_clear;
   logic fill_allowed;
@@ -79,10 +78,6 @@ module zt_ptw_beat
   assign leaf_a_clear = pte_leaf && beat_walk.decided && (pte_reason == RSN_A_CLEAR) &&
       ((beat_walk.stage == STAGE_S1) || beat_walk.g_final);
   assign leaf_reason = leaf_a_clear ? RSN_NONE : pte_reason;
-  // A fault of the G-stage walk for the VS leaf's write resumes the VS leaf, still decided
-  assign beat_write_fault = beat_walk.g_write && !beat_walk.g_write_cached &&
-      !beat_walk.restart && !beat_walk.drop &&
-      (beat_error || (!beat_g_write && (leaf_reason != RSN_NONE)));
   assign keep_gleaf = pte_leaf && (beat_walk.stage == STAGE_G) && !beat_walk.g_final &&
       !beat_walk.restart && !beat_walk.drop && !beat_error && beat_walk.ctx.menv_adue &&
       beat_walk.ctx.henv_adue;
@@ -147,7 +142,7 @@ module zt_ptw_beat
       next.gleaf_perm = pte_perm;
     end
     if (leaf_a_clear && !beat_walk.restart && !beat_walk.drop && !beat_error) next.nofill = 1'b1;
-    next.decided = beat_write_fault;
+    next.decided = 1'b0;
 
     // A continuing walk takes the step pipeline at once
     beat_step = beat_valid && (next.state == CTX_STEP);

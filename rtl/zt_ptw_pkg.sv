@@ -598,15 +598,16 @@ package zt_ptw_pkg;
   // back to the VS leaf as read. After a G-stage pointer hit in that walk the fault ends the
   // walk all the same, so that it is walked again without the walk caches, because the
   // pointer may be stale.
+  // The fault waits in fault for the decision step, which records the failure. Recording it
+  // here would put the failure list behind the beat's PTE decode.
   function automatic walk_ctx_t fault_walk(input walk_ctx_t walk, input zt_exc_e exc,
                                            input zt_reason_e reason);
     walk_ctx_t next;
     if (!walk.g_write || walk.g_write_cached) return finish_fault(walk, exc, reason);
     next = walk;
-    next.stage = STAGE_S1;
-    next.level = walk.vs_level;
-    next.g_write = 1'b0;
-    return fail_update(next, walk.update_need, stage_fault(walk, exc, reason));
+    next.state = CTX_DECIDE;
+    next.fault = stage_fault(walk, exc, reason);
+    return next;
   endfunction
 
   // Decide the update of the held leaf. An access takes part when it passed every earlier
@@ -621,6 +622,15 @@ package zt_ptw_pkg;
     logic need_a;
     logic need_d;
     next = walk;
+
+    // fail the update after a fault of the G-stage walk for the write, and resume the VS leaf
+    if (walk.g_write) begin
+      next.stage = STAGE_S1;
+      next.level = walk.vs_level;
+      next.g_write = 1'b0;
+      return fail_update(next, walk.update_need, walk.fault);
+    end
+
     perm = zt_perm_t'(walk.pte[7:1]);
     live = walk.access & ~zt_failed_accesses(walk.update_failures);
     part = '0;
