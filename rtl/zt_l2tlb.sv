@@ -485,6 +485,9 @@ module zt_l2tlb
   zt_l2tlb_repl u_repl (
       .clk         (clk),
       .rst_n       (rst_n),
+      .valid_l2    (op_l2.valid),
+      .set_l2      (op_l2.set),
+      .set_2m_l2   (op_l2.set_2m),
       .set_l3      (op_l3.set),
       .set_2m_l3   (op_l3.set_2m),
       .victim_l3   (victim_l3),
