@@ -57,7 +57,11 @@ module zt_l2tlb_checker
     input logic           [        L2_MSHRS-1:0] mshr_late_keep_l3,
     input logic           [        L2_MSHRS-1:0] mshr_late_a,
     input logic           [        L2_MSHRS-1:0] mshr_late_d,
-    input zt_access_set_t [        L2_MSHRS-1:0] mshr_stale
+    input zt_access_set_t [        L2_MSHRS-1:0] mshr_stale,
+    input logic           [         L2_WAYS-2:0] repl_tree_l3,
+    input logic           [         L2_WAYS-2:0] repl_tree_now,
+    input logic                                  repl_older_2m_l3,
+    input logic                                  repl_older_2m_now
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -348,6 +352,13 @@ module zt_l2tlb_checker
   else $error("zt_l2tlb: late keep match %b registered at L2, %b from the state at L3",
               mshr_late_keep_l3, late_keep_now);
 
+  // The replacement state read at L2 is the state of the slot's sets at L3
+  a_repl_read_ahead :
+  assert property (@(posedge clk) disable iff (checks_off)
+      op_l3.valid |-> (repl_tree_l3 == repl_tree_now) && (repl_older_2m_l3 == repl_older_2m_now))
+  else $error("zt_l2tlb: replacement state read at L2 %b/%b, %b/%b at L3", repl_tree_l3,
+              repl_older_2m_l3, repl_tree_now, repl_older_2m_now);
+
   // Ready only toward a valid request
   a_fence_ready :
   assert property (@(posedge clk) disable iff (checks_off) l2_fence_ready |-> fence_l2_req.valid)
@@ -403,5 +414,9 @@ bind zt_l2tlb zt_l2tlb_checker u_checker (
     .mshr_late_keep_l3(mshr_late_keep_l3),
     .mshr_late_a      (u_mshr.late_a_q),
     .mshr_late_d      (u_mshr.late_d_q),
-    .mshr_stale       (u_mshr.stale_q)
+    .mshr_stale       (u_mshr.stale_q),
+    .repl_tree_l3     (u_repl.tree_l3),
+    .repl_tree_now    (u_repl.tree_q[op_l3.set]),
+    .repl_older_2m_l3 (u_repl.older_2m_l3),
+    .repl_older_2m_now(u_repl.older_2m_q[op_l3.set_2m])
 );
