@@ -14,21 +14,11 @@ Rules and figures not met
 
    * - Item
      - Reason
-   * - Clock of the full-size design
-     - ``make synth`` of the RTL handed over meets 320 MHz at the slow corner at draws 0 and 2
-       (+27.3 ps and +34.6 ps) and misses it at draw 1 by -107.2 ps (total -19,390.0 ps), with
-       1,731,462 to 1,734,251 cells and 333,090 to 333,277 µm² (``SYNTH_SEED=0``, ``1`` and ``2``,
-       2 threads each, runs 43 to 45 of tools/synth_timing_log.rst). At draw 1 all 220 failing
-       endpoints are bits of one slice's L2 replacement tree, each from the L3 stage's operation
-       register. That path is new in this RTL, whose L3 stage also checks a late lookup against
-       the accesses that fail a cached walk result, and it was not traced to RTL signals. The
-       walker's context registers, which missed by -20.3 ps at draw 1 of the RTL before (runs 36
-       to 38), now meet at every draw. The best figure over the runs on the RTL handed over is
-       therefore a miss at one draw of three. No second attempt at this path was made in this
-       landing. The next step is to take the L3 stage's late-keep decision from a register, by
-       forming the match against the stored accesses in the L2 stage. ``make synth-large`` was not
-       run on this RTL, so the largest set has no figure with the port delays. Its earlier runs
-       were stopped before their end, once when the machine ran out of memory.
+   * - Clock of the largest parameter set
+     - ``make synth-large`` was not run on the RTL handed over, so the largest set has no figure
+       with the port delays. Its earlier runs were stopped before their end, once when the machine
+       ran out of memory. ``make synth`` of the default set meets 320 MHz at all three draws
+       (README, Measured results).
    * - CI run time
      - The one clean-clone run of ``.ci/run`` on the RTL handed over (8 cores, empty HOME) took
        1,963 s and 10,637 processor-seconds, with 533 checks passed and none failed, over the
@@ -178,8 +168,10 @@ Weaknesses
        of the contexts it covers, so fence-heavy code walks cold more often.
    * - Walker timing margin
      - The walker's context registers meet 320 MHz at every draw of ``make synth`` of the RTL
-       handed over, and at draw 2 they are the worst endpoints of the design (+34.6 ps, run 45
-       of tools/synth_timing_log.rst), so the walker has little margin left at full size.
+       handed over, and at draw 2 they are the worst endpoints of the design (+13.2 ps, run 57 of
+       tools/synth_timing_log.rst), from one context's state through the replay select and the
+       beat's PTE decode into another context. At draw 1 of an earlier version of this RTL the
+       same path missed by -10.4 ps (run 50), so the walker has little margin left at full size.
    * - Demand misses that merge into a hint
      - A fetch that misses on the page of a next-page hint whose request has already left for the
        ITLB waits on the hint, and a DTLB miss on that page merges into the hint's MSHR. Like every
@@ -362,13 +354,19 @@ Weaknesses
      - The DTLB honours ``nonspec`` on any port that presents a store, while the specification
        has stores on port 2 only. No test presents a store on ports 0 and 1.
 
-   * - A G-stage fault of a VS leaf's write ends the whole walk
-     - Found by reading the walker, not by a test. When the G-stage walk that the write of a VS
-       leaf's update needs meets a fault, the walker appears to end the walk with that fault for
-       every access, where the specification makes it a failed update of only the accesses that
-       needed it (Zaragoza-TLB interface, Failed updates). The walk needs that G-stage walk only
-       when the kept G-stage leaf no longer serves, so only a change of the G-stage tables during
-       the walk reaches the case.
+   * - A failed write of a VS leaf after an earlier walk-cache hit
+     - A fault of the G-stage walk that the write of a VS leaf's update needs is a failed update
+       of the accesses that needed it, and is not walked again when a walk-cache hit took part
+       earlier in the walk, as for a failed atomic. The guest-physical address that this G-stage
+       walk translates may then come from a cached first-stage pointer. Only a fault after a
+       G-stage pointer hit within that G-stage walk is walked again (``ptw_ad_write_cached``).
+   * - Atomics that mismatch in the reference model
+     - The model compares with memory and walks again after a mismatch only for the D update of
+       the G-stage leaf of the VS leaf's table, and only with ``compare_now`` set, which the
+       ``dir_gwrite`` tests and the scoreboard's check against recent table versions use. A
+       mismatch on any other atomic is not modelled. If the read again finds that G-stage leaf
+       replaced by a pointer or another mapping, the model still writes the VS leaf at the old
+       address, and no test covers that case.
    * - Read bound of a walk that is walked again
      - The specification's bound of 24 reads holds for one pass. A walk that meets a fault after
        a walk-cache hit, and a miss that the L2 keeps because its own check of a cached result
@@ -396,6 +394,26 @@ Weaknesses
        A prefetch walk promoted by a U-mode load, a load that needs A in the same position and a
        failed update of the walk sent again are not built at the top level.
        ``ptw_final_gpa_fault`` and ``adue_final_fault`` cover the walker and the L2 alone.
+   * - Late lookups seen only at the ports
+     - The ``dir_late_sweep`` tests time a late lookup from the walker's last R or B beat and the
+       counter bank, not from the L2's own stages, in the default build at one memory latency
+       (8 cycles) without jitter. They sweep a stale first-stage pointer only. A stale G-stage
+       leaf and a late join onto a failed update are not swept at the top level. The L2's own
+       registered late-keep decision is checked against the one formed at L3 by an assertion in
+       every simulation.
+   * - Late lookup over a stale cached result
+     - A lookup that fails its check of a cached result after the answer walks in an MSHR of its
+       own. That walk may take the same stale walk-cache entry again and is then kept and sent
+       again, so the miss costs 2 L2 misses and 3 demand walks (``dir_late_sweep_stale``). This
+       follows the specification, and the cost was not measured beyond that test.
+   * - Sleep kind of a RET accept in the power checker
+     - ``a_accept_state`` takes a RET accept with the core in either sleep state, while the
+       specification accepts RET only into ASLEEP_RET. The cluster tests read the sleep kind
+       from CORE_STATUS and from the walks after the wake.
+   * - State changed in the first cycle of a deny
+     - The ``pwr_deny_change`` tests change ``state`` one cycle after the deny first reaches the
+       port, and the ``pwr_accept_change`` tests in the cycle in which the accept does, so no test
+       changes ``state`` in the first cycle of a deny.
    * - Update check of global entries
      - The cluster scoreboard accepts a translation whose own tables still need an update when
        another address space's tables translate the address to the same global page with no
