@@ -342,9 +342,14 @@ package zt_ptw_pkg;
   function automatic zt_fault_t stage_fault(input walk_ctx_t walk, input zt_exc_e exc,
                                             input zt_reason_e reason);
     if (exc != EXC_GUEST_PAGE) return make_fault(exc, reason, '0, 1'b0);
-    return make_fault(exc, reason,
-                      walk.g_final ? page_base(walk.gpa[GPA_W-1:OFFSET_W]) : walk.gpa,
-                      !walk.g_final);
+    return make_fault(
+        exc,
+        reason,
+        walk.g_final ? page_base(
+            walk.gpa[GPA_W-1:OFFSET_W]
+        ) : walk.gpa,
+        !walk.g_final
+    );
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
