@@ -19,16 +19,6 @@ Rules and figures not met
        with the port delays. Its earlier runs were stopped before their end, once when the machine
        ran out of memory. ``make synth`` of the default set meets 320 MHz at all three draws
        (README, Measured results).
-   * - CI run time
-     - The one clean-clone run of ``.ci/run`` on the RTL handed over (8 cores, empty HOME) took
-       1,963 s and 10,637 processor-seconds, with 533 checks passed and none failed, over the
-       half-hour aim. For its first 20 minutes it shared the machine with the layout's
-       equivalence proofs (2 jobs of 4 threads) and a planted-fault run on 3 jobs, so neither the
-       time nor the processor time is that of a machine to itself. The largest checks were the
-       tests (6,364 s of processor time, against 4,275 s in the run of the RTL before, which was
-       alone on the machine) and the planted-fault table (3,538 s, against 2,295 s). The run was
-       not repeated held to two cores. Half the processor time, about 5,300 s, is the estimate
-       for two cores, where the run before took 3,610 s for 7,103 processor-seconds.
    * - Proofs under assumptions
      - ``make formal`` proves every property of dv/formal/ without a bound, replay ordering and
        the walk-kill rule by k-induction with invariants that the checkers also assert
@@ -451,6 +441,11 @@ Checks not run
 
    * - Item
      - Reason
+   * - CI held to two cores
+     - ``.ci/run`` was not run held to two cores. The clean-clone run of the RTL handed over took
+       1,681 s and 10,372 processor-seconds on 8 cores with nothing else running (551 checks
+       passed, none failed), within the half-hour aim. Half its processor time, about 5,200 s, is
+       the estimate for two cores, under the 7,200 s limit of a CI run.
    * - Drain release of prefetch MSHRs at the top level, in part
      - pwr_drain_prefetch (dv/tb) trains a page stream on one core, waits for the prefetch walk of
        the next page to read its leaf PTE, requests RET 14 cycles later and raises a demand miss

@@ -71,12 +71,12 @@ each core's power handshake, guards each slice's AXI master and sequences each s
 The identification register reads 0x5A54_0102 (major 1, minor 2), the minor version that adds
 hardware A/D update to 0x5A54_0101 (64 KiB pages), which added to release 1.0 (0x5A54_0100). This
 version has every feature listed above, and no data corruption or hang is known in it, but it is
-not a release. The 320 MHz clock after synthesis is met at two of three draws and missed by
-107.2 ps at the third (`make synth`), and the largest set has no synthesis figure with the port
-delays. The layout of the small build meets every criterion at both corners and its routed netlist
-is proved equal to the RTL (`make pnr`). These and the other targets and checks it does not meet
-are listed in doc/known_issues.rst with their best figures and reasons, among them the 40-cycle
-broadcast while walks that the fence covers are in flight.
+not a release. The 320 MHz clock after synthesis is met at all three draws (`make synth`), and
+the largest set has no synthesis figure with the port delays. The layout of the small build meets
+every criterion at both corners and its routed netlist is proved equal to the RTL (`make pnr`).
+The missing figure of the largest set and the other targets and checks that the block does not
+meet are listed in doc/known_issues.rst with their best figures and reasons, among them the
+40-cycle broadcast while walks that the fence covers are in flight.
 
 ## Measured results
 
@@ -98,18 +98,18 @@ broadcast while walks that the fence covers are in flight.
 | Prefetch cost in demand walk throughput, random stream | at most 5% | none (8.20 to 8.41 walks per 100 cycles off, 8.41 to 8.55 on) | make test (pref_random_rate) |
 | Cycles added by the walker to each read | at most 7 | 7 | make test (ptw_latency) |
 | L2 hit latency at one lookup a cycle | 4 cycles | 4 | make test (hit_latency) |
-| Line coverage of the RTL in rtl/ and rtl/lib/, checkers and macro models left out | 90% | 99.2% (3,363 of 3,390 lines) | make coverage |
-| Branch coverage of the same RTL | 90% | 98.0% (1,229 of 1,254 arms) | make coverage |
+| Line coverage of the RTL in rtl/ and rtl/lib/, checkers and macro models left out | 90% | 99.4% (3,381 of 3,402 lines) | make coverage |
+| Branch coverage of the same RTL | 90% | 98.5% (1,247 of 1,266 arms) | make coverage |
 | Cover points of the test plan | every bin hit | 245 of 245 bins, the 34 of the five covergroups of hardware A/D update among them | make coverage |
-| CI run time (.ci/run on a clean clone, 8 cores) | half an hour | not met in the one run of the RTL handed over: 1,963 s, 533 checks passed and none failed, 10,637 processor-seconds, with the layout's proofs and a planted-fault run on 3 jobs beside it for its first 20 minutes. Not run held to two cores. Largest checks by processor time: tests 6,364 s, planted faults 3,538 s, walk_reach 373 s, lint of the largest set 92 s, walk_kill 70 s, lint of the default set 48 s, l2_mark 44 s (doc/known_issues.rst) | .ci/run |
-| Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | not met at one of three draws of the RTL handed over, with the port delays applied: +27.3 ps at draw 0, -107.2 ps at draw 1 (total -19,390.0 ps, one slice's L2 replacement tree from the L3 stage) and +34.6 ps at draw 2. 1,731,462 to 1,734,251 cells, 333,277 µm² at draw 0 (doc/known_issues.rst) | make synth (SYNTH_SEED=0, 1 and 2) |
+| CI run time (.ci/run on a clean clone, 8 cores) | half an hour | met in the one passing run of the RTL handed over, alone on the machine: 1,681 s, 551 checks passed and none failed, 10,372 processor-seconds. Not run held to two cores. Largest checks by processor time: tests 6,516 s, planted faults 3,272 s, walk_reach 299 s, lint of the largest set 89 s, walk_kill 67 s, lint of the default set 33 s, l2_mark 33 s | .ci/run |
+| Clock of slices and hub, ASAP7 slow corner, after synthesis | 320 MHz | met at all three draws of the RTL handed over, with the port delays applied: +102.9 ps at draw 0, +107.8 ps at draw 1 and +13.2 ps at draw 2 (the walker's context registers), no negative total. 1,739,689 to 1,742,418 cells, 333,546.7 to 333,805.5 µm² | make synth (SYNTH_SEED=0, 1 and 2) |
 | The same for the largest parameter set (8 cores, 64 DTLB entries, 8 contexts, depth 32) | 320 MHz | no figure with the port delays: not run on this RTL, and the runs on earlier RTL were stopped before their end (doc/known_issues.rst) | make synth-large |
-| Layout of the small build (1 core, 16 DTLB entries, 2 contexts, depth 4) at 320 MHz, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | met on the RTL handed over: worst setup slack +719.4 ps (WC) and +1,548.1 ps (BC), worst hold slack +42.6 ps (WC) and +14.1 ps (BC), no negative total, 407,907 signal nets all routed, 0 router DRC violations, 409,680 cells and 12 macros, 75,377 µm², 42.2% of the core | make pnr (pnr-layout, pnr-report) |
-| Hold buffers of the layout | none set | 2,872 inserted: 761 at the clock tree and 2,111 after global routing, each repair aiming at a 15 ps margin | make pnr (pnr-layout) |
-| Run time of the layout | none | 488 s on 4 threads, beside a planted-fault run on 3 jobs. Synthesis of the small build (356,571 cells) takes about a minute | make pnr (pnr-layout) |
+| Layout of the small build (1 core, 16 DTLB entries, 2 contexts, depth 4) at 320 MHz, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | met on the RTL handed over: worst setup slack +541.4 ps (WC) and +1,511.7 ps (BC), worst hold slack +34.4 ps (WC) and +8.9 ps (BC), no negative total, 403,937 signal nets all routed, 0 router DRC violations, 405,713 cells and 12 macros, 75,273 µm², 42.1% of the core | make pnr (pnr-layout, pnr-report) |
+| Hold buffers of the layout | none set | 2,325 inserted: 1 in the floorplan step, 624 at the clock tree and 1,700 after global routing, each repair aiming at a 15 ps margin | make pnr (pnr-layout) |
+| Run time of the layout | none | 1,396 s on 4 threads, beside a clean-clone CI run. Synthesis of the small build (357,120 cells) takes about a minute | make pnr (pnr-layout) |
 | Synthesized small build leaves reset from X | every control output known | on the RTL handed over, with the units kept: all 22 control outputs known in each of the 200 cycles after reset | make pnr-reset-x |
 | One cluster test on the synthesized netlist | passes | on the same netlist: pwr_drain (seed 23) passes in 7,253 cycles | make pnr-netlist-test |
-| Routed netlist equal to the RTL | proved | proved: all 23 modules of the routed netlist of the RTL handed over, with the checker's guard against pulses on clocks and clears on in every one (see Layout) | make pnr-equiv |
+| Routed netlist equal to the RTL | proved | proved: all 23 modules of the routed netlist of the RTL handed over, with the checker's guard against pulses on clocks and clears on in every one (see Layout). The L2 TLB took the longest proof, 55 s | make pnr-equiv |
 | Replay ordering and the walk-kill rule, two cores, queue depth 4 | SymbiYosys proofs | proved without a bound by k-induction at depth 3 (replay 3 s and walk_kill 559 s in the last CI run, beside the other checks) | make formal (formal-replay, formal-walk_kill) |
 
 ## Running
@@ -149,9 +149,8 @@ the same commit took about 2,330 s. Neither was timed on an idle machine.
 largest set in a make of their own at normal priority, and runs every other check beside them at
 nice 10 (`CI_NICE`). The walk-kill proof runs on Bitwuzla, which took a quarter of the processor
 time of yices (dv/README.rst, Formal proofs). In the last clean-clone run of `.ci/run`, on 8 cores
-with other runs beside it for its first 20 minutes, the whole run took 1,963 s, the test run 1,123
-s, the planted-fault table 771 s, walk_reach 944 s, the Verilator lint of the largest set 628 s and
-walk_kill 559 s. Verilator's lint-only run goes through its whole optimization of the flattened
+with nothing else running, the whole run took 1,681 s, the test run 937 s, the planted-fault table
+699 s, walk_reach 527 s, the Verilator lint of the largest set 321 s and walk_kill 274 s. Verilator's lint-only run goes through its whole optimization of the flattened
 design, which sets the lint's length.
 
 ## Layout
@@ -164,7 +163,10 @@ reduced build. The small build was chosen over a unit-by-unit layout because it 
 unit, the always-on region and all twelve L2 macros (eight of 256 x 128 bits and four of 64 x
 256), so the paths between units and into the macros are timed as they are in the product. The
 L2 arrays do not change with these parameters. The flow needs `FLOW_HOME` set to the
-OpenROAD-flow-scripts folder and writes everything to build/pnr/.
+OpenROAD-flow-scripts folder and writes everything to build/pnr/. The figures in Measured results
+come from full runs of `make synth` and `make pnr` with no ECO or metal-only change, and the tree
+holds no ECO script or patch. They were run on the RTL one commit before the one handed over,
+which differs from it only in where one expression of the walker's package breaks its lines.
 
 These modules stay modules through synthesis and layout (`SYNTH_KEEP_MODULES` in syn/config.mk):
 
@@ -193,8 +195,8 @@ of structs that several units share, such as fence requests, walk contexts, L2 a
 prefetcher's training record and the AXI R beat. The flow's removal of dead logic and its
 buffering would leave them without a source, so the floorplan hook (syn/floorplan.tcl) keeps the
 net of each one. Where a bit has other loads, the hook gives the unread pin a buffer of its own, so
-that hold repair can still reach the net. Its log lists them: 4,373 bits in the layout of the RTL
-handed over, 4,080 of them on a buffer of their own and 293 nets kept whole, none of which feeds a
+that hold repair can still reach the net. Its log lists them: 4,382 bits in the layout of the RTL
+handed over, 4,085 of them on a buffer of their own and 297 nets kept whole, none of which feeds a
 register.
 
 The target runs these steps in order and stops at the first failure:
